@@ -1,0 +1,870 @@
+Kladno-LDPC interface specification
+===================================
+
+Kladno-LDPC decodes and encodes quasi-cyclic non-binary LDPC codes over
+GF(4), GF(8) and GF(16). Software places 32-byte descriptors on four rings in
+memory and the block fetches them, reads samples, profile images and HARQ
+buffers over its AXI4 master, and writes results, HARQ buffers and 16-byte
+completion records back over the same port. Every node operation of the
+decoder is a lookup in run-time tables that software loads with a profile.
+
+This document is the contract for software and for verification. Everything
+seen at the ports is given here. Cycle timing inside the block is not part of
+the contract, except where a section says so.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Parameters and ports
+--------------------
+
+One clock and one synchronous active-low reset drive the whole block.
+
+.. list-table:: Build parameters of ``kl_top``
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - legal values
+     - meaning
+   * - ``LANES``
+     - 16
+     - 8, 16, 32
+     - decoder lanes and memory banks
+   * - ``EDGES``
+     - 6144
+     - 2048 to 12288, a multiple of ``LANES`` times 128
+     - edge memory capacity (circulants times Z of a profile)
+   * - ``MSG_W``
+     - 5
+     - 4, 5, 6
+     - decoder message width in bits
+
+.. list-table:: Ports of ``kl_top``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 384 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - slave
+     - 32-bit data, 12-bit address
+     - AXI4-Lite register port (``awaddr``, ``awprot``, ``awvalid``,
+       ``awready``, ``wdata``, ``wstrb``, ``wvalid``, ``wready``,
+       ``bresp``, ``bvalid``, ``bready``, ``araddr``, ``arprot``,
+       ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid``,
+       ``rready``)
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - master
+     - 128-bit data, 32-bit address, 4-bit ID
+     - AXI4 memory port (``id``, ``addr``, ``len``, ``size``, ``burst``,
+       ``lock``, ``cache``, ``prot``, ``valid``, ``ready`` on AW and AR;
+       ``data``, ``strb``, ``last``, ``valid``, ``ready`` on W; ``id``,
+       ``resp``, ``valid``, ``ready`` on B; ``id``, ``data``, ``resp``,
+       ``last``, ``valid``, ``ready`` on R)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled interrupt status bit is set
+
+The master issues INCR bursts of 16-byte beats (``size`` 4) with ``len`` at
+most 15, never crossing a 4 KB boundary, with ``lock``, ``cache`` and ``prot``
+tied to 0. Write bursts always carry their W beats in the order of their AW
+requests, and the W beats of a burst are never held back by a read. At most
+eight read and eight write bursts are outstanding. Each internal client uses
+its own ID, so responses of one ID come back in order, and responses of
+different IDs may be interleaved by the slave at burst granularity.
+
+All byte addresses given to the block (ring bases, buffers, images) must be
+16-byte aligned. The low four bits of such a register or descriptor field
+are ignored.
+
+Register map
+------------
+
+Registers are 32 bits wide. A write with a partial ``wstrb`` updates only the
+enabled bytes. Unmapped addresses read as 0 and ignore writes, with an
+``OKAY`` response. Access types: RO read-only, RW read-write, W1C write one to
+clear, W1S write one to set (reads return the current state), WO write-only
+(reads return 0).
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - ``ID``
+     - 31:0
+     - RO
+     - 0x4B4C4450
+     - block identifier
+   * - 0x004
+     - ``BUILD``
+     - 15:0 ``EDGES``, 23:16 ``LANES``, 27:24 ``MSG_W``, 31:28 version (1)
+     - RO
+     - build
+     - build parameters
+   * - 0x008
+     - ``CTRL``
+     - 0 ``HALT``
+     - RW
+     - 0
+     - stop dispatch and new bursts (see HALT and reset)
+   * - 0x00C
+     - ``STATUS``
+     - 0 ``IDLE``, 1 ``BUSY``, 2 ``QUIET``
+     - RO
+     - 0x5
+     - ``IDLE``: no burst outstanding and none can start; ``BUSY``: a job is
+       in flight; ``QUIET``: no job in flight, every lane and memory disabled
+   * - 0x010
+     - ``IRQ_STATUS``
+     - 3:0 ring completion, 7:4 ring error, 8 idle reached
+     - W1C
+     - 0
+     - set by the events named, see Interrupts
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - 8:0 as ``IRQ_STATUS``
+     - RW
+     - 0
+     - interrupt enables
+   * - 0x018
+     - ``PROFILE_STATUS``
+     - per slot s, bits 8s+7:8s: 0 valid, 1 load pending, 2 held job, 7:4
+       generation
+     - RO
+     - 0
+     - profile slot state
+   * - 0x020
+     - ``CN_ACTIVE``
+     - 31:0
+     - RO
+     - 0
+     - check-node lane-cycles (see Activity counters)
+   * - 0x024
+     - ``VN_ACTIVE``
+     - 31:0
+     - RO
+     - 0
+     - variable-node lane-cycles
+   * - 0x028
+     - ``SYN_ACTIVE``
+     - 31:0
+     - RO
+     - 0
+     - syndrome accumulator lane-cycles
+   * - 0x02C
+     - ``TABLE_LOADS``
+     - 31:0
+     - RO
+     - 0
+     - phase images loaded into lane table banks
+   * - 0x030
+     - ``COUNTER_CLEAR``
+     - 0
+     - WO
+     - 0
+     - writing 1 clears the four counters above
+
+Each ring r (0 to 3) has a block of registers at 0x100 + 0x40 r.
+
+.. list-table:: Ring registers (offset within the ring block)
+   :header-rows: 1
+
+   * - offset
+     - name
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x00
+     - ``RING_CTRL``
+     - 0 ``ENABLE``, 1 ``ABORT``
+     - RW, W1S
+     - 0
+     - ``ENABLE`` lets the ring fetch. ``ABORT`` aborts the ring, see Abort
+   * - 0x04
+     - ``RING_STATUS``
+     - 0 ``HALTED``, 1 ``ABORTING``, 15:8 halt cause, 23:16 jobs in flight
+     - RO
+     - 0
+     - halt cause is the status code that halted the ring (0 none)
+   * - 0x08
+     - ``DESC_BASE``
+     - 31:4
+     - RW
+     - 0
+     - descriptor ring base address
+   * - 0x0C
+     - ``DESC_SIZE``
+     - 15:0
+     - RW
+     - 0
+     - entries in the descriptor ring, 2 to 4096
+   * - 0x10
+     - ``DESC_PROD``
+     - 15:0
+     - RW
+     - 0
+     - producer index, written by software
+   * - 0x14
+     - ``DESC_CONS``
+     - 15:0
+     - RW
+     - 0
+     - consumer index, advanced by the block
+   * - 0x18
+     - ``CPL_BASE``
+     - 31:4
+     - RW
+     - 0
+     - completion ring base address
+   * - 0x1C
+     - ``CPL_SIZE``
+     - 15:0
+     - RW
+     - 0
+     - entries in the completion ring, 2 to 4096
+   * - 0x20
+     - ``CPL_PROD``
+     - 15:0
+     - RW
+     - 0
+     - completion producer index, advanced by the block
+   * - 0x24
+     - ``CPL_CONS``
+     - 15:0
+     - RW
+     - 0
+     - completion consumer index, written by software
+   * - 0x28
+     - ``DROP_COUNT``
+     - 15:0
+     - RO
+     - 0
+     - completion records dropped after a completion write error
+   * - 0x2C
+     - ``DROP_COOKIE``
+     - 31:0
+     - RO
+     - 0
+     - cookie of the first dropped record
+
+``DESC_BASE``, ``DESC_SIZE``, ``DESC_CONS``, ``CPL_BASE``, ``CPL_SIZE`` and
+``CPL_PROD`` can be written only while ``ENABLE`` is 0 and the ring has no job
+in flight. Writes to them at other times are ignored. ``DESC_PROD`` and
+``CPL_CONS`` can be written at any time. Indices count entries and wrap from
+SIZE - 1 to 0. A ring is empty when ``DESC_CONS`` equals ``DESC_PROD``, so
+software keeps at most SIZE - 1 descriptors posted. Enabling a ring with a
+SIZE outside 2 to 4096 halts it at once with halt cause ``DESC_INVALID``.
+
+Writing ``ENABLE`` from 0 to 1 clears ``HALTED``, the halt cause,
+``DROP_COUNT`` and ``DROP_COOKIE``. The block clears ``ENABLE`` itself when
+it halts the ring or when an abort completes.
+
+Rings, descriptors and completion records
+-----------------------------------------
+
+Descriptor r.i lies at ``DESC_BASE`` + 32 i. The block fetches a descriptor
+when its ring is enabled, not empty, not halted, not aborting, the global
+``HALT`` is 0, fewer than four jobs are in flight, and the completion ring
+has room for one more record than the ring has jobs in flight (room is
+``CPL_SIZE`` - 1 - ((``CPL_PROD`` - ``CPL_CONS``) mod ``CPL_SIZE``)). Among
+rings that can fetch, the lowest ring number wins at every fetch (strict
+priority). A fetched descriptor is accepted, and ``DESC_CONS`` advanced, when
+its two beats have arrived. From then on the job is in flight and completes
+exactly once.
+
+.. list-table:: Descriptor (32 bytes, little-endian 32-bit words)
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 7:0
+     - ``OPCODE``
+     - 1 DECODE, 2 ENCODE, 3 LOAD_PROFILE, others invalid
+   * - 0
+     - 9:8
+     - ``SLOT``
+     - profile slot
+   * - 0
+     - 16
+     - ``HARQ_IN``
+     - DECODE: combine with the HARQ buffer
+   * - 0
+     - 17
+     - ``HARQ_OUT``
+     - DECODE: write the combined channel indices to the HARQ buffer
+   * - 0
+     - 29:24
+     - ``MAX_ITER``
+     - DECODE: iteration limit, 1 to 32
+   * - 1
+     - 31:0
+     - ``COOKIE``
+     - returned in the completion record
+   * - 2
+     - 15:0
+     - ``E``
+     - DECODE and ENCODE: symbols in the transmission, 1 to 8192
+   * - 2
+     - 31:16
+     - ``K0``
+     - DECODE and ENCODE: start offset in the circular buffer, below T
+   * - 3
+     - 15:0
+     - ``S``
+     - DECODE and ENCODE: shortened symbols, below K
+   * - 3
+     - 31:16
+     - ``P``
+     - DECODE and ENCODE: punctured tail symbols, at most N - K
+   * - 4
+     - 31:0
+     - ``SRC``
+     - samples (DECODE), information (ENCODE), profile image (LOAD_PROFILE)
+   * - 5
+     - 31:0
+     - ``DST``
+     - result (DECODE), transmission (ENCODE)
+   * - 6
+     - 31:0
+     - ``HARQ``
+     - HARQ buffer (DECODE with ``HARQ_IN`` or ``HARQ_OUT``)
+   * - 7
+     - 31:0
+     - reserved
+     - ignored
+
+Unused fields of an opcode are ignored. Bits not listed are reserved and
+ignored.
+
+A completion record is 16 bytes at ``CPL_BASE`` + 16 ``CPL_PROD``. The block
+writes it, waits for its write response, and only then advances
+``CPL_PROD`` and sets the ring's completion interrupt bit. Records of one ring
+are written in the order in which the ring's descriptors were accepted.
+
+.. list-table:: Completion record (16 bytes, little-endian 32-bit words)
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 31:0
+     - ``COOKIE``
+     - the descriptor's cookie (0 after a descriptor fetch error)
+   * - 1
+     - 7:0
+     - ``STATUS``
+     - status code
+   * - 1
+     - 15:8
+     - ``ITERATIONS``
+     - DECODE: iterations run (see Decoding), else 0
+   * - 1
+     - 23:16
+     - ``OPCODE``
+     - the descriptor's opcode (0 after a descriptor fetch error)
+   * - 2
+     - 15:0
+     - ``SYNDROME_WEIGHT``
+     - DECODE: checks with a nonzero syndrome in the delivered decisions
+   * - 2
+     - 31:16
+     - ``DESC_INDEX``
+     - the descriptor's index in its ring
+   * - 3
+     - 23:0
+     - ``CRC``
+     - DECODE with CRC: the CRC field received in the decoded information
+   * - 3
+     - 24
+     - ``CRC_CHECKED``
+     - DECODE: a CRC was checked
+   * - 3
+     - 25
+     - ``CRC_OK``
+     - DECODE: the CRC matched
+
+Fields that do not apply are 0.
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - code
+     - name
+     - meaning
+   * - 0
+     - ``OK``
+     - job done; for DECODE a zero syndrome and a passed or absent CRC
+   * - 1
+     - ``NOT_CONVERGED``
+     - DECODE: the syndrome was nonzero after ``MAX_ITER`` iterations
+   * - 2
+     - ``CRC_FAIL``
+     - DECODE: zero syndrome, CRC mismatch
+   * - 3
+     - ``DESC_INVALID``
+     - bad opcode or fields, nothing processed
+   * - 4
+     - ``PROFILE_INVALID``
+     - slot invalid with no load pending, or its pending load was refused
+   * - 5
+     - ``PROFILE_REFUSED``
+     - LOAD_PROFILE: the image broke a validation rule, the slot is invalid
+   * - 6
+     - ``DMA_READ_ERR``
+     - SLVERR or DECERR on one of the job's reads
+   * - 7
+     - ``DMA_WRITE_ERR``
+     - SLVERR or DECERR on one of the job's writes
+   * - 8
+     - ``DESC_FETCH_ERR``
+     - SLVERR or DECERR on the descriptor fetch, the ring halts
+   * - 9
+     - ``ABORTED``
+     - the ring was aborted while the job was in flight
+
+A DECODE or ENCODE job is ``DESC_INVALID`` when any of these holds, checked
+against the slot's profile at dispatch: ``MAX_ITER`` outside 1 to 32 (DECODE
+only), ``E`` outside 1 to 8192, ``S`` ≥ K, ``P`` > N - K, T = 0, ``K0`` ≥ T,
+or, for DECODE with a CRC profile, (K - ``S``) m ≤ L where L is the CRC
+length. These checks need a valid profile, so ``PROFILE_INVALID`` is decided
+first.
+
+Jobs and ordering
+-----------------
+
+At most four jobs are in flight at once over all rings. Decode jobs pass in
+acceptance order through the frontend, the decoder and the output stage.
+Encode jobs and profile loads run in their own units beside them, each in
+acceptance order. Completion order across rings is free. Within a ring it is
+acceptance order, whatever order the units finish in.
+
+Profile loads are ordered by acceptance:
+
+* A LOAD_PROFILE for slot s is not accepted (the ring waits at that
+  descriptor) while slot s has a load pending or a held job. This keeps at
+  most one pending load per slot.
+* Accepting it sets the slot's load-pending flag. The load starts once every
+  job on slot s accepted before it has completed. Jobs on slot s accepted
+  while the load is pending are held: they count as in flight but do nothing
+  until the load ends. Other jobs and rings go on.
+* While the load is pending and has not started, the jobs accepted before it
+  keep using the slot's current profile and tables, including table reloads
+  for later phases.
+* When the load ends the flag clears. After a completed load the slot is
+  valid with a new generation and the held jobs run on the new profile. After
+  a refused or failed load the slot is invalid and the held jobs complete
+  with ``PROFILE_INVALID``.
+* A DECODE or ENCODE on a slot that is invalid with no load pending completes
+  with ``PROFILE_INVALID`` and nothing is processed.
+
+HARQ reads wait for HARQ writes: a job's HARQ buffer read is issued only
+after the write responses of every HARQ write of earlier decode jobs have
+returned, so back-to-back transmissions of one codeword combine correctly
+whatever the memory's read and write ordering. No other ordering exists
+between the buffers of different jobs. Software must not let a job read a
+buffer that an earlier job in flight writes, except through this HARQ rule.
+
+Codes and profiles
+------------------
+
+A code has a base matrix of Mb rows and Nb columns over GF(2^m) with Z x Z
+circulants. N = Nb Z symbols, K = (Nb - Mb) Z information symbols in
+columns 0 to Nb - Mb - 1, and parity in the last Mb columns. Symbol v = j Z +
+z lies in base column j. A circulant (r, j, s, h) connects check r Z + z to
+symbol j Z + ((z + s) mod Z) with label h, for z = 0 to Z - 1. A codeword c
+satisfies, for every check, the sum of h times c over its edges equal to 0.
+
+GF(2^m) elements are m-bit integers in the polynomial basis with the
+primitive polynomials x^2 + x + 1, x^3 + x + 1 and x^4 + x + 1. Bit b of a
+symbol is the coefficient of x^b.
+
+Parity column Nb - Mb + j (j = 0 to Mb - 1) has exactly two circulants, both
+with shift 0: one in row j (label d_j) and one in row (j + 1) mod Mb (label
+l_j). The product of the l_j divided by the product of the d_j must not be 1,
+so the parity part is solvable.
+
+Profile image
+~~~~~~~~~~~~~
+
+LOAD_PROFILE reads a profile image of 256 + 32 (4 W_PH + W_FE) bytes from
+``SRC``, where W_PH and W_FE are the phase image and frontend image sizes in
+256-bit words (below). Multi-byte fields are little-endian.
+
+.. list-table:: Profile image header (first 256 bytes)
+   :header-rows: 1
+
+   * - bytes
+     - field
+     - rule
+   * - 0
+     - magic 0x4B
+     - must match
+   * - 1
+     - version 1
+     - must match
+   * - 2
+     - m
+     - 2, 3 or 4
+   * - 3
+     - Z
+     - 16 to 128, a multiple of 16 and of ``LANES``
+   * - 4
+     - Mb
+     - 2 to 8
+   * - 5
+     - Nb
+     - Mb + 1 to 16
+   * - 6
+     - C, circulant count
+     - 1 to 48, and C Z at most ``EDGES``
+   * - 7
+     - CRC type
+     - 0 none, 1 CRC-16, 2 CRC-24
+   * - 8 to 11
+     - phase start, one byte per phase 0 to 3
+     - phase 0 starts at 1, each start at least the one before
+   * - 12
+     - erasure index
+     - below 64
+   * - 13
+     - known-zero index
+     - below 64
+   * - 14 to 15
+     - puncture mask, bit j for base column j
+     - bits at Nb and above are 0
+   * - 16 to 207
+     - row-order list, 48 entries of 4 bytes: row, column, shift, label
+     - first C entries used, the rest ignored
+   * - 208 to 255
+     - column-order list, 48 entries of 1 byte: index into the row-order list
+     - first C entries used, the rest ignored
+
+The row-order list gives every circulant once, with the circulants of a row
+contiguous. Rows may come in any order. The column-order list is a
+permutation of 0 to C - 1 with the circulants of a column contiguous. The
+list orders fix the edge order inside every check and every variable node
+(see Decoding). The table designer lists rows and columns in non-decreasing
+degree order, and the block also accepts any other order.
+
+The load refuses the image, with ``PROFILE_REFUSED``, when any rule in the
+table above fails, or when:
+
+* an entry's row is at least Mb, its column at least Nb, its shift at least
+  Z, or its label 0 or at least 2^m;
+* two entries have the same row and column;
+* a row's circulants are not contiguous in the row-order list, or a row has
+  fewer than 4 or more than 12;
+* the column-order list is not a permutation, or a column's circulants are
+  not contiguous in it;
+* an information column has a degree other than 2 or 3, or a base column
+  has none;
+* a parity column breaks the rule above (rows, shifts or label ratio).
+
+After the header come the four phase images, phase 0 first, and then the
+frontend image, each a whole number of 256-bit words. A 256-bit word is two
+16-byte beats, low beat first, and bit b of a word is bit b mod 8 of byte
+b / 8.
+
+Phase table image
+~~~~~~~~~~~~~~~~~
+
+A phase image holds seven tables, each starting on a word boundary and padded
+to a whole word, in the order below. With W = ``MSG_W``, entry i of a table of
+width w occupies bits i w to i w + w - 1 of the table's bit string.
+
+.. list-table:: Phase image tables
+   :header-rows: 1
+
+   * - table
+     - index
+     - entry width
+     - words at W = 4 / 5 / 6
+   * - ``CN_MUL``
+     - label × 2^W + message
+     - W
+     - 4 / 10 / 24
+   * - ``CN_CONV``
+     - a × 2^W + b
+     - W
+     - 4 / 20 / 96
+   * - ``CN_INV``
+     - label × 2^W + product
+     - W
+     - 4 / 10 / 24
+   * - ``CH2MSG``
+     - channel index
+     - W
+     - 1 / 2 / 2
+   * - ``VN_A``
+     - channel index × 2^W + message
+     - W
+     - 16 / 40 / 96
+   * - ``VN_B``
+     - a × 2^W + message
+     - W
+     - 4 / 20 / 96
+   * - ``VN_DEC``
+     - a × 2^W + message
+     - 4
+     - 4 / 16 / 64
+   * - total W_PH
+     -
+     -
+     - 37 / 118 / 402
+
+Labels index the tables by their value (1 to 2^m - 1), so a table has 16 label
+rows whatever m is.
+
+Frontend table image
+~~~~~~~~~~~~~~~~~~~~
+
+The frontend image (W_FE = 150 words) holds four tables of 6-bit entries, in
+this order: ``T1`` indexed by s0 × 16 + s1 (6 words), ``T2`` indexed by
+index × 16 + sample (24 words), ``T3`` with the same index (24 words), and
+``COMB`` indexed by a × 64 + b (96 words).
+
+Decoding
+--------
+
+Channel indices
+~~~~~~~~~~~~~~~
+
+Samples are 4-bit codes. Symbol i of a transmission has m samples, s_b for
+symbol bit b. The channel index of a received symbol is ``T1[s0, s1]`` for
+m = 2, ``T2[T1[s0, s1], s2]`` for m = 3 and ``T3[T2[T1[s0, s1], s2], s3]``
+for m = 4.
+
+Rate matching
+~~~~~~~~~~~~~
+
+Rate matching is the same for both directions. The shortened symbols are the
+last ``S`` information symbols, K - S to K - 1. The punctured symbols are the
+symbols of columns set in the puncture mask and the last ``P`` symbols, N - P
+to N - 1, leaving out shortened ones. The remaining T symbols, in increasing
+symbol order, form the circular buffer B[0] to B[T - 1]. A transmission is
+the sequence B[(K0 + i) mod T] for i = 0 to E - 1, so a symbol can appear
+several times when E exceeds T.
+
+The decoder starts every symbol at the erasure index, or with ``HARQ_IN`` at
+its byte in the HARQ buffer. Shortened symbols are set to the known-zero
+index and stay there. Then, for i = 0 to E - 1 in order, with x the channel
+index of symbol i of the transmission and v its codeword symbol, the stored
+value y of v becomes x at the first occurrence of v in the transmission when
+``HARQ_IN`` is 0, and ``COMB[y, x]`` otherwise.
+
+With ``HARQ_OUT`` the final N channel indices are written to the HARQ buffer,
+one byte per symbol (bits 5:0, bits 7:6 zero), N bytes at ``HARQ``. With
+``HARQ_IN`` the same layout is read, bits 7:6 ignored.
+
+Iterations
+~~~~~~~~~~
+
+The decoder uses flooding. Iteration k (1 to ``MAX_ITER``) is a check-node
+pass and then a variable-node pass, both with the tables of phase p(k), the
+largest p whose start is at most k.
+
+Check-node pass. For check (r, z) let its edges be the circulants of row r in
+row-order list order, k = 0 to d - 1, with labels h_k, and let y_k be the
+message on edge k: ``CH2MSG[ch(v_k)]`` in iteration 1 and the
+variable-to-check message of iteration k - 1 otherwise. Then, with all table
+arguments as in the index column above::
+
+    t_k  = CN_MUL[h_k, y_k]
+    f_0  = t_0,       f_k = CN_CONV[f_(k-1), t_k]
+    b_(d-1) = t_(d-1), b_k = CN_CONV[t_k, b_(k+1)]
+    c_0  = b_1,       c_(d-1) = f_(d-2),   c_k = CN_CONV[f_(k-1), b_(k+1)]
+    check-to-variable message on edge k = CN_INV[h_k, c_k]
+
+In iterations 2 and up the pass also computes, for every check, the sum over
+its edges of h_k times the decision of v_k from the previous variable-node
+pass. When every sum is zero the decoder stops after this pass and delivers
+those decisions, with ``ITERATIONS`` = k.
+
+Variable-node pass. For symbol v with channel index x let its edges be the
+circulants of its column in column-order list order, with check-to-variable
+messages y_0, y_1 and, for degree 3, y_2::
+
+    degree 2:  out_0 = VN_A[x, y_1]   out_1 = VN_A[x, y_0]
+    degree 3:  a_0 = VN_A[x, y_0]     a_1 = VN_A[x, y_1]
+               out_0 = VN_B[a_1, y_2] out_1 = VN_B[a_0, y_2] out_2 = VN_B[a_0, y_1]
+    decision  = VN_DEC[out_0, y_0]
+
+and out_k is the variable-to-check message on edge k.
+
+After the variable-node pass of the last allowed iteration a final check
+computes the syndrome of its decisions without running the tables. The job
+then ends with ``ITERATIONS`` = ``MAX_ITER``, converged when the syndrome is
+zero. ``SYNDROME_WEIGHT`` counts the checks with a nonzero sum in the
+delivered decisions, so it is 0 for a converged decode.
+
+Results
+~~~~~~~
+
+The result of a decode is the K - S unshortened information symbols of the
+delivered decisions, packed m bits each into a bit stream (symbol i in bits
+i m to i m + m - 1, bit j of the stream is bit j mod 8 of byte j / 8),
+written to ``DST`` as ceil((K - S) m / 8) bytes. Unused bits of the last byte
+are 0. Bytes past the end are not written. A result is written for OK,
+NOT_CONVERGED and CRC_FAIL.
+
+With a CRC profile of length L (16 or 24) the last L bits of the result
+stream hold the CRC, most significant bit first, and the CRC covers the bits
+before it in stream order. The CRC register starts at 0 with no final
+inversion and no reflection, with the polynomials 0x1021 (CRC-16) and
+0x864CFB (CRC-24). ``CRC`` in the record is the received field, and
+``CRC_OK`` says whether it equals the CRC computed over the decoded
+information.
+
+Encoding
+~~~~~~~~
+
+ENCODE reads K - S information symbols from ``SRC`` in the result packing,
+sets the shortened symbols to zero, computes the parity so that every check
+sums to zero, and writes the E symbols of the transmission to ``DST`` in the
+same packing (ceil(E m / 8) bytes).
+
+Sample buffer
+~~~~~~~~~~~~~
+
+A decode reads E m samples from ``SRC``, two to a byte, low nibble first, in
+transmission order (symbol i's sample s_b is sample i m + b).
+ceil(E m / 32) beats are read.
+
+Activity counters
+-----------------
+
+``CN_ACTIVE`` adds, every cycle, the number of check-node lanes whose
+datapath enable is high, and ``VN_ACTIVE`` the same for variable-node lanes.
+A lane's datapath enable is the OR of the enables of its message and chain
+registers. ``SYN_ACTIVE`` counts the syndrome accumulators' enabled
+lane-cycles. ``TABLE_LOADS`` counts phase images written into a lane table
+bank. The counters wrap at 2^32.
+
+For a run of decodes of the default profile, ``CN_ACTIVE`` must stay within
+1.05 × (edges of the code) × (iterations run), and ``VN_ACTIVE`` the same.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bit r is set when a completion record of ring r has been
+written. Bit 4 + r is set when ring r halts (descriptor fetch error,
+completion write error, or a SIZE out of range). Bit 8 is set when
+``STATUS.IDLE`` rises while ``HALT`` is 1. ``irq`` is the OR of the bits that
+are also set in ``IRQ_ENABLE``.
+
+Errors
+------
+
+.. list-table:: Error outcomes
+   :header-rows: 1
+
+   * - condition
+     - outcome
+   * - SLVERR or DECERR on a read of a job (samples, HARQ, information,
+       profile image)
+     - the job completes with ``DMA_READ_ERR``; its remaining reads drain and
+       nothing more is written for it; later jobs go on. A failed profile
+       load leaves the slot invalid
+   * - SLVERR or DECERR on a data write of a job (result, transmission,
+       HARQ)
+     - the job completes with ``DMA_WRITE_ERR`` once all its write responses
+       have returned
+   * - error on a descriptor fetch
+     - a record with ``DESC_FETCH_ERR`` and cookie 0 is written, the ring
+       halts, ``DESC_CONS`` advances past the descriptor
+   * - error on a completion record write
+     - the ring halts with halt cause ``DMA_WRITE_ERR``; ``CPL_PROD`` does not
+       advance over the record; that job and every later job of the ring
+       still in flight finish, and their records are dropped and counted in
+       ``DROP_COUNT``, with the first one's cookie in ``DROP_COOKIE``
+   * - bad descriptor fields
+     - ``DESC_INVALID``, nothing processed
+
+Abort
+~~~~~
+
+Writing 1 to ``RING_CTRL.ABORT`` stops the ring's fetching and clears
+``ENABLE``. Every job of the ring in flight completes once with ``ABORTED``,
+whatever its unit reports. The units stop such jobs early where they can,
+letting issued bursts finish. ``ABORT`` reads 1 until the last of them has
+completed. Jobs of other rings are not affected. An abort of a LOAD_PROFILE
+that has started leaves its slot invalid and its held jobs complete with
+``PROFILE_INVALID``.
+
+HALT and reset
+--------------
+
+While ``rst_n`` is low the block accepts no transfer on either port and
+issues none. Reset returns every register to its reset value, disables the
+rings, invalidates every profile slot and drops every job in flight. AXI4
+write data carries no ID, so a reset in the middle of a write burst would
+leave the interconnect waiting for beats. The interconnect and the memory
+must therefore be reset together with the block, or the block must first
+reach IDLE:
+
+1. Software sets ``CTRL.HALT``. No descriptor is fetched, no job is
+   dispatched, and the master issues no new AR or AW request.
+2. Bursts already issued finish, with every W beat sent and every response
+   taken.
+3. ``STATUS.IDLE`` then reads 1 (and ``IRQ_STATUS`` bit 8 is set). No burst
+   can start while ``HALT`` stays 1, so the block may now be reset alone.
+
+Clearing ``HALT`` without a reset resumes every job where it stopped. The
+block accepts a register access in the first cycle after ``rst_n`` rises.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - ``DESC_PROD`` written while a descriptor of the ring is being fetched
+     - the fetch completes; the new index is seen at the next fetch decision
+   * - ``ABORT`` written while a job of the ring is completing
+     - if its record has not been written, the record says ``ABORTED``;
+       otherwise the job already completed and is not affected
+   * - ``ABORT`` while a descriptor fetch of the ring is in flight
+     - the fetch completes and the job is accepted and completes with
+       ``ABORTED``
+   * - LOAD_PROFILE and jobs on one slot
+     - as in Jobs and ordering
+   * - completion ring full
+     - the ring fetches nothing until software advances ``CPL_CONS``; other
+       rings go on
+   * - write to a protected ring register while the ring is enabled or has
+       jobs in flight
+     - ignored, ``OKAY`` response
+   * - two rings ready at one fetch decision
+     - the lower ring number is fetched
+   * - ``HALT`` set while a job runs
+     - the job pauses at its next burst and resumes when ``HALT`` clears
+   * - ``COUNTER_CLEAR`` in a cycle in which a counter adds
+     - the counter reads 0 afterwards; that cycle's count is lost
+   * - a symbol repeated in a transmission within a few symbols
+     - every occurrence is combined in order, as specified above
