@@ -1,0 +1,47 @@
+// Derived localparams, included inside a module body after LANES, EDGES and MSG_W
+
+// Message alphabet
+localparam integer MSG_N = 1 << MSG_W;
+localparam integer CH_N = 1 << `KL_CH_W;
+localparam integer LABEL_N = 1 << `KL_LABEL_W;
+
+// Phase image tables, each padded to whole 256-bit words
+localparam integer TBL_MUL_WORDS = (LABEL_N * MSG_N * MSG_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
+localparam integer TBL_CONV_WORDS = (MSG_N * MSG_N * MSG_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
+localparam integer TBL_INV_WORDS = TBL_MUL_WORDS;
+localparam integer TBL_CH2MSG_WORDS = (CH_N * MSG_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
+localparam integer TBL_VNA_WORDS = (CH_N * MSG_N * MSG_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
+localparam integer TBL_VNB_WORDS = TBL_CONV_WORDS;
+localparam integer TBL_DEC_WORDS = (MSG_N * MSG_N * `KL_SYM_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
+
+localparam integer TBL_MUL_BASE = 0;
+localparam integer TBL_CONV_BASE = TBL_MUL_BASE + TBL_MUL_WORDS;
+localparam integer TBL_INV_BASE = TBL_CONV_BASE + TBL_CONV_WORDS;
+localparam integer TBL_CH2MSG_BASE = TBL_INV_BASE + TBL_INV_WORDS;
+localparam integer TBL_VNA_BASE = TBL_CH2MSG_BASE + TBL_CH2MSG_WORDS;
+localparam integer TBL_VNB_BASE = TBL_VNA_BASE + TBL_VNA_WORDS;
+localparam integer TBL_DEC_BASE = TBL_VNB_BASE + TBL_VNB_WORDS;
+localparam integer PH_WORDS = TBL_DEC_BASE + TBL_DEC_WORDS;
+
+// Phase slot in the table store, the next power of two of words
+localparam integer PH_SLOT_WORDS = (PH_WORDS <= 64) ? 64 : (PH_WORDS <= 128) ? 128 :
+    (PH_WORDS <= 256) ? 256 : 512;
+
+// Frontend image tables
+localparam integer FE_T1_WORDS = 6;
+localparam integer FE_T2_WORDS = 24;
+localparam integer FE_T3_WORDS = 24;
+localparam integer FE_COMB_WORDS = 96;
+localparam integer FE_T1_BASE = 0;
+localparam integer FE_T2_BASE = FE_T1_BASE + FE_T1_WORDS;
+localparam integer FE_T3_BASE = FE_T2_BASE + FE_T2_WORDS;
+localparam integer FE_COMB_BASE = FE_T3_BASE + FE_T3_WORDS;
+localparam integer FE_WORDS = FE_COMB_BASE + FE_COMB_WORDS;
+
+// Profile image, in 16-byte beats
+localparam integer PROF_BEATS = `KL_PROF_HDR_BEATS + 2 * (`KL_PHASES * PH_WORDS + FE_WORDS);
+
+// Memory banking, symbol v in bank v mod LANES at word v / LANES
+localparam integer LANE_W = $clog2(LANES);
+localparam integer EDGE_DEPTH = EDGES / LANES;
+localparam integer SYM_DEPTH = `KL_N_MAX / LANES;
