@@ -1,26 +1,32 @@
 `include "kl_defs.vh"
 
+// Result stage of the decode pipeline. For each decoded job we read the
+// information symbols from the decision memory one aligned word a cycle, pack
+// them m bits each into 128-bit beats and write them to the result buffer.
+// The same byte stream feeds a byte-serial CRC; zero bits are prepended so the
+// payload ends on a byte boundary, which leaves an init-0 CRC unchanged.
+// Jobs that arrive with an error status complete without a result write.
 module kl_output #(
-    parameter integer LANES = 16,
-    parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5,
+    parameter integer LANES  = 16,
+    parameter integer EDGES  = 6144,
+    parameter integer MSG_W  = 5,
     parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES)
 ) (
     input wire clk,
     input wire rst_n,
 
     // decoded job from kl_iter_ctl
-    input  wire                     out_job_valid,
-    output wire                     out_job_ready,
-    input  wire [    `KL_TAG_W-1:0] out_job_tag,
-    input  wire [   `KL_RING_W-1:0] out_job_ring,
-    input  wire [   `KL_SLOT_W-1:0] out_job_slot,
-    input  wire [ `KL_STATUS_W-1:0] out_job_status,
-    input  wire [   `KL_ITER_W-1:0] out_job_iterations,
-    input  wire [ `KL_WEIGHT_W-1:0] out_job_weight,
-    input  wire [    `KL_LEN_W-1:0] out_job_s,
-    input  wire [   `KL_ADDR_W-1:0] out_job_dst,
-    input  wire [    `KL_RINGS-1:0] abort_ring,
+    input  wire                    out_job_valid,
+    output wire                    out_job_ready,
+    input  wire [   `KL_TAG_W-1:0] out_job_tag,
+    input  wire [  `KL_RING_W-1:0] out_job_ring,
+    input  wire [  `KL_SLOT_W-1:0] out_job_slot,
+    input  wire [`KL_STATUS_W-1:0] out_job_status,
+    input  wire [  `KL_ITER_W-1:0] out_job_iterations,
+    input  wire [`KL_WEIGHT_W-1:0] out_job_weight,
+    input  wire [   `KL_LEN_W-1:0] out_job_s,
+    input  wire [  `KL_ADDR_W-1:0] out_job_dst,
+    input  wire [   `KL_RINGS-1:0] abort_ring,
 
     // decision memory, aligned words, data one cycle after enable
     output wire                       dec_rd_en,
@@ -29,10 +35,10 @@ module kl_output #(
     output wire                       dec_release_valid,
 
     // profile records
-    input wire [   `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
-    input wire [      `KL_SLOTS*`KL_Z_W-1:0] prof_z,
-    input wire [     `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
-    input wire [     `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
+    input wire [    `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
+    input wire [       `KL_SLOTS*`KL_Z_W-1:0] prof_z,
+    input wire [      `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    input wire [      `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
     input wire [`KL_SLOTS*`KL_CRC_TYPE_W-1:0] prof_crc,
 
     // result write
@@ -48,19 +54,537 @@ module kl_output #(
     input  wire                  m_res_wdone_err,
 
     // completion to kl_regs_jobq
-    output wire                     done_valid,
-    input  wire                     done_ready,
-    output wire [    `KL_TAG_W-1:0] done_tag,
-    output wire [ `KL_STATUS_W-1:0] done_status,
-    output wire [   `KL_ITER_W-1:0] done_iterations,
-    output wire [ `KL_WEIGHT_W-1:0] done_weight,
-    output wire [    `KL_CRC_W-1:0] done_crc,
-    output wire                     done_crc_checked,
-    output wire                     done_crc_ok,
+    output wire                    done_valid,
+    input  wire                    done_ready,
+    output wire [   `KL_TAG_W-1:0] done_tag,
+    output wire [`KL_STATUS_W-1:0] done_status,
+    output wire [  `KL_ITER_W-1:0] done_iterations,
+    output wire [`KL_WEIGHT_W-1:0] done_weight,
+    output wire [   `KL_CRC_W-1:0] done_crc,
+    output wire                    done_crc_checked,
+    output wire                    done_crc_ok,
 
     output wire busy
 );
 
   `include "kl_params.vh"
+
+  localparam integer PACK_MAX = 4 * LANES;
+  localparam integer ACC_W = 2 * `KL_AXI_DW;
+  localparam integer BITS_W = 14;
+  localparam integer WORDS_W = SYM_AW + 1;
+  localparam integer BEATS_W = 8;
+  localparam integer FILL_W = 8;
+  localparam integer FIFO_DEPTH = 4;
+  localparam integer FIFO_CNT_W = $clog2(FIFO_DEPTH) + 1;
+  localparam integer ROOM_MAX_INT = FIFO_DEPTH - 3;
+  localparam integer LANES_M1_INT = LANES - 1;
+  localparam integer WIDTH_M2_INT = 2 * LANES;
+  localparam integer WIDTH_M3_INT = 3 * LANES;
+  localparam integer WIDTH_M4_INT = 4 * LANES;
+  localparam [FIFO_CNT_W-1:0] ROOM_MAX = ROOM_MAX_INT[FIFO_CNT_W-1:0];
+  localparam [BITS_W-1:0] LANES_M1 = LANES_M1_INT[BITS_W-1:0];
+  localparam [7:0] WIDTH_M2 = WIDTH_M2_INT[7:0];
+  localparam [7:0] WIDTH_M3 = WIDTH_M3_INT[7:0];
+  localparam [7:0] WIDTH_M4 = WIDTH_M4_INT[7:0];
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SETUP = 3'd1;
+  localparam [2:0] ST_STREAM = 3'd2;
+  localparam [2:0] ST_DRAIN = 3'd3;
+  localparam [2:0] ST_DONE = 3'd4;
+
+  localparam [`KL_CRC_TYPE_W-1:0] CRC_NONE = 2'd0;
+  localparam [`KL_CRC_TYPE_W-1:0] CRC_16 = 2'd1;
+  localparam [23:0] POLY_16 = 24'h001021;
+  localparam [23:0] POLY_24 = 24'h864CFB;
+
+  // Job registers
+  reg  [               2:0] state_reg;
+  reg  [               2:0] state_next;
+  reg  [     `KL_TAG_W-1:0] tag_reg;
+  reg  [  `KL_STATUS_W-1:0] status_reg;
+  reg  [    `KL_ITER_W-1:0] iterations_reg;
+  reg  [  `KL_WEIGHT_W-1:0] weight_reg;
+  reg  [    `KL_ADDR_W-1:0] dst_reg;
+  reg  [     `KL_LEN_W-1:0] s_reg;
+  reg  [    `KL_GF_M_W-1:0] gf_m_reg;
+  reg  [`KL_CRC_TYPE_W-1:0] crc_type_reg;
+  reg  [        BITS_W-1:0] info_syms_reg;
+  reg  [        BITS_W-1:0] total_bits_reg;
+  reg  [       BEATS_W-1:0] beats_reg;
+  reg  [       WORDS_W-1:0] words_reg;
+  reg  [               4:0] last_bytes_reg;
+  reg  [               2:0] pad_reg;
+  reg  [        BITS_W-1:0] crc_bytes_reg;
+  reg                       wreq_sent_reg;
+  reg                       wdone_seen_reg;
+  reg                       werr_reg;
+  reg  [      `KL_NB_W-1:0] job_nb_reg;
+  reg  [      `KL_MB_W-1:0] job_mb_reg;
+  reg  [       `KL_Z_W-1:0] job_z_reg;
+  reg  [               1:0] setup_step_reg;
+
+  wire                      accept_job;
+  wire                      error_job;
+  wire [    `KL_GF_M_W-1:0] job_gf_m;
+  wire [       `KL_Z_W-1:0] job_z;
+  wire [      `KL_MB_W-1:0] job_mb;
+  wire [      `KL_NB_W-1:0] job_nb;
+  wire [`KL_CRC_TYPE_W-1:0] job_crc;
+
+  assign job_gf_m = prof_gf_m[out_job_slot*`KL_GF_M_W+:`KL_GF_M_W];
+  assign job_z = prof_z[out_job_slot*`KL_Z_W+:`KL_Z_W];
+  assign job_mb = prof_mb[out_job_slot*`KL_MB_W+:`KL_MB_W];
+  assign job_nb = prof_nb[out_job_slot*`KL_NB_W+:`KL_NB_W];
+  assign job_crc = prof_crc[out_job_slot*`KL_CRC_TYPE_W+:`KL_CRC_TYPE_W];
+
+  assign out_job_ready = (state_reg == ST_IDLE);
+  assign accept_job = out_job_valid & out_job_ready;
+  assign error_job = (out_job_status != `KL_ST_OK) && (out_job_status != `KL_ST_NOT_CONVERGED);
+
+  // Job sizes, one cycle after acceptance
+  wire [  BITS_W-1:0] k_syms;
+  wire [  BITS_W-1:0] sym_bits;
+  wire [  BITS_W-1:0] payload_bits;
+  wire [  BITS_W-1:0] total_bytes;
+
+  wire [`KL_NB_W-1:0] info_cols;
+
+  assign info_cols = job_nb_reg - {1'b0, job_mb_reg};
+  assign k_syms = {{(BITS_W - `KL_NB_W) {1'b0}}, info_cols} * {{(BITS_W - `KL_Z_W) {1'b0}}, job_z_reg};
+  assign sym_bits = (gf_m_reg == 3'd2) ? {info_syms_reg[BITS_W-2:0], 1'b0} :
+                    (gf_m_reg == 3'd3) ? ({info_syms_reg[BITS_W-2:0], 1'b0} + info_syms_reg) :
+                                          {info_syms_reg[BITS_W-3:0], 2'b00};
+  assign payload_bits = total_bits_reg - ((crc_type_reg == CRC_16) ? 14'd16 : 14'd24);
+  assign total_bytes = (total_bits_reg + 14'd7) >> 3;
+
+  wire [BITS_W-1:0] beats_calc;
+  wire [BITS_W-1:0] words_calc;
+  wire [`KL_LEN_W-1:0] info_calc;
+
+  assign beats_calc = (total_bits_reg + 14'd127) >> 7;
+  assign words_calc = (info_syms_reg + LANES_M1) >> LANE_W;
+  assign info_calc  = {{(`KL_LEN_W - BITS_W) {1'b0}}, k_syms} - s_reg;
+
+
+  always @(posedge clk) begin
+    if (accept_job) begin
+      tag_reg        <= out_job_tag;
+      status_reg     <= out_job_status;
+      iterations_reg <= out_job_iterations;
+      weight_reg     <= out_job_weight;
+      dst_reg        <= out_job_dst;
+      s_reg          <= out_job_s;
+      gf_m_reg       <= job_gf_m;
+      crc_type_reg   <= job_crc;
+      job_nb_reg     <= job_nb;
+      job_mb_reg     <= job_mb;
+      job_z_reg      <= job_z;
+    end
+  end
+
+  // Size pipeline: information symbols, then bits, then beats and pad
+  always @(posedge clk) begin
+    if (state_reg == ST_SETUP) begin
+      case (setup_step_reg)
+        2'd0: info_syms_reg <= info_calc[BITS_W-1:0];
+        2'd1: total_bits_reg <= sym_bits;
+        default: begin
+          beats_reg      <= beats_calc[BEATS_W-1:0];
+          words_reg      <= words_calc[WORDS_W-1:0];
+          last_bytes_reg <= total_bytes[3:0] == 4'd0 ? 5'd16 : {1'b0, total_bytes[3:0]};
+          pad_reg        <= 3'd0 - payload_bits[2:0];
+          crc_bytes_reg  <= total_bytes;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      setup_step_reg <= 2'd0;
+    end else if (state_reg == ST_SETUP) begin
+      setup_step_reg <= setup_step_reg + 2'd1;
+    end else begin
+      setup_step_reg <= 2'd0;
+    end
+  end
+
+  // Decision reads
+  reg  [   WORDS_W-1:0] read_word_reg;
+  reg                   read_valid_reg;
+  reg  [   WORDS_W-1:0] pack_word_reg;
+  reg                   release_reg;
+  wire                  reads_done;
+  wire                  room;
+  wire                  issue_read;
+  wire [FIFO_CNT_W-1:0] beat_count;
+  wire [FIFO_CNT_W-1:0] crc_count;
+  wire                  crc_on;
+
+  assign crc_on = (crc_type_reg != CRC_NONE);
+  assign reads_done = (read_word_reg == words_reg);
+
+  // A word yields at most one beat, so two free entries cover the word in the
+  // read stage and the one being packed.
+  assign room = (beat_count <= ROOM_MAX) && (!crc_on || (crc_count <= ROOM_MAX));
+  assign issue_read = (state_reg == ST_STREAM) && !reads_done && room;
+
+  assign dec_rd_en = issue_read;
+  assign dec_rd_addr = read_word_reg[SYM_AW-1:0];
+  assign dec_release_valid = release_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_word_reg  <= {WORDS_W{1'b0}};
+      read_valid_reg <= 1'b0;
+      pack_word_reg  <= {WORDS_W{1'b0}};
+      release_reg    <= 1'b0;
+    end else begin
+      read_valid_reg <= issue_read;
+      release_reg    <= 1'b0;
+      if (state_reg == ST_SETUP) begin
+        read_word_reg <= {WORDS_W{1'b0}};
+        pack_word_reg <= {WORDS_W{1'b0}};
+      end else if (issue_read) begin
+        read_word_reg <= read_word_reg + 1'b1;
+      end
+      if (read_valid_reg) begin
+        pack_word_reg <= pack_word_reg + 1'b1;
+      end
+      if (accept_job && error_job) begin
+        release_reg <= 1'b1;
+      end else if (read_valid_reg && (pack_word_reg + 1'b1 == words_reg)) begin
+        release_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Symbol packing, m bits each, symbols past the end cleared
+  reg     [PACK_MAX-1:0] packed_bits;
+  reg     [         7:0] packed_width;
+  wire    [  BITS_W-1:0] word_first_sym;
+  integer                lane;
+
+  assign word_first_sym = {{(BITS_W - WORDS_W - LANE_W) {1'b0}}, pack_word_reg, {LANE_W{1'b0}}};
+
+  always @(*) begin
+    packed_bits = {PACK_MAX{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (word_first_sym + lane[BITS_W-1:0] < info_syms_reg) begin
+        case (gf_m_reg)
+          3'd2: packed_bits[lane*2+:2] = dec_rd_data[lane*`KL_SYM_W+:2];
+          3'd3: packed_bits[lane*3+:3] = dec_rd_data[lane*`KL_SYM_W+:3];
+          default: packed_bits[lane*4+:4] = dec_rd_data[lane*`KL_SYM_W+:4];
+        endcase
+      end
+    end
+    packed_width = (gf_m_reg == 3'd2) ? WIDTH_M2 : (gf_m_reg == 3'd3) ? WIDTH_M3 : WIDTH_M4;
+  end
+
+  // Beat assembly
+  reg  [     ACC_W-1:0] acc_reg;
+  reg  [    FILL_W-1:0] fill_reg;
+  reg  [   BEATS_W-1:0] beats_out_reg;
+  wire [     ACC_W-1:0] acc_merged;
+  wire [      FILL_W:0] fill_sum;
+  wire [      FILL_W:0] fill_wrap;
+  wire                  beat_full;
+  wire                  flush;
+  wire                  push_beat;
+  wire [`KL_AXI_DW-1:0] push_data;
+  wire                  beats_left;
+
+  assign acc_merged = acc_reg | ({{(ACC_W - PACK_MAX) {1'b0}}, packed_bits} << fill_reg);
+  assign fill_sum = fill_reg + packed_width;
+  assign fill_wrap = fill_sum - 9'd128;
+  assign beats_left = (beats_out_reg != beats_reg);
+  assign beat_full = read_valid_reg && (fill_sum >= `KL_AXI_DW) && beats_left;
+  assign flush = (state_reg == ST_STREAM) && reads_done && !read_valid_reg && beats_left &&
+                 !beat_full;
+  assign push_beat = beat_full || flush;
+  assign push_data = beat_full ? acc_merged[`KL_AXI_DW-1:0] : acc_reg[`KL_AXI_DW-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_reg       <= {ACC_W{1'b0}};
+      fill_reg      <= {FILL_W{1'b0}};
+      beats_out_reg <= {BEATS_W{1'b0}};
+    end else if (state_reg == ST_SETUP) begin
+      acc_reg       <= {ACC_W{1'b0}};
+      fill_reg      <= {FILL_W{1'b0}};
+      beats_out_reg <= {BEATS_W{1'b0}};
+    end else if (read_valid_reg) begin
+      if (beat_full) begin
+        acc_reg  <= acc_merged >> `KL_AXI_DW;
+        fill_reg <= fill_wrap[FILL_W-1:0];
+      end else begin
+        acc_reg  <= acc_merged;
+        fill_reg <= fill_sum[FILL_W-1:0];
+      end
+      if (beat_full) begin
+        beats_out_reg <= beats_out_reg + 1'b1;
+      end
+    end else if (flush) begin
+      acc_reg       <= {ACC_W{1'b0}};
+      fill_reg      <= {FILL_W{1'b0}};
+      beats_out_reg <= beats_out_reg + 1'b1;
+    end
+  end
+
+  // Beat FIFO to the DMA
+  wire                  beat_fifo_ready;
+  wire                  beat_out_valid;
+  wire [`KL_AXI_DW-1:0] beat_out_data;
+  reg  [   BEATS_W-1:0] beats_sent_reg;
+
+  kl_fifo #(
+      .WIDTH(`KL_AXI_DW),
+      .DEPTH(FIFO_DEPTH)
+  ) u_beat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(push_beat),
+      .s_ready(beat_fifo_ready),
+      .s_data (push_data),
+      .m_valid(beat_out_valid),
+      .m_ready(m_res_wdata_ready),
+      .m_data (beat_out_data),
+      .count  (beat_count)
+  );
+
+  assign m_res_wdata_valid = beat_out_valid;
+  assign m_res_wdata = beat_out_data;
+  assign m_res_wstrb = (beats_sent_reg + 1'b1 == beats_reg) ?
+      ({`KL_AXI_SW{1'b1}} >> (5'd16 - last_bytes_reg)) : {`KL_AXI_SW{1'b1}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_sent_reg <= {BEATS_W{1'b0}};
+    end else if (state_reg == ST_SETUP) begin
+      beats_sent_reg <= {BEATS_W{1'b0}};
+    end else if (m_res_wdata_valid && m_res_wdata_ready) begin
+      beats_sent_reg <= beats_sent_reg + 1'b1;
+    end
+  end
+
+  // Result write request
+  assign m_res_wreq_valid = (state_reg == ST_STREAM) && !wreq_sent_reg;
+  assign m_res_wreq_addr  = dst_reg;
+  assign m_res_wreq_beats = {{(`KL_LEN_W - BEATS_W) {1'b0}}, beats_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wreq_sent_reg  <= 1'b0;
+      wdone_seen_reg <= 1'b0;
+      werr_reg       <= 1'b0;
+    end else if (state_reg == ST_SETUP) begin
+      wreq_sent_reg  <= 1'b0;
+      wdone_seen_reg <= 1'b0;
+      werr_reg       <= 1'b0;
+    end else begin
+      if (m_res_wreq_valid && m_res_wreq_ready) begin
+        wreq_sent_reg <= 1'b1;
+      end
+      if (m_res_wdone_valid) begin
+        wdone_seen_reg <= 1'b1;
+        werr_reg       <= m_res_wdone_err;
+      end
+    end
+  end
+
+  // CRC byte stream
+  wire                  crc_fifo_ready;
+  wire                  crc_beat_valid;
+  wire [`KL_AXI_DW-1:0] crc_beat;
+  reg  [           3:0] byte_index_reg;
+  reg  [    BITS_W-1:0] bytes_seen_reg;
+  reg  [           7:0] prev_byte_reg;
+  reg  [          23:0] crc_reg;
+  reg  [          23:0] rx_reg;
+  wire                  take_byte;
+  wire                  crc_beat_pop;
+  wire [           7:0] cur_byte;
+  wire [           7:0] virtual_byte;
+  wire [    BITS_W-1:0] crc_payload_bytes;
+  wire                  crc_done;
+
+  kl_fifo #(
+      .WIDTH(`KL_AXI_DW),
+      .DEPTH(FIFO_DEPTH)
+  ) u_crc_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(push_beat && crc_on),
+      .s_ready(crc_fifo_ready),
+      .s_data (push_data),
+      .m_valid(crc_beat_valid),
+      .m_ready(crc_beat_pop),
+      .m_data (crc_beat),
+      .count  (crc_count)
+  );
+
+  assign crc_payload_bytes = (payload_bits + {{(BITS_W - 3) {1'b0}}, pad_reg}) >> 3;
+  assign crc_done = (bytes_seen_reg == crc_bytes_reg);
+  assign take_byte = crc_beat_valid && !crc_done && (state_reg != ST_SETUP);
+  assign crc_beat_pop = crc_beat_valid && (crc_done || (take_byte && ((byte_index_reg == 4'd15) ||
+                                           (bytes_seen_reg + 1'b1 == crc_bytes_reg))));
+  assign cur_byte = crc_beat[byte_index_reg*8+:8];
+  assign virtual_byte = (pad_reg == 3'd0) ? cur_byte :
+      ((cur_byte << pad_reg) | (prev_byte_reg >> (4'd8 - {1'b0, pad_reg})));
+
+  function [23:0] crc_step8;
+    input [23:0] crc;
+    input [7:0] data;
+    input wide;
+    integer bit_index;
+    reg feedback;
+    begin
+      crc_step8 = crc;
+      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+        feedback  = (wide ? crc_step8[23] : crc_step8[15]) ^ data[bit_index];
+        crc_step8 = {crc_step8[22:0], 1'b0} ^ (feedback ? (wide ? POLY_24 : POLY_16) : 24'd0);
+      end
+      if (!wide) begin
+        crc_step8[23:16] = 8'd0;
+      end
+    end
+  endfunction
+
+  function [7:0] reverse8;
+    input [7:0] data;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+        reverse8[7-bit_index] = data[bit_index];
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      byte_index_reg <= 4'd0;
+      bytes_seen_reg <= {BITS_W{1'b0}};
+      prev_byte_reg  <= 8'd0;
+      crc_reg        <= 24'd0;
+      rx_reg         <= 24'd0;
+    end else if (state_reg == ST_SETUP) begin
+      byte_index_reg <= 4'd0;
+      bytes_seen_reg <= {BITS_W{1'b0}};
+      prev_byte_reg  <= 8'd0;
+      crc_reg        <= 24'd0;
+      rx_reg         <= 24'd0;
+    end else begin
+      if (crc_beat_pop) begin
+        byte_index_reg <= 4'd0;
+      end else if (take_byte) begin
+        byte_index_reg <= byte_index_reg + 4'd1;
+      end
+      if (take_byte) begin
+        bytes_seen_reg <= bytes_seen_reg + 1'b1;
+        prev_byte_reg  <= cur_byte;
+        if (bytes_seen_reg < crc_payload_bytes) begin
+          crc_reg <= crc_step8(crc_reg, virtual_byte, crc_type_reg != CRC_16);
+        end else begin
+          rx_reg <= {rx_reg[15:0], reverse8(virtual_byte)};
+        end
+      end
+    end
+  end
+
+  wire [23:0] rx_crc;
+  wire        crc_match;
+
+  assign rx_crc = (crc_type_reg == CRC_16) ? {8'd0, rx_reg[15:0]} : rx_reg;
+  assign crc_match = (rx_crc == crc_reg);
+
+  // Control
+  wire stream_done;
+
+  assign stream_done = wreq_sent_reg && reads_done && !read_valid_reg && !beats_left &&
+                       (beats_sent_reg == beats_reg) && (!crc_on || crc_done);
+
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (accept_job) begin
+          state_next = error_job ? ST_DONE : ST_SETUP;
+        end
+      end
+      ST_SETUP: begin
+        if (setup_step_reg == 2'd2) begin
+          state_next = ST_STREAM;
+        end
+      end
+      ST_STREAM: begin
+        if (stream_done) begin
+          state_next = ST_DRAIN;
+        end
+      end
+      ST_DRAIN: begin
+        if (wdone_seen_reg || m_res_wdone_valid) begin
+          state_next = ST_DONE;
+        end
+      end
+      ST_DONE: begin
+        if (done_ready) begin
+          state_next = ST_IDLE;
+        end
+      end
+      default: state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  // Completion
+  reg  [`KL_STATUS_W-1:0] final_status;
+  wire                    result_written;
+
+  assign result_written = !error_status(status_reg);
+
+  function error_status;
+    input [`KL_STATUS_W-1:0] status;
+    begin
+      error_status = (status != `KL_ST_OK) && (status != `KL_ST_NOT_CONVERGED);
+    end
+  endfunction
+
+  always @(*) begin
+    final_status = status_reg;
+    if (result_written) begin
+      if (werr_reg) begin
+        final_status = `KL_ST_DMA_WRITE_ERR;
+      end else if ((status_reg == `KL_ST_OK) && crc_on && !crc_match) begin
+        final_status = `KL_ST_CRC_FAIL;
+      end
+    end
+  end
+
+  assign done_valid = (state_reg == ST_DONE);
+  assign done_tag = tag_reg;
+  assign done_status = final_status;
+  assign done_iterations = iterations_reg;
+  assign done_weight = weight_reg;
+  assign done_crc = (result_written && crc_on) ? rx_crc : {`KL_CRC_W{1'b0}};
+  assign done_crc_checked = result_written && crc_on && !werr_reg;
+  assign done_crc_ok = result_written && crc_on && !werr_reg && crc_match;
+
+  assign busy = (state_reg != ST_IDLE);
+
+  // The result write always runs to its end; kl_regs_jobq reports ABORTED.
+  wire unused_inputs;
+
+  assign unused_inputs = &{1'b0, out_job_ring, abort_ring, info_calc[`KL_LEN_W-1:BITS_W],
+                           beats_calc[BITS_W-1:BEATS_W], words_calc[BITS_W-1:WORDS_W],
+                           fill_wrap[FILL_W], beat_fifo_ready, crc_fifo_ready};
 
 endmodule

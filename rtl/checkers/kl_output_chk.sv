@@ -1,0 +1,142 @@
+// Assertions for kl_output
+`include "kl_defs.vh"
+
+module kl_output_chk #(
+    parameter integer LANES  = 16,
+    parameter integer SYM_AW = 7
+) (
+    input clk,
+    input rst_n,
+    input out_job_valid,
+    input out_job_ready,
+    input [`KL_TAG_W-1:0] out_job_tag,
+    input [`KL_STATUS_W-1:0] out_job_status,
+    input dec_rd_en,
+    input dec_release_valid,
+    input m_res_wreq_valid,
+    input m_res_wreq_ready,
+    input [`KL_ADDR_W-1:0] m_res_wreq_addr,
+    input [`KL_LEN_W-1:0] m_res_wreq_beats,
+    input m_res_wdata_valid,
+    input m_res_wdata_ready,
+    input [`KL_AXI_DW-1:0] m_res_wdata,
+    input [`KL_AXI_SW-1:0] m_res_wstrb,
+    input done_valid,
+    input done_ready,
+    input [`KL_TAG_W-1:0] done_tag,
+    input [`KL_STATUS_W-1:0] done_status,
+    input [2:0] state_reg,
+    input push_beat,
+    input beat_fifo_ready,
+    input crc_on,
+    input crc_fifo_ready,
+    input [7:0] beats_reg,
+    input [7:0] beats_sent_reg,
+    input [7:0] beats_out_reg
+);
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_STREAM = 3'd2;
+
+  // handshakes
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_job_valid && !out_job_ready) |=> (out_job_valid && $stable(
+      out_job_tag
+  ) && $stable(
+      out_job_status
+  )))
+  else $error("kl_output: job changed while stalled");
+
+  a_wreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_res_wreq_valid && !m_res_wreq_ready) |=> (m_res_wreq_valid && $stable(
+      m_res_wreq_addr
+  ) && $stable(
+      m_res_wreq_beats
+  )))
+  else $error("kl_output: write request changed while stalled");
+
+  a_wdata_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_res_wdata_valid && !m_res_wdata_ready) |=> (m_res_wdata_valid && $stable(
+      m_res_wdata
+  ) && $stable(
+      m_res_wstrb
+  )))
+  else $error("kl_output: write data changed while stalled");
+
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && !done_ready) |=> (done_valid && $stable(
+      done_tag
+  ) && $stable(
+      done_status
+  )))
+  else $error("kl_output: completion changed while stalled");
+
+  // beat FIFOs never overrun
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push_beat |-> beat_fifo_ready)
+  else $error("kl_output: beat pushed into a full FIFO");
+
+  a_crc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (push_beat && crc_on) |-> crc_fifo_ready)
+  else $error("kl_output: beat pushed into a full CRC FIFO");
+
+  // exactly the requested beats
+  a_beats_made :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_reg == ST_STREAM) |-> (beats_out_reg <= beats_reg && beats_sent_reg <= beats_out_reg))
+  else $error("kl_output: more beats than requested");
+
+  // decision reads only while streaming
+  a_read_window :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_rd_en |-> (state_reg == ST_STREAM))
+  else $error("kl_output: decision read outside a job");
+
+  // one release a job, before the next job is taken
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_release_valid |=> !dec_release_valid)
+  else $error("kl_output: release held for two cycles");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_reg == ST_IDLE) |-> (!m_res_wreq_valid && !m_res_wdata_valid && !done_valid))
+  else $error("kl_output: activity while idle");
+
+endmodule
+
+bind kl_output kl_output_chk #(
+    .LANES (LANES),
+    .SYM_AW(SYM_AW)
+) u_kl_output_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .out_job_valid    (out_job_valid),
+    .out_job_ready    (out_job_ready),
+    .out_job_tag      (out_job_tag),
+    .out_job_status   (out_job_status),
+    .dec_rd_en        (dec_rd_en),
+    .dec_release_valid(dec_release_valid),
+    .m_res_wreq_valid (m_res_wreq_valid),
+    .m_res_wreq_ready (m_res_wreq_ready),
+    .m_res_wreq_addr  (m_res_wreq_addr),
+    .m_res_wreq_beats (m_res_wreq_beats),
+    .m_res_wdata_valid(m_res_wdata_valid),
+    .m_res_wdata_ready(m_res_wdata_ready),
+    .m_res_wdata      (m_res_wdata),
+    .m_res_wstrb      (m_res_wstrb),
+    .done_valid       (done_valid),
+    .done_ready       (done_ready),
+    .done_tag         (done_tag),
+    .done_status      (done_status),
+    .state_reg        (state_reg),
+    .push_beat        (push_beat),
+    .beat_fifo_ready  (beat_fifo_ready),
+    .crc_on           (crc_on),
+    .crc_fifo_ready   (crc_fifo_ready),
+    .beats_reg        (beats_reg),
+    .beats_sent_reg   (beats_sent_reg),
+    .beats_out_reg    (beats_out_reg)
+);
