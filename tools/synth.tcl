@@ -1,0 +1,58 @@
+# Full-size synthesis of kl_top and its timing at the ASAP7 slow corner
+#
+#   gatesyn tools/synth.tcl ROOT BUILD OUT THREADS
+
+lassign $argv root build out threads
+set platform $::env(FLOW_HOME)/platforms/asap7
+set macros {
+  fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34
+  fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+}
+
+# Expand a file list: paths count from the list, -F nests, -G sets parameters.
+proc read_list {path} {
+  set folder [file dirname [file normalize $path]]
+  set handle [open $path]
+  set words [regsub -all -line {//.*$} [read $handle] ""]
+  close $handle
+  foreach word $words {
+    if {[string match +incdir+* $word]} {
+      foreach dir [lrange [split $word +] 2 end] {
+        if {$dir ne ""} { read_rtl -include [file join $folder $dir] }
+      }
+    } elseif {[string match -G* $word]} {
+      read_rtl -parameter [string range $word 2 end]
+    } elseif {$word eq "-F" || $word eq "-f"} {
+      set nested 1
+    } elseif {[info exists nested]} {
+      unset nested
+      read_list [file join $folder $word]
+    } else {
+      read_rtl [file join $folder $word]
+    }
+  }
+}
+
+# libraries: standard cells first, since the first sets the units
+set_thread_count $threads
+foreach lib [lsort [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*]] {
+  read_liberty $lib
+}
+foreach macro $macros {
+  read_liberty $platform/lib/NLDM/$macro.lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7*}
+
+read_rtl -top kl_top -ignore_assertions
+read_list $root/rtl/build_$build.f
+link_design kl_top
+read_sdc $root/syn/kl_top.sdc
+
+synthesize -stages $out/stages
+write_netlist $out/kl_top.v
+
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_checks -path_count 50 -format end > $out/endpoints.txt
+report_checks > $out/worst_path.txt
