@@ -1,0 +1,48 @@
+# Kladno-LDPC build, test and checks
+
+include tools/tools.mk
+
+BUILDS := default l8 l32 m6 m4
+PYTHON ?= $(if $(wildcard build/venv/bin/python3),build/venv/bin/python3,python3)
+TESTS ?=
+SEED ?= 1
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+
+LINT_SOURCES = -F rtl/models.f -F rtl/build_$*.f -F rtl/checkers.f
+VERILATOR_LINT = verilator --lint-only -Wall --assert --top-module kl_top
+SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
+
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+
+.PHONY: all test lint elab synth versions clean $(LINT_VERILATOR) $(LINT_SLANG)
+
+all: test lint elab
+
+# tests
+test:
+	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
+
+# lint of every shipped build, checkers included
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	$(VERILATOR_LINT) lint/verilator.vlt $(LINT_SOURCES)
+
+$(LINT_SLANG): lint-slang-%:
+	$(SLANG_LINT) -F lint/slang.f $(LINT_SOURCES)
+
+# chip rules over the default build
+elab:
+	$(ELAB) --build default --out build/elab
+
+# full-size synthesis and timing, outside CI
+synth:
+	$(SYNTH) --build default --out build/synth --threads $(SYNTH_THREADS)
+
+versions:
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf build/tests build/elab build/synth

@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+"""Run the tests listed in dv/tests.txt in parallel and summarize them."""
+
+import argparse
+import os
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+SIM = ROOT / "tools" / "sim"
+BUILD = ROOT / "build" / "tests"
+PYTHON_DIRS = ["dv/tests", "dv/model", "dv/tabdesign", "dv"]
+
+
+@dataclass
+class Test:
+    kind: str
+    name: str
+    line: int
+    target: str = ""
+    build: str = ""
+    words: list = field(default_factory=list)
+
+
+@dataclass
+class Result:
+    test: Test
+    passed: bool
+    reason: str
+    seconds: float
+
+
+def parse_list(path):
+    tests = []
+    errors = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
+            continue
+        try:
+            words = shlex.split(text)
+        except ValueError as error:
+            errors.append(f"{path.name}:{number}: {error}")
+            continue
+        kind = words[0]
+        if kind == "sv" and len(words) >= 3:
+            extra = words[3:]
+            bad = [w for w in extra if not (w.startswith("-G") or w.startswith("+"))]
+            if bad:
+                errors.append(f"{path.name}:{number}: unexpected words {bad}")
+                continue
+            tests.append(Test("sv", words[1], number, target=words[2], words=extra))
+        elif kind == "cocotb" and len(words) >= 4:
+            extra = words[4:]
+            bad = [w for w in extra if "=" not in w or w.startswith("=")]
+            if bad:
+                errors.append(f"{path.name}:{number}: expected NAME=VALUE, got {bad}")
+                continue
+            tests.append(
+                Test("cocotb", words[1], number, target=words[2], build=words[3], words=extra)
+            )
+        else:
+            errors.append(f"{path.name}:{number}: cannot parse '{text}'")
+    names = [t.name for t in tests]
+    for name in sorted({n for n in names if names.count(n) > 1}):
+        errors.append(f"{path.name}: test name '{name}' appears more than once")
+    return tests, errors
+
+
+def parse_known(path):
+    known = {}
+    if not path.exists():
+        return known
+    for text in path.read_text().splitlines():
+        text = text.split("#", 1)[0].strip()
+        if text:
+            parts = text.split(None, 1)
+            known[parts[0]] = parts[1] if len(parts) > 1 else "no reason given"
+    return known
+
+
+def unit_dir(target):
+    path = ROOT / target
+    if "/" not in target:
+        path = ROOT / "dv" / "unit" / target
+    return path
+
+
+def command_for(test, seed, out):
+    if test.kind == "sv":
+        folder = unit_dir(test.target)
+        files = folder / "files.f"
+        if not files.is_file():
+            return None, f"no {files.relative_to(ROOT)}"
+        command = [str(SIM), "sv", "--dir", str(out), "--top", "tb", "--seed", str(seed)]
+        return command + ["-F", str(files)] + test.words, None
+
+    build = ROOT / "rtl" / f"build_{test.build}.f"
+    if not build.is_file():
+        return None, f"no rtl/build_{test.build}.f"
+    command = [str(SIM), "cocotb", "--dir", str(out), "--top", "kl_top"]
+    command += ["--module", test.target, "--seed", str(seed)]
+    command += ["-F", str(ROOT / "rtl" / "models.f"), "-F", str(build)]
+    command += ["-F", str(ROOT / "rtl" / "checkers.f")]
+    return command + test.words, None
+
+
+def passed_sv(log):
+    return any(line.strip() == "TEST PASSED" for line in log.splitlines())
+
+
+def passed_cocotb(results):
+    if not results.is_file():
+        return False, "no results.xml"
+    try:
+        root = ElementTree.parse(results).getroot()
+    except ElementTree.ParseError as error:
+        return False, f"results.xml unreadable: {error}"
+    cases = root.findall(".//testcase")
+    failed = [c.get("name") for c in cases if c.find("failure") is not None
+              or c.find("error") is not None]
+    run = [c for c in cases if c.find("skipped") is None]
+    if not run:
+        return False, "results.xml lists no test that ran"
+    if failed:
+        return False, "failed: " + ", ".join(failed)
+    return True, f"{len(run)} cocotb tests"
+
+
+def run_one(test, seed, timeout):
+    out = BUILD / test.name
+    shutil.rmtree(out, ignore_errors=True)
+    out.mkdir(parents=True)
+    start = time.monotonic()
+    command, problem = command_for(test, seed, out)
+    if command is None:
+        return Result(test, False, problem, 0.0)
+
+    environment = dict(os.environ)
+    environment["KL_PYTHON"] = sys.executable
+    environment["PATH"] = os.path.dirname(sys.executable) + os.pathsep + environment["PATH"]
+    paths = [str(ROOT / d) for d in PYTHON_DIRS]
+    if environment.get("PYTHONPATH"):
+        paths.append(environment["PYTHONPATH"])
+    environment["PYTHONPATH"] = os.pathsep.join(paths)
+
+    with open(out / "run.log", "w") as runner_log:
+        runner_log.write(shlex.join(command) + "\n")
+        process = subprocess.Popen(command, cwd=ROOT, env=environment, stdout=runner_log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return Result(test, False, f"timed out after {timeout} s",
+                          time.monotonic() - start)
+    seconds = time.monotonic() - start
+
+    log_path = out / "sim.log"
+    log = log_path.read_text(errors="replace") if log_path.exists() else ""
+    where = log_path.relative_to(ROOT)
+    if test.kind == "sv":
+        if status != 0:
+            return Result(test, False, f"exit {status}, see {where}", seconds)
+        if not passed_sv(log):
+            return Result(test, False, f"no TEST PASSED line, see {where}", seconds)
+        return Result(test, True, "", seconds)
+
+    ok, detail = passed_cocotb(out / "results.xml")
+    if status != 0 and ok:
+        ok, detail = False, f"exit {status}"
+    if not ok:
+        return Result(test, False, f"{detail}, see {where}", seconds)
+    return Result(test, True, detail, seconds)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="*", help="tests to run (default: all)")
+    parser.add_argument("--list", default=str(ROOT / "dv" / "tests.txt"))
+    parser.add_argument("--known", default=str(ROOT / "dv" / "known_failures.txt"))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+
+    tests, errors = parse_list(Path(args.list))
+    known = parse_known(Path(args.known))
+    if args.names:
+        wanted = set(args.names)
+        unknown = sorted(wanted - {t.name for t in tests})
+        errors += [f"no test named '{name}'" for name in unknown]
+        tests = [t for t in tests if t.name in wanted]
+    for error in errors:
+        print(f"ERROR {error}")
+    if not tests:
+        print("ERROR no test selected")
+
+    width = max((len(t.name) for t in tests), default=4)
+    results = []
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, t, args.seed, args.timeout) for t in tests]
+        for future in futures:
+            result = future.result()
+            results.append(result)
+            name = result.test.name.ljust(width)
+            timing = f"{result.seconds:7.1f} s"
+            if result.test.name in known:
+                state = "XPASS" if result.passed else "KNOWN"
+                note = "listed as a known failure but passed" if result.passed \
+                    else known[result.test.name]
+            else:
+                state = "PASS " if result.passed else "FAIL "
+                note = result.reason
+            print(f"{state} {name} {timing}  {note}".rstrip(), flush=True)
+
+    counted = [r for r in results if r.test.name not in known]
+    passed = sum(r.passed for r in counted)
+    failed = len(counted) - passed
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or errors or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

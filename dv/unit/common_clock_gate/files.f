@@ -1,0 +1,2 @@
+../../../rtl/common/kl_clock_gate.v
+tb.sv

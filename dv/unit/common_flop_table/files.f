@@ -1,0 +1,2 @@
+../../../rtl/common/kl_flop_table.v
+tb.sv

@@ -1,0 +1,2 @@
++incdir+../../../rtl/common
+tb.sv

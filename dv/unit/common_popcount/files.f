@@ -1,0 +1,2 @@
+../../../rtl/common/kl_popcount.v
+tb.sv

@@ -1,0 +1,3 @@
+-F ../../../rtl/models.f
+../../../rtl/common/kl_ram_1p.v
+tb.sv

@@ -1,0 +1,3 @@
+../../../rtl/common/kl_ram_dp.v
+../../../rtl/checkers/kl_ram_dp_chk.sv
+tb.sv

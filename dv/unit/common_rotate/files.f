@@ -1,0 +1,2 @@
+../../../rtl/common/kl_rotate.v
+tb.sv

@@ -1,0 +1,9 @@
+// Waivers for slang, one option per line with its reason above it
+
+// The macro models of every shape are read into every build, and a build
+// instantiates only the shapes its RAM sizes pick.
+-Wno-unused-def
+
+// The shared localparams are included into every unit and each unit uses only
+// some of them.
+--suppress-warnings ../rtl/kl_params.vh

@@ -1,0 +1,14 @@
+`verilator_config
+
+// The RAM wrappers zero-extend address, data and row vectors to the macro
+// width and then take the bits they need. The extension bits are unused by
+// design.
+lint_off -rule UNUSEDSIGNAL -file "*common/kl_ram_*.v" -match "*_wide'*"
+
+// The clock gate's simulation model is a latch that opens while the clock is
+// low. Synthesis replaces it with the PDK's clock gate cell.
+lint_off -rule LATCH -file "*common/kl_clock_gate.v"
+
+// The shared localparams are included into every unit and each unit uses only
+// some of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/kl_params.vh" -match "*"

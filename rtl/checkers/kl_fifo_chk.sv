@@ -1,0 +1,78 @@
+// Assertions for kl_fifo
+module kl_fifo_chk #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 4
+) (
+    input                     clk,
+    input                     rst_n,
+    input                     s_valid,
+    input                     s_ready,
+    input [      WIDTH - 1:0] s_data,
+    input                     m_valid,
+    input                     m_ready,
+    input [      WIDTH - 1:0] m_data,
+    input [$clog2(DEPTH) : 0] count
+);
+
+  localparam CW = $clog2(DEPTH) + 1;
+  localparam [CW - 1:0] FULL = CW'(DEPTH);
+
+  wire push = s_valid && s_ready;
+  wire pop = m_valid && m_ready;
+
+  // occupancy
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL)
+  else $error("kl_fifo: count %0d above depth", count);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (push && count == FULL) |-> pop)
+  else $error("kl_fifo: push into a full FIFO without a pop");
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (count != '0))
+  else $error("kl_fifo: m_valid disagrees with count %0d", count);
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
+      rst_n
+  ) |-> count == $past(
+      count
+  ) + CW'($past(
+      push
+  )) - CW'($past(
+      pop
+  )))
+  else $error("kl_fifo: count stepped wrongly");
+
+  // handshake stability on both sides
+  a_m_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_valid && !m_ready) |=> (m_valid && m_data == $past(
+      m_data
+  )))
+  else $error("kl_fifo: output changed while stalled");
+
+  a_s_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_valid && !s_ready) |=> (s_valid && s_data == $past(
+      s_data
+  )))
+  else $error("kl_fifo: sender changed its word while stalled");
+
+endmodule
+
+bind kl_fifo kl_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_kl_fifo_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .count  (count)
+);

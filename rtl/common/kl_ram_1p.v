@@ -1,0 +1,264 @@
+// One-port RAM wrapper
+//
+// Arrays over 4,096 bits are tiled from the ASAP7 fakeram7 macro shape that
+// gives the smallest total macro area, the rest are built from flops. A read
+// returns data the cycle after it and the data holds until the next read,
+// whatever is written meanwhile. Only the macros of the addressed row see a
+// chip select.
+module kl_ram_1p #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 256
+) (
+    input                                              clk,
+    input                                              en,
+    input                                              we,
+    input  [((DEPTH > 1) ? $clog2(DEPTH) : 1) - 1 : 0] addr,
+    input  [                            WIDTH - 1 : 0] wdata,
+    output [                            WIDTH - 1 : 0] rdata
+);
+
+  localparam AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam FLOP_LIMIT = 4096;
+
+  // macro shapes: words, bits and area in units of 0.1 um2
+  localparam SHAPES = 9;
+
+  function integer shape_words(input integer shape);
+    case (shape)
+      0: shape_words = 256;
+      1: shape_words = 64;
+      2: shape_words = 2048;
+      3: shape_words = 256;
+      4: shape_words = 256;
+      5: shape_words = 128;
+      6: shape_words = 64;
+      7: shape_words = 64;
+      default: shape_words = 64;
+    endcase
+  endfunction
+
+  function integer shape_bits(input integer shape);
+    case (shape)
+      0: shape_bits = 256;
+      1: shape_bits = 256;
+      2: shape_bits = 39;
+      3: shape_bits = 32;
+      4: shape_bits = 34;
+      5: shape_bits = 64;
+      6: shape_bits = 21;
+      7: shape_bits = 25;
+      default: shape_bits = 28;
+    endcase
+  endfunction
+
+  function integer shape_area(input integer shape);
+    case (shape)
+      0: shape_area = 27519;
+      1: shape_area = 15174;
+      2: shape_area = 33539;
+      3: shape_area = 3440;
+      4: shape_area = 3655;
+      5: shape_area = 3440;
+      6: shape_area = 564;
+      7: shape_area = 672;
+      default: shape_area = 752;
+    endcase
+  endfunction
+
+  function integer tiled_area(input integer shape, input integer width, input integer depth);
+    tiled_area = ((width + shape_bits(shape) - 1) / shape_bits(shape)) *
+        ((depth + shape_words(shape) - 1) / shape_words(shape)) * shape_area(shape);
+  endfunction
+
+  // cheapest shape, or -1 for flops
+  function integer best_shape(input integer width, input integer depth);
+    integer shape;
+    begin
+      best_shape = -1;
+      if (width * depth > FLOP_LIMIT) begin
+        best_shape = 0;
+        for (shape = 1; shape < SHAPES; shape = shape + 1) begin
+          if (tiled_area(shape, width, depth) < tiled_area(best_shape, width, depth))
+            best_shape = shape;
+        end
+      end
+    end
+  endfunction
+
+  localparam SHAPE = best_shape(WIDTH, DEPTH);
+
+  generate
+    if (SHAPE < 0) begin : g_flops
+      reg [WIDTH - 1 : 0] memory[0 : DEPTH - 1];
+      reg [WIDTH - 1 : 0] rdata_reg;
+
+      // Reads go through a power-of-two view with zero words past DEPTH, so
+      // an address past the end reads 0 in every tool.
+      wire [WIDTH - 1 : 0] stored[0 : (1 << AW) - 1];
+      genvar word;
+
+      for (word = 0; word < (1 << AW); word = word + 1) begin : g_word
+        if (word < DEPTH) begin : g_used
+          assign stored[word] = memory[word];
+        end else begin : g_pad
+          assign stored[word] = {WIDTH{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (en && we) memory[addr] <= wdata;
+      end
+
+      always @(posedge clk) begin
+        if (en && !we) rdata_reg <= stored[addr];
+      end
+
+      assign rdata = rdata_reg;
+
+    end else begin : g_macros
+      localparam MACRO_WORDS = shape_words(SHAPE);
+      localparam MACRO_BITS = shape_bits(SHAPE);
+      localparam MACRO_AW = $clog2(MACRO_WORDS);
+      localparam COLUMNS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
+      localparam ROWS = (DEPTH + MACRO_WORDS - 1) / MACRO_WORDS;
+      localparam ROW_W = (ROWS > 2) ? $clog2(ROWS) : 1;
+      localparam PADDED_W = COLUMNS * MACRO_BITS;
+
+      // address split
+      wire [AW + MACRO_AW - 1 : 0] addr_wide = {{MACRO_AW{1'b0}}, addr};
+      wire [MACRO_AW - 1 : 0] macro_addr = addr_wide[MACRO_AW-1:0];
+      wire [AW + ROW_W - 1 : 0] row_wide = {{ROW_W{1'b0}}, addr} >> MACRO_AW;
+      wire [ROW_W - 1 : 0] row = row_wide[ROW_W-1:0];
+      wire [PADDED_W + WIDTH - 1 : 0] wdata_wide = {{PADDED_W{1'b0}}, wdata};
+      wire [PADDED_W - 1 : 0] macro_wdata = wdata_wide[PADDED_W-1:0];
+
+      // row of the last read
+      reg [ROW_W - 1 : 0] read_row_reg;
+
+      always @(posedge clk) begin
+        if (en && !we) read_row_reg <= row;
+      end
+
+      wire [ROWS * PADDED_W - 1 : 0] tile_rdata_all;
+      wire [PADDED_W - 1 : 0] row_rdata[0 : (1 << ROW_W) - 1];
+      genvar row_index;
+      genvar column;
+
+      for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
+        localparam [ROW_W - 1 : 0] ROW_ID = row_index;
+        wire select = en && (row == ROW_ID);
+
+        for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+          wire [MACRO_BITS - 1 : 0] tile_wdata = macro_wdata[column*MACRO_BITS+:MACRO_BITS];
+          wire [MACRO_BITS - 1 : 0] tile_rdata;
+
+          case (SHAPE)
+            0: begin : g_256x256
+              fakeram7_256x256 u_macro (
+                  .clk    (clk),
+                  .ce_in  (select),
+                  .we_in  (we),
+                  .addr_in(macro_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
+            1: begin : g_64x256
+              fakeram7_64x256 u_macro (
+                  .clk    (clk),
+                  .ce_in  (select),
+                  .we_in  (we),
+                  .addr_in(macro_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
+            2: begin : g_2048x39
+              fakeram7_2048x39 u_macro (
+                  .clk    (clk),
+                  .ce_in  (select),
+                  .we_in  (we),
+                  .addr_in(macro_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
+            3: begin : g_256x32
+              fakeram7_256x32 u_macro (
+                  .clk    (clk),
+                  .ce_in  (select),
+                  .we_in  (we),
+                  .addr_in(macro_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
+            4: begin : g_256x34
+              fakeram7_256x34 u_macro (
+                  .clk    (clk),
+                  .ce_in  (select),
+                  .we_in  (we),
+                  .addr_in(macro_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
+            5: begin : g_128x64
+              fakeram7_128x64 u_macro (
+                  .clk    (clk),
+                  .ce_in  (select),
+                  .we_in  (we),
+                  .addr_in(macro_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
+            6: begin : g_64x21
+              fakeram7_64x21 u_macro (
+                  .clk    (clk),
+                  .ce_in  (select),
+                  .we_in  (we),
+                  .addr_in(macro_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
+            7: begin : g_64x25
+              fakeram7_64x25 u_macro (
+                  .clk    (clk),
+                  .ce_in  (select),
+                  .we_in  (we),
+                  .addr_in(macro_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
+            default:
+            begin : g_64x28
+              fakeram7_64x28 u_macro (
+                  .clk    (clk),
+                  .ce_in  (select),
+                  .we_in  (we),
+                  .addr_in(macro_addr),
+                  .wd_in  (tile_wdata),
+                  .rd_out (tile_rdata)
+              );
+            end
+          endcase
+
+          assign tile_rdata_all[(row_index*COLUMNS+column)*MACRO_BITS+:MACRO_BITS] = tile_rdata;
+        end
+
+        assign row_rdata[row_index] = tile_rdata_all[row_index*PADDED_W+:PADDED_W];
+      end
+
+      for (row_index = ROWS; row_index < (1 << ROW_W); row_index = row_index + 1) begin : g_pad
+        assign row_rdata[row_index] = {PADDED_W{1'b0}};
+      end
+
+      wire [PADDED_W - 1 : 0] read_wide = row_rdata[read_row_reg];
+      assign rdata = read_wide[WIDTH-1:0];
+    end
+  endgenerate
+
+endmodule

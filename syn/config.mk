@@ -1,0 +1,37 @@
+# OpenROAD flow settings for kl_top on ASAP7 at the reduced layout build
+# (LANES 8, EDGES 2048, MSG_W 4). Call the flow's Makefile with
+# DESIGN_CONFIG pointing here and SYNTH_NETLIST_FILES naming the netlist.
+
+KL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+KL_RTL := $(KL_ROOT)/rtl
+
+export PLATFORM = asap7
+export DESIGN_NAME = kl_top
+export DESIGN_NICKNAME = kl_top_l8
+
+# sources, taken from the synthesizable file list
+export VERILOG_FILES := $(addprefix $(KL_RTL)/,$(filter-out +incdir+% -% //%,$(shell cat $(KL_RTL)/files.f)))
+export VERILOG_INCLUDE_DIRS = $(KL_RTL) $(KL_RTL)/common
+export VERILOG_TOP_PARAMS = LANES 8 EDGES 2048 MSG_W 4
+export SDC_FILE = $(KL_ROOT)/syn/kl_top.sdc
+
+# SRAM macros that the RAM wrappers can pick
+KL_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(KL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(KL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
