@@ -1,22 +1,28 @@
 `include "kl_defs.vh"
 
+// Frontend of the decode pipeline: fills one half of the ping-pong channel
+// memory per DECODE job while the decoder reads the other half. A job loads the
+// working tables when their tag is stale, initialises the half (erasure or
+// HARQ bytes, known zero for shortened symbols), then streams the samples
+// through the channel tables and combines them into the half in transmission
+// order. With HARQ_OUT the half is written back before it is handed over.
 module kl_frontend #(
-    parameter integer LANES = 16,
-    parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5,
+    parameter integer LANES  = 16,
+    parameter integer EDGES  = 6144,
+    parameter integer MSG_W  = 5,
     parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES)
 ) (
     input wire clk,
     input wire rst_n,
 
     // DECODE jobs
-    input  wire                   job_valid,
-    output wire                   job_ready,
+    input  wire                  job_valid,
+    output wire                  job_ready,
     input  wire [ `KL_TAG_W-1:0] job_tag,
     input  wire [`KL_RING_W-1:0] job_ring,
     input  wire [`KL_SLOT_W-1:0] job_slot,
-    input  wire                   job_harq_in,
-    input  wire                   job_harq_out,
+    input  wire                  job_harq_in,
+    input  wire                  job_harq_out,
     input  wire [`KL_ITER_W-1:0] job_max_iter,
     input  wire [ `KL_LEN_W-1:0] job_e,
     input  wire [ `KL_LEN_W-1:0] job_k0,
@@ -46,7 +52,7 @@ module kl_frontend #(
     output wire [  `KL_SLOT_W-1:0] ft_req_slot,
     input  wire                    ft_word_valid,
     input  wire [`KL_FE_IDX_W-1:0] ft_word_index,
-    input  wire [ `KL_TBL_DW-1:0] ft_word_data,
+    input  wire [  `KL_TBL_DW-1:0] ft_word_data,
     input  wire                    ft_done,
 
     // sample read
@@ -90,22 +96,678 @@ module kl_frontend #(
     output wire [LANES*`KL_CH_W-1:0] ch_rd_data,
 
     // filled channel half to the decoder
-    output wire                     fe_job_valid,
-    input  wire                     fe_job_ready,
-    output wire [    `KL_TAG_W-1:0] fe_job_tag,
-    output wire [   `KL_RING_W-1:0] fe_job_ring,
-    output wire [   `KL_SLOT_W-1:0] fe_job_slot,
-    output wire [   `KL_ITER_W-1:0] fe_job_max_iter,
-    output wire [    `KL_LEN_W-1:0] fe_job_s,
-    output wire [   `KL_ADDR_W-1:0] fe_job_dst,
-    output wire                     fe_job_half,
-    output wire [ `KL_STATUS_W-1:0] fe_job_status,
-    input  wire                     ch_release_valid,
-    input  wire                     ch_release_half,
+    output wire                    fe_job_valid,
+    input  wire                    fe_job_ready,
+    output wire [   `KL_TAG_W-1:0] fe_job_tag,
+    output wire [  `KL_RING_W-1:0] fe_job_ring,
+    output wire [  `KL_SLOT_W-1:0] fe_job_slot,
+    output wire [  `KL_ITER_W-1:0] fe_job_max_iter,
+    output wire [   `KL_LEN_W-1:0] fe_job_s,
+    output wire [  `KL_ADDR_W-1:0] fe_job_dst,
+    output wire                    fe_job_half,
+    output wire [`KL_STATUS_W-1:0] fe_job_status,
+    input  wire                    ch_release_valid,
+    input  wire                    ch_release_half,
 
     output wire busy
 );
 
   `include "kl_params.vh"
+
+  localparam integer SYM_W = $clog2(`KL_N_MAX);
+  localparam integer IDX_W = `KL_SYM_IDX_W;
+  localparam integer CH_W = `KL_CH_W;
+  localparam integer BEAT_SYMS = `KL_AXI_DW / 8;
+  localparam integer CHUNK = (LANES < BEAT_SYMS) ? LANES : BEAT_SYMS;
+  localparam integer CHUNK_SHIFT = $clog2(CHUNK);
+  localparam integer CHUNKS_PER_BEAT = BEAT_SYMS / CHUNK;
+  localparam integer BANK_GROUPS = LANES / CHUNK;
+  localparam integer CHUNK_W = IDX_W - CHUNK_SHIFT;
+  localparam integer FIFO_DEPTH = 4;
+  localparam integer FIFO_LIMIT_INT = FIFO_DEPTH - 2;
+  localparam [$clog2(FIFO_DEPTH):0] FIFO_LIMIT = FIFO_LIMIT_INT[$clog2(FIFO_DEPTH):0];
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SETUP = 3'd1;
+  localparam [2:0] ST_PREP = 3'd2;
+  localparam [2:0] ST_SAMPLE = 3'd3;
+  localparam [2:0] ST_DRAIN = 3'd4;
+  localparam [2:0] ST_HWR = 3'd5;
+  localparam [2:0] ST_WDONE = 3'd6;
+  localparam [2:0] ST_HANDOFF = 3'd7;
+
+  localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
+  localparam [`KL_STATUS_W-1:0] STATUS_READ_ERR = `KL_ST_DMA_READ_ERR;
+  localparam [`KL_STATUS_W-1:0] STATUS_WRITE_ERR = `KL_ST_DMA_WRITE_ERR;
+  localparam [`KL_STATUS_W-1:0] STATUS_ABORTED = `KL_ST_ABORTED;
+
+  localparam [1:0] TL_IDLE = 2'd0;
+  localparam [1:0] TL_REQ = 2'd1;
+  localparam [1:0] TL_LOAD = 2'd2;
+
+  reg  [            2:0] state_reg;
+  reg                    setup_step_reg;
+  reg                    prep_start_reg;
+  reg  [            1:0] half_free_reg;
+  reg                    next_half_reg;
+  reg                    fill_half_reg;
+
+  // job fields
+  reg  [  `KL_TAG_W-1:0] tag_reg;
+  reg  [ `KL_RING_W-1:0] ring_reg;
+  reg  [ `KL_SLOT_W-1:0] slot_reg;
+  reg                    harq_in_reg;
+  reg                    harq_out_reg;
+  reg  [ `KL_ITER_W-1:0] max_iter_reg;
+  reg  [  `KL_LEN_W-1:0] e_reg;
+  reg  [  `KL_LEN_W-1:0] k0_reg;
+  reg  [  `KL_LEN_W-1:0] s_reg;
+  reg  [  `KL_LEN_W-1:0] p_reg;
+  reg  [  `KL_LEN_W-1:0] t_reg;
+  reg  [ `KL_ADDR_W-1:0] src_reg;
+  reg  [ `KL_ADDR_W-1:0] dst_reg;
+  reg  [ `KL_ADDR_W-1:0] harq_addr_reg;
+
+  // profile fields of the job's slot
+  reg  [ `KL_GF_M_W-1:0] gf_m_reg;
+  reg  [    `KL_Z_W-1:0] z_reg;
+  reg  [   `KL_MB_W-1:0] mb_reg;
+  reg  [   `KL_NB_W-1:0] nb_reg;
+  reg  [ `KL_NB_MAX-1:0] punct_reg;
+  reg  [       CH_W-1:0] erase_idx_reg;
+  reg  [       CH_W-1:0] zero_idx_reg;
+
+  // derived sizes
+  reg  [      IDX_W-1:0] n_reg;
+  reg  [      IDX_W-1:0] k_reg;
+  reg  [  `KL_LEN_W-1:0] short_start_reg;
+  reg  [  `KL_LEN_W-1:0] punct_start_reg;
+  reg  [`KL_LEN_W+2-1:0] sample_nibs_reg;
+  reg  [  `KL_LEN_W-1:0] sample_beats_reg;
+  reg  [  `KL_LEN_W-1:0] groups_reg;
+  reg  [    CHUNK_W-1:0] chunks_reg;
+
+  // job outcome
+  reg                    aborted_reg;
+  reg                    read_err_reg;
+  reg                    write_err_reg;
+  reg                    hwr_pending_reg;
+  wire                   stop = aborted_reg || read_err_reg;
+
+  wire                   accept = job_valid && job_ready;
+  wire                   tables_ready;
+  wire                   init_done;
+  wire                   walk_ready;
+  wire                   fill_done;
+  wire                   reads_idle;
+  wire                   harq_write_sent;
+
+  assign job_ready = (state_reg == ST_IDLE) && half_free_reg[next_half_reg];
+
+  // job sequence
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      setup_step_reg <= 1'b0;
+      prep_start_reg <= 1'b0;
+    end else begin
+      prep_start_reg <= 1'b0;
+      case (state_reg)
+        ST_IDLE:  if (accept) state_reg <= ST_SETUP;
+        ST_SETUP: begin
+          setup_step_reg <= !setup_step_reg;
+          if (setup_step_reg) begin
+            state_reg <= ST_PREP;
+            prep_start_reg <= 1'b1;
+          end
+        end
+        ST_PREP: begin
+          if (!prep_start_reg && stop) state_reg <= ST_DRAIN;
+          else if (!prep_start_reg && tables_ready && init_done && walk_ready)
+            state_reg <= ST_SAMPLE;
+        end
+        ST_SAMPLE: begin
+          if (stop) state_reg <= ST_DRAIN;
+          else if (fill_done) state_reg <= (harq_out_reg && !aborted_reg) ? ST_HWR : ST_HANDOFF;
+        end
+        ST_DRAIN: if (reads_idle && tables_ready) state_reg <= ST_HANDOFF;
+        ST_HWR:   if (harq_write_sent) state_reg <= ST_WDONE;
+        ST_WDONE: if (!hwr_pending_reg) state_reg <= ST_HANDOFF;
+        default:  if (fe_job_ready) state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // channel halves
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      half_free_reg <= 2'b11;
+      next_half_reg <= 1'b0;
+      fill_half_reg <= 1'b0;
+    end else begin
+      if (accept) begin
+        half_free_reg[next_half_reg] <= 1'b0;
+        fill_half_reg <= next_half_reg;
+      end
+      if (ch_release_valid) half_free_reg[ch_release_half] <= 1'b1;
+      if (fe_job_valid && fe_job_ready) next_half_reg <= !fill_half_reg;
+    end
+  end
+
+  // profile fields of a slot
+  reg [`KL_GF_M_W-1:0] job_gf_m;
+  reg [`KL_Z_W-1:0] job_z;
+  reg [`KL_MB_W-1:0] job_mb;
+  reg [`KL_NB_W-1:0] job_nb;
+  reg [`KL_NB_MAX-1:0] job_punct;
+  reg [CH_W-1:0] job_erase_idx;
+  reg [CH_W-1:0] job_zero_idx;
+  reg [`KL_GEN_W-1:0] slot_gen;
+  integer slot;
+
+  always @(*) begin
+    job_gf_m = {`KL_GF_M_W{1'b0}};
+    job_z = {`KL_Z_W{1'b0}};
+    job_mb = {`KL_MB_W{1'b0}};
+    job_nb = {`KL_NB_W{1'b0}};
+    job_punct = {`KL_NB_MAX{1'b0}};
+    job_erase_idx = {CH_W{1'b0}};
+    job_zero_idx = {CH_W{1'b0}};
+    slot_gen = {`KL_GEN_W{1'b0}};
+    for (slot = 0; slot < `KL_SLOTS; slot = slot + 1) begin
+      if (job_slot == slot[`KL_SLOT_W-1:0]) begin
+        job_gf_m = prof_gf_m[slot*`KL_GF_M_W+:`KL_GF_M_W];
+        job_z = prof_z[slot*`KL_Z_W+:`KL_Z_W];
+        job_mb = prof_mb[slot*`KL_MB_W+:`KL_MB_W];
+        job_nb = prof_nb[slot*`KL_NB_W+:`KL_NB_W];
+        job_punct = prof_punct[slot*`KL_NB_MAX+:`KL_NB_MAX];
+        job_erase_idx = prof_erase_idx[slot*CH_W+:CH_W];
+        job_zero_idx = prof_zero_idx[slot*CH_W+:CH_W];
+      end
+      if (slot_reg == slot[`KL_SLOT_W-1:0]) slot_gen = prof_gen[slot*`KL_GEN_W+:`KL_GEN_W];
+    end
+  end
+
+  // job and profile fields
+  always @(posedge clk) begin
+    if (accept) begin
+      tag_reg <= job_tag;
+      ring_reg <= job_ring;
+      slot_reg <= job_slot;
+      harq_in_reg <= job_harq_in;
+      harq_out_reg <= job_harq_out;
+      max_iter_reg <= job_max_iter;
+      e_reg <= job_e;
+      k0_reg <= job_k0;
+      s_reg <= job_s;
+      p_reg <= job_p;
+      t_reg <= job_t;
+      src_reg <= job_src;
+      dst_reg <= job_dst;
+      harq_addr_reg <= job_harq_addr;
+      gf_m_reg <= job_gf_m;
+      z_reg <= job_z;
+      mb_reg <= job_mb;
+      nb_reg <= job_nb;
+      punct_reg <= job_punct;
+      erase_idx_reg <= job_erase_idx;
+      zero_idx_reg <= job_zero_idx;
+    end
+  end
+
+  // sizes, two setup cycles
+  wire [`KL_NB_W-1:0] info_cols = nb_reg - {1'b0, mb_reg};
+  wire [`KL_LEN_W+2-1:0] e_wide = {2'b00, e_reg};
+
+  always @(posedge clk) begin
+    if (state_reg == ST_SETUP && !setup_step_reg) begin
+      n_reg <= {{(IDX_W - `KL_NB_W) {1'b0}}, nb_reg} * {{(IDX_W - `KL_Z_W) {1'b0}}, z_reg};
+      k_reg <= {{(IDX_W - `KL_NB_W) {1'b0}}, info_cols} * {{(IDX_W - `KL_Z_W) {1'b0}}, z_reg};
+      sample_nibs_reg <= (gf_m_reg == 3'd2) ? e_wide << 1 :
+          (gf_m_reg == 3'd3) ? (e_wide << 1) + e_wide : e_wide << 2;
+      groups_reg <= (e_reg >> 2) + {{(`KL_LEN_W - 1) {1'b0}}, (e_reg[1:0] != 2'b00)};
+    end
+    if (state_reg == ST_SETUP && setup_step_reg) begin
+      short_start_reg <= {{(`KL_LEN_W - IDX_W) {1'b0}}, k_reg} - s_reg;
+      punct_start_reg <= {{(`KL_LEN_W - IDX_W) {1'b0}}, n_reg} - p_reg;
+      sample_beats_reg <= {3'b000, sample_nibs_reg[`KL_LEN_W+2-1:5]} +
+          {{(`KL_LEN_W - 1) {1'b0}}, (sample_nibs_reg[4:0] != 5'd0)};
+      chunks_reg <= n_reg[IDX_W-1:CHUNK_SHIFT];
+    end
+  end
+
+  // outcome
+  always @(posedge clk) begin
+    if (!rst_n || accept) begin
+      aborted_reg   <= 1'b0;
+      read_err_reg  <= 1'b0;
+      write_err_reg <= 1'b0;
+    end else begin
+      if (state_reg != ST_IDLE && state_reg != ST_HANDOFF && abort_ring[ring_reg])
+        aborted_reg <= 1'b1;
+      if ((m_hrd_rdata_valid && m_hrd_rdata_ready && m_hrd_rdata_err) ||
+          (m_smp_rdata_valid && m_smp_rdata_ready && m_smp_rdata_err))
+        read_err_reg <= 1'b1;
+      if (hwr_pending_reg && m_hwr_wdone_valid && m_hwr_wdone_err) write_err_reg <= 1'b1;
+    end
+  end
+
+  // working tables: tag and load
+  reg [1:0] table_state_reg;
+  reg tag_valid_reg;
+  reg [`KL_SLOT_W-1:0] tag_slot_reg;
+  reg [`KL_GEN_W-1:0] tag_gen_reg;
+  reg tables_ready_reg;
+  wire tag_hit = tag_valid_reg && tag_slot_reg == slot_reg && tag_gen_reg == slot_gen;
+  wire table_load = (table_state_reg == TL_LOAD) && ft_word_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_state_reg <= TL_IDLE;
+      tag_valid_reg <= 1'b0;
+      tables_ready_reg <= 1'b0;
+    end else begin
+      case (table_state_reg)
+        TL_IDLE: begin
+          if (prep_start_reg && !tag_hit) begin
+            table_state_reg <= TL_REQ;
+            tag_valid_reg <= 1'b0;
+            tag_slot_reg <= slot_reg;
+            tag_gen_reg <= slot_gen;
+          end else if (tag_valid_reg && (prof_busy[tag_slot_reg] || !prof_valid[tag_slot_reg])) begin
+            tag_valid_reg <= 1'b0;
+          end
+        end
+        TL_REQ: if (ft_req_ready) table_state_reg <= TL_LOAD;
+        default: begin
+          if (ft_done) begin
+            table_state_reg <= TL_IDLE;
+            tag_valid_reg   <= !prof_busy[tag_slot_reg] && tag_gen_reg == slot_gen;
+          end
+        end
+      endcase
+      if (accept) tables_ready_reg <= 1'b0;
+      else if (prep_start_reg && tag_hit && table_state_reg == TL_IDLE) tables_ready_reg <= 1'b1;
+      else if (table_state_reg == TL_LOAD && ft_done) tables_ready_reg <= 1'b1;
+    end
+  end
+
+  assign tables_ready = tables_ready_reg;
+  assign ft_req_valid = (table_state_reg == TL_REQ);
+  assign ft_req_slot  = tag_slot_reg;
+
+  // half initialisation, one chunk of CHUNK symbols a cycle
+  reg [CHUNK_W-1:0] init_chunk_reg;
+  reg init_fill_reg;
+  reg init_done_reg;
+  reg hrd_req_reg;
+  reg hrd_active_reg;
+  reg [LANES-1:0] init_wr_en_reg;
+  reg [SYM_AW-1:0] init_wr_addr_reg;
+  reg [LANES*CH_W-1:0] init_wr_data_reg;
+
+  localparam integer BEAT_PART_INT = CHUNKS_PER_BEAT - 1;
+  localparam integer BANK_GROUP_INT = BANK_GROUPS - 1;
+  localparam [CHUNK_W-1:0] BEAT_PART_MASK = BEAT_PART_INT[CHUNK_W-1:0];
+  localparam [CHUNK_W-1:0] BANK_GROUP_MASK = BANK_GROUP_INT[CHUNK_W-1:0];
+  localparam integer BANK_GROUP_W = $clog2(BANK_GROUPS);
+  localparam integer PART_SHIFT = (CHUNKS_PER_BEAT > 1) ? `KL_AXI_DW / CHUNKS_PER_BEAT : 0;
+  wire [CHUNK_W-1:0] hrd_part = init_chunk_reg & BEAT_PART_MASK;
+  wire hrd_part_last = (hrd_part == BEAT_PART_MASK);
+  wire hrd_beat = m_hrd_rdata_valid && hrd_active_reg;
+  wire [LANES-1:0] init_banks;
+  wire [LANES-1:0] rb_banks;
+  wire init_write = (init_fill_reg && !stop) || (hrd_beat && !stop);
+  wire init_last = (init_chunk_reg == chunks_reg - 1'b1);
+
+  assign m_hrd_rreq_valid  = hrd_req_reg;
+  assign m_hrd_rreq_addr   = harq_addr_reg;
+  assign m_hrd_rreq_beats  = {{(`KL_LEN_W - IDX_W + 4) {1'b0}}, n_reg[IDX_W-1:4]};
+  assign m_hrd_rdata_ready = hrd_active_reg && (stop || hrd_part_last);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_fill_reg <= 1'b0;
+      init_done_reg <= 1'b0;
+      hrd_req_reg <= 1'b0;
+      hrd_active_reg <= 1'b0;
+      init_wr_en_reg <= {LANES{1'b0}};
+    end else begin
+      if (accept) init_done_reg <= 1'b0;
+      if (prep_start_reg) begin
+        init_chunk_reg <= {CHUNK_W{1'b0}};
+        if (harq_in_reg && !stop) hrd_req_reg <= 1'b1;
+        else if (!harq_in_reg) init_fill_reg <= 1'b1;
+      end
+      if (hrd_req_reg && m_hrd_rreq_ready) begin
+        hrd_req_reg <= 1'b0;
+        hrd_active_reg <= 1'b1;
+      end
+      if (init_write) begin
+        init_chunk_reg <= init_chunk_reg + 1'b1;
+        if (init_fill_reg && init_last) init_fill_reg <= 1'b0;
+      end
+      if (m_hrd_rdata_valid && m_hrd_rdata_ready && m_hrd_rdata_last) hrd_active_reg <= 1'b0;
+      if (init_write && init_last) init_done_reg <= 1'b1;
+      if (stop) init_fill_reg <= 1'b0;
+      init_wr_en_reg <= {LANES{1'b0}};
+      if (init_write) init_wr_en_reg <= init_banks;
+    end
+  end
+
+
+  // chunk contents: erasure or HARQ byte, known zero for shortened symbols
+  wire [IDX_W-1:0] init_base = {init_chunk_reg, {CHUNK_SHIFT{1'b0}}};
+  wire [LANES*CH_W-1:0] init_data;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_init_lane
+      localparam integer LANE_INT = lane % CHUNK;
+      localparam [IDX_W-1:0] LANE_OFFSET = LANE_INT[IDX_W-1:0];
+      wire [IDX_W-1:0] sym = init_base | LANE_OFFSET;
+      wire shortened = ({{(`KL_LEN_W - IDX_W) {1'b0}}, sym} >= short_start_reg) && (sym < k_reg);
+      localparam integer HIGH_BYTE = (CHUNKS_PER_BEAT > 1) ? LANE_INT + CHUNK : LANE_INT;
+      wire [CH_W-1:0] harq_value = (hrd_part != {CHUNK_W{1'b0}}) ? m_hrd_rdata[HIGH_BYTE*8+:CH_W] :
+          m_hrd_rdata[LANE_INT*8+:CH_W];
+
+      assign init_data[lane*CH_W+:CH_W] = shortened ? zero_idx_reg :
+          harq_in_reg ? harq_value : erase_idx_reg;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (init_write) begin
+      init_wr_addr_reg <= init_chunk_reg[BANK_GROUP_W+:SYM_AW];
+      init_wr_data_reg <= init_data;
+    end
+  end
+
+  assign init_done = init_done_reg && (init_wr_en_reg == {LANES{1'b0}});
+
+  // rate matching, sample lookup and combine
+  wire rmatch_done;
+  wire pos_valid;
+  wire pos_ready;
+  wire [4*SYM_W-1:0] pos_sym;
+  wire [3:0] pos_first;
+  wire [3:0] pos_slot_valid;
+  wire [7:0] pos_rank;
+  wire [1:0] pos_last_rank;
+  wire [`KL_LEN_W-1:0] pos_index;
+  wire index_valid;
+  wire index_ready;
+  wire [4*CH_W-1:0] index_group;
+  wire chan_busy;
+  wire combine_busy;
+  wire chan_beat_ready;
+  wire [LANES-1:0] comb_rd_en;
+  wire [LANES*SYM_AW-1:0] comb_rd_addr;
+  wire [LANES-1:0] comb_wr_en;
+  wire [LANES*SYM_AW-1:0] comb_wr_addr;
+  wire [LANES*CH_W-1:0] comb_wr_data;
+  wire [LANES*CH_W-1:0] fe_rd_data;
+  wire [3:0] obs_wr_valid;
+  wire [4*SYM_W-1:0] obs_wr_sym;
+  wire [4*`KL_LEN_W-1:0] obs_wr_index;
+  wire flush = (state_reg == ST_DRAIN) && reads_idle && tables_ready;
+  reg smp_req_reg;
+  reg smp_active_reg;
+
+  kl_frontend_rmatch #(
+      .LANES(LANES),
+      .EDGES(EDGES),
+      .MSG_W(MSG_W)
+  ) u_rmatch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (prep_start_reg),
+      .z           (z_reg),
+      .nb          (nb_reg),
+      .info_cols   (info_cols),
+      .punct       (punct_reg),
+      .short_start (short_start_reg),
+      .punct_start (punct_start_reg),
+      .k0          (k0_reg),
+      .e           (e_reg),
+      .t           (t_reg),
+      .harq_in     (harq_in_reg),
+      .ready       (walk_ready),
+      .run         (state_reg == ST_SAMPLE),
+      .m_valid     (pos_valid),
+      .m_ready     (pos_ready),
+      .m_sym       (pos_sym),
+      .m_first     (pos_first),
+      .m_slot_valid(pos_slot_valid),
+      .m_rank      (pos_rank),
+      .m_last_rank (pos_last_rank),
+      .m_index     (pos_index),
+      .done        (rmatch_done)
+  );
+
+  kl_frontend_chan #(
+      .LANES(LANES),
+      .EDGES(EDGES),
+      .MSG_W(MSG_W)
+  ) u_chan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (prep_start_reg || flush),
+      .gf_m        (gf_m_reg),
+      .groups      (flush ? {`KL_LEN_W{1'b0}} : groups_reg),
+      .load_en     (table_load),
+      .load_index  (ft_word_index),
+      .load_data   (ft_word_data),
+      .s_beat_valid(m_smp_rdata_valid && smp_active_reg && !stop),
+      .s_beat_ready(chan_beat_ready),
+      .s_beat_data (m_smp_rdata),
+      .s_beat_last (m_smp_rdata_last),
+      .m_valid     (index_valid),
+      .m_ready     (index_ready),
+      .m_index     (index_group),
+      .busy        (chan_busy)
+  );
+
+  kl_frontend_combine #(
+      .LANES(LANES),
+      .EDGES(EDGES),
+      .MSG_W(MSG_W)
+  ) u_combine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .load_en         (table_load),
+      .load_index      (ft_word_index),
+      .load_data       (ft_word_data),
+      .s_pos_valid     (pos_valid),
+      .s_pos_ready     (pos_ready),
+      .s_pos_sym       (pos_sym),
+      .s_pos_first     (pos_first),
+      .s_pos_slot_valid(pos_slot_valid),
+      .s_pos_rank      (pos_rank),
+      .s_pos_last_rank (pos_last_rank),
+      .s_pos_index     (pos_index),
+      .s_ch_valid      (index_valid),
+      .s_ch_ready      (index_ready),
+      .s_ch_index      (index_group),
+      .rd_en           (comb_rd_en),
+      .rd_addr         (comb_rd_addr),
+      .rd_data         (fe_rd_data),
+      .wr_en           (comb_wr_en),
+      .wr_addr         (comb_wr_addr),
+      .wr_data         (comb_wr_data),
+      .obs_wr_valid    (obs_wr_valid),
+      .obs_wr_sym      (obs_wr_sym),
+      .obs_wr_index    (obs_wr_index),
+      .busy            (combine_busy)
+  );
+
+  // sample read, issued once the half is initialised
+  assign m_smp_rreq_valid  = smp_req_reg;
+  assign m_smp_rreq_addr   = src_reg;
+  assign m_smp_rreq_beats  = sample_beats_reg;
+  assign m_smp_rdata_ready = smp_active_reg && (stop || chan_beat_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      smp_req_reg <= 1'b0;
+      smp_active_reg <= 1'b0;
+    end else begin
+      if (state_reg == ST_PREP && !prep_start_reg && !stop && tables_ready && init_done && walk_ready)
+        smp_req_reg <= 1'b1;
+      else if (m_smp_rreq_ready) smp_req_reg <= 1'b0;
+      if (smp_req_reg && m_smp_rreq_ready) smp_active_reg <= 1'b1;
+      else if (m_smp_rdata_valid && m_smp_rdata_ready && m_smp_rdata_last) smp_active_reg <= 1'b0;
+    end
+  end
+
+  assign fill_done = rmatch_done && !chan_busy && !combine_busy && !smp_req_reg && !smp_active_reg;
+  assign reads_idle = !hrd_req_reg && !hrd_active_reg && !smp_req_reg && !smp_active_reg &&
+      (table_state_reg == TL_IDLE);
+
+  // HARQ write: read back the half, one chunk a cycle, through a beat FIFO
+  reg hwr_req_reg;
+  reg hwr_granted_reg;
+  reg [CHUNK_W-1:0] rb_chunk_reg;
+  reg rb_read_reg;
+  reg [CHUNK_W-1:0] rb_read_chunk_reg;
+  reg [`KL_AXI_DW-1:0] rb_beat_reg;
+  reg [`KL_LEN_W-1:0] hwr_sent_reg;
+  wire [$clog2(FIFO_DEPTH):0] fifo_count;
+  wire fifo_valid;
+  wire [`KL_AXI_DW-1:0] fifo_data;
+  wire rb_issue = (state_reg == ST_HWR) && (rb_chunk_reg != chunks_reg) &&
+      (fifo_count <= FIFO_LIMIT);
+  wire [LANES-1:0] rb_rd_en = rb_issue ? rb_banks : {LANES{1'b0}};
+  wire [CHUNK_W-1:0] rb_part = rb_read_chunk_reg & BEAT_PART_MASK;
+  wire [CHUNK_W-1:0] rb_group = rb_read_chunk_reg & BANK_GROUP_MASK;
+  wire rb_push = rb_read_reg && (rb_part == BEAT_PART_MASK);
+  wire fifo_ready;
+  reg [`KL_AXI_DW-1:0] rb_beat;
+  reg [`KL_AXI_DW-1:0] rb_chunk_bytes;
+  integer rb_byte;
+  integer group;
+
+  always @(*) begin
+    rb_chunk_bytes = {`KL_AXI_DW{1'b0}};
+    for (group = 0; group < BANK_GROUPS; group = group + 1) begin
+      if (rb_group == group[CHUNK_W-1:0]) begin
+        for (rb_byte = 0; rb_byte < CHUNK; rb_byte = rb_byte + 1)
+        rb_chunk_bytes[rb_byte*8+:8] = {2'b00, fe_rd_data[(group*CHUNK+rb_byte)*CH_W+:CH_W]};
+      end
+    end
+    rb_beat = rb_beat_reg | ((rb_part == {CHUNK_W{1'b0}}) ? rb_chunk_bytes :
+        rb_chunk_bytes << PART_SHIFT);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hwr_req_reg <= 1'b0;
+      hwr_granted_reg <= 1'b0;
+      hwr_pending_reg <= 1'b0;
+      rb_read_reg <= 1'b0;
+    end else begin
+      if (state_reg == ST_SAMPLE && fill_done && !stop && harq_out_reg && !aborted_reg)
+        hwr_req_reg <= 1'b1;
+      else if (m_hwr_wreq_ready) hwr_req_reg <= 1'b0;
+      if (accept) hwr_granted_reg <= 1'b0;
+      else if (hwr_req_reg && m_hwr_wreq_ready) hwr_granted_reg <= 1'b1;
+      rb_read_reg <= rb_issue;
+      if (hwr_req_reg && m_hwr_wreq_ready) hwr_pending_reg <= 1'b1;
+      else if (m_hwr_wdone_valid) hwr_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prep_start_reg) begin
+      rb_chunk_reg <= {CHUNK_W{1'b0}};
+      hwr_sent_reg <= {`KL_LEN_W{1'b0}};
+      rb_beat_reg  <= {`KL_AXI_DW{1'b0}};
+    end else begin
+      if (rb_issue) begin
+        rb_chunk_reg <= rb_chunk_reg + 1'b1;
+        rb_read_chunk_reg <= rb_chunk_reg;
+      end
+      if (rb_read_reg) rb_beat_reg <= rb_push ? {`KL_AXI_DW{1'b0}} : rb_beat;
+      if (m_hwr_wdata_valid && m_hwr_wdata_ready) hwr_sent_reg <= hwr_sent_reg + 1'b1;
+    end
+  end
+
+
+  kl_fifo #(
+      .WIDTH(`KL_AXI_DW),
+      .DEPTH(FIFO_DEPTH)
+  ) u_hwr_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(rb_push),
+      .s_ready(fifo_ready),
+      .s_data (rb_beat),
+      .m_valid(fifo_valid),
+      .m_ready(m_hwr_wdata_ready && hwr_granted_reg),
+      .m_data (fifo_data),
+      .count  (fifo_count)
+  );
+
+  assign m_hwr_wreq_valid = hwr_req_reg;
+  assign m_hwr_wreq_addr = harq_addr_reg;
+  assign m_hwr_wreq_beats = m_hrd_rreq_beats;
+  assign m_hwr_wdata_valid = fifo_valid && hwr_granted_reg;
+  assign m_hwr_wdata = fifo_data;
+  assign m_hwr_wstrb = {`KL_AXI_SW{1'b1}};
+  assign harq_write_sent = (hwr_sent_reg == m_hwr_wreq_beats) && hwr_granted_reg;
+
+  // channel memory
+  wire fe_rd_select = (state_reg == ST_HWR);
+  wire init_wr_select = (init_wr_en_reg != {LANES{1'b0}});
+  wire [LANES*SYM_AW-1:0] init_wr_addr;
+  wire [LANES*SYM_AW-1:0] rb_rd_addr;
+
+  genvar bank_index;
+  generate
+    for (bank_index = 0; bank_index < LANES; bank_index = bank_index + 1) begin : g_addr
+      localparam integer GROUP_INT = bank_index / CHUNK;
+      localparam [CHUNK_W-1:0] GROUP = GROUP_INT[CHUNK_W-1:0];
+
+      assign init_banks[bank_index] = ((init_chunk_reg & BANK_GROUP_MASK) == GROUP);
+      assign rb_banks[bank_index] = ((rb_chunk_reg & BANK_GROUP_MASK) == GROUP);
+      assign init_wr_addr[bank_index*SYM_AW+:SYM_AW] = init_wr_addr_reg;
+      assign rb_rd_addr[bank_index*SYM_AW+:SYM_AW] = rb_chunk_reg[BANK_GROUP_W+:SYM_AW];
+    end
+  endgenerate
+
+  kl_frontend_chmem #(
+      .LANES (LANES),
+      .SYM_AW(SYM_AW)
+  ) u_chmem (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_active(state_reg != ST_IDLE),
+      .fill_half  (fill_half_reg),
+      .fe_rd_en   (fe_rd_select ? rb_rd_en : comb_rd_en),
+      .fe_rd_addr (fe_rd_select ? rb_rd_addr : comb_rd_addr),
+      .fe_rd_data (fe_rd_data),
+      .fe_wr_en   (init_wr_en_reg | comb_wr_en),
+      .fe_wr_addr (init_wr_select ? init_wr_addr : comb_wr_addr),
+      .fe_wr_data (init_wr_select ? init_wr_data_reg : comb_wr_data),
+      .ch_rd_en   (ch_rd_en),
+      .ch_rd_half (ch_rd_half),
+      .ch_rd_addr (ch_rd_addr),
+      .ch_rd_data (ch_rd_data)
+  );
+
+  // filled half to the decoder
+  assign fe_job_valid = (state_reg == ST_HANDOFF);
+  assign fe_job_tag = tag_reg;
+  assign fe_job_ring = ring_reg;
+  assign fe_job_slot = slot_reg;
+  assign fe_job_max_iter = max_iter_reg;
+  assign fe_job_s = s_reg;
+  assign fe_job_dst = dst_reg;
+  assign fe_job_half = fill_half_reg;
+  assign fe_job_status = aborted_reg ? STATUS_ABORTED : read_err_reg ? STATUS_READ_ERR :
+      write_err_reg ? STATUS_WRITE_ERR : STATUS_OK;
+
+  assign busy = (state_reg != ST_IDLE) || (table_state_reg != TL_IDLE);
 
 endmodule

@@ -1,0 +1,15 @@
++incdir+../../../rtl
++incdir+../../../rtl/common
+../../../rtl/common/kl_ram_1r1w.v
+../../../rtl/common/kl_fifo.v
+../../../rtl/models/fakeregfile_128x64.v
+../../../rtl/models/fakeregfile_64x64.v
+../../../rtl/models/fakeregfile_32x46.v
+../../../rtl/kl_frontend_table.v
+../../../rtl/kl_frontend_chmem.v
+../../../rtl/kl_frontend_chan.v
+../../../rtl/kl_frontend_rmatch.v
+../../../rtl/kl_frontend_combine.v
+../../../rtl/kl_frontend.v
+../../../rtl/checkers/kl_frontend_chk.sv
+tb.sv

@@ -1,0 +1,240 @@
+// Bound checker of kl_frontend
+`include "kl_defs.vh"
+
+module kl_frontend_chk #(
+    parameter integer LANES = 16,
+    parameter integer SYM_W = $clog2(`KL_N_MAX)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  job_valid,
+    input logic                  job_ready,
+    input logic [ `KL_TAG_W-1:0] job_tag,
+    input logic [`KL_SLOT_W-1:0] job_slot,
+    input logic [ `KL_LEN_W-1:0] job_e,
+    input logic [`KL_ADDR_W-1:0] job_src,
+    input logic [ `KL_SLOTS-1:0] prof_busy,
+
+    input logic                  ft_req_valid,
+    input logic                  ft_req_ready,
+    input logic [`KL_SLOT_W-1:0] ft_req_slot,
+
+    input logic                  m_smp_rreq_valid,
+    input logic                  m_smp_rreq_ready,
+    input logic [`KL_ADDR_W-1:0] m_smp_rreq_addr,
+    input logic [ `KL_LEN_W-1:0] m_smp_rreq_beats,
+    input logic                  m_hrd_rreq_valid,
+    input logic                  m_hrd_rreq_ready,
+    input logic [`KL_ADDR_W-1:0] m_hrd_rreq_addr,
+    input logic [ `KL_LEN_W-1:0] m_hrd_rreq_beats,
+    input logic                  m_hwr_wreq_valid,
+    input logic                  m_hwr_wreq_ready,
+    input logic [`KL_ADDR_W-1:0] m_hwr_wreq_addr,
+    input logic [ `KL_LEN_W-1:0] m_hwr_wreq_beats,
+    input logic                  m_hwr_wdata_valid,
+    input logic                  m_hwr_wdata_ready,
+    input logic [`KL_AXI_DW-1:0] m_hwr_wdata,
+    input logic                  m_hwr_wdone_valid,
+
+    input logic [LANES-1:0] ch_rd_en,
+    input logic             ch_rd_half,
+
+    input logic                    fe_job_valid,
+    input logic                    fe_job_ready,
+    input logic [   `KL_TAG_W-1:0] fe_job_tag,
+    input logic                    fe_job_half,
+    input logic [`KL_STATUS_W-1:0] fe_job_status,
+    input logic                    ch_release_valid,
+    input logic                    ch_release_half,
+    input logic                    busy,
+
+    // internal
+    input logic                   filling,
+    input logic                   fill_half,
+    input logic [ `KL_SLOT_W-1:0] fill_slot,
+    input logic                   tables_ready,
+    input logic [            3:0] wr_valid,
+    input logic [    4*SYM_W-1:0] wr_sym,
+    input logic [4*`KL_LEN_W-1:0] wr_index,
+    input logic                   beat_push,
+    input logic                   beat_room
+);
+
+  localparam integer LANE_W = $clog2(LANES);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // handshakes hold until taken
+  a_job_hold :
+  assert property (job_valid && !job_ready |=> job_valid && $stable(
+      {job_tag, job_slot, job_e, job_src}
+  ));
+  a_ft_req_hold :
+  assert property (ft_req_valid && !ft_req_ready |=> ft_req_valid && $stable(ft_req_slot));
+  a_smp_req_hold :
+  assert property (m_smp_rreq_valid && !m_smp_rreq_ready |=> m_smp_rreq_valid && $stable(
+      {m_smp_rreq_addr, m_smp_rreq_beats}
+  ));
+  a_hrd_req_hold :
+  assert property (m_hrd_rreq_valid && !m_hrd_rreq_ready |=> m_hrd_rreq_valid && $stable(
+      {m_hrd_rreq_addr, m_hrd_rreq_beats}
+  ));
+  a_hwr_req_hold :
+  assert property (m_hwr_wreq_valid && !m_hwr_wreq_ready |=> m_hwr_wreq_valid && $stable(
+      {m_hwr_wreq_addr, m_hwr_wreq_beats}
+  ));
+  a_hwr_data_hold :
+  assert property (m_hwr_wdata_valid && !m_hwr_wdata_ready |=> m_hwr_wdata_valid && $stable(
+      m_hwr_wdata
+  ));
+  a_fe_job_hold :
+  assert property (fe_job_valid && !fe_job_ready |=> fe_job_valid && $stable(
+      {fe_job_tag, fe_job_half, fe_job_status}
+  ));
+
+  // channel halves
+  logic [1:0] decoder_owns;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) decoder_owns <= 2'b00;
+    else begin
+      if (fe_job_valid && fe_job_ready) decoder_owns[fe_job_half] <= 1'b1;
+      if (ch_release_valid) decoder_owns[ch_release_half] <= 1'b0;
+    end
+  end
+
+  a_decoder_reads_own_half :
+  assert property (|ch_rd_en |-> !(filling && ch_rd_half == fill_half));
+  a_release_owned_half :
+  assert property (ch_release_valid |-> decoder_owns[ch_release_half]);
+  a_fill_not_decoder_half :
+  assert property (filling |-> !decoder_owns[fill_half]);
+
+  // tables present before samples, no reload of the job's slot meanwhile
+  a_tables_before_samples :
+  assert property (m_smp_rreq_valid |-> tables_ready);
+  a_slot_not_reloading :
+  assert property (filling |-> !prof_busy[fill_slot]);
+
+  // HARQ reads wait for every earlier HARQ write
+  logic hwr_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hwr_outstanding <= 1'b0;
+    else if (m_hwr_wreq_valid && m_hwr_wreq_ready) hwr_outstanding <= 1'b1;
+    else if (m_hwr_wdone_valid) hwr_outstanding <= 1'b0;
+  end
+
+  a_harq_read_after_write :
+  assert property (m_hrd_rreq_valid |-> !hwr_outstanding);
+  a_one_harq_write :
+  assert property (m_hwr_wreq_valid |-> !hwr_outstanding);
+  a_beat_fifo_room :
+  assert property (beat_push |-> beat_room);
+
+  // idle means nothing in flight
+  a_idle_quiet :
+  assert property (!busy |-> !(m_smp_rreq_valid || m_hrd_rreq_valid || m_hwr_wreq_valid ||
+                              m_hwr_wdata_valid || fe_job_valid || ft_req_valid || |wr_valid));
+
+  // single-expression forms for formal tools
+  a_f_decoder_half :
+  assert property (@(posedge clk) !rst_n || !(|ch_rd_en && filling && ch_rd_half == fill_half));
+  a_f_harq_order :
+  assert property (@(posedge clk) !rst_n || !(m_hrd_rreq_valid && hwr_outstanding));
+  a_f_tables :
+  assert property (@(posedge clk) !rst_n || !m_smp_rreq_valid || tables_ready);
+  a_f_release :
+  assert property (@(posedge clk) !rst_n || !ch_release_valid || decoder_owns[ch_release_half]);
+
+  // one combine write per bank and cycle
+  function automatic int bank_writes(input logic [3:0] valid, input logic [4*SYM_W-1:0] sym,
+                                     input logic [LANE_W-1:0] bank);
+    int count = 0;
+    for (int k = 0; k < 4; k++) begin
+      if (valid[k] && sym[k*SYM_W+:LANE_W] == bank) count++;
+    end
+    return count;
+  endfunction
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+    a_one_write_per_bank :
+    assert property (bank_writes(wr_valid, wr_sym, LANE_W'(bank)) <= 1);
+  end
+
+  // combines of a symbol in transmission order
+  int last_index[`KL_N_MAX];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (job_valid && job_ready)) begin
+      for (int v = 0; v < `KL_N_MAX; v++) last_index[v] <= -1;
+    end else begin
+      for (int k = 0; k < 4; k++) begin
+        if (wr_valid[k]) begin
+          automatic int v = int'(wr_sym[k*SYM_W+:SYM_W]);
+          automatic int i = int'(wr_index[k*`KL_LEN_W+:`KL_LEN_W]);
+          a_combine_order :
+          assert (i > last_index[v])
+          else $error("symbol %0d combined with index %0d after %0d", v, i, last_index[v]);
+          last_index[v] <= i;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind kl_frontend kl_frontend_chk #(
+    .LANES(LANES)
+) u_kl_frontend_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .job_valid        (job_valid),
+    .job_ready        (job_ready),
+    .job_tag          (job_tag),
+    .job_slot         (job_slot),
+    .job_e            (job_e),
+    .job_src          (job_src),
+    .prof_busy        (prof_busy),
+    .ft_req_valid     (ft_req_valid),
+    .ft_req_ready     (ft_req_ready),
+    .ft_req_slot      (ft_req_slot),
+    .m_smp_rreq_valid (m_smp_rreq_valid),
+    .m_smp_rreq_ready (m_smp_rreq_ready),
+    .m_smp_rreq_addr  (m_smp_rreq_addr),
+    .m_smp_rreq_beats (m_smp_rreq_beats),
+    .m_hrd_rreq_valid (m_hrd_rreq_valid),
+    .m_hrd_rreq_ready (m_hrd_rreq_ready),
+    .m_hrd_rreq_addr  (m_hrd_rreq_addr),
+    .m_hrd_rreq_beats (m_hrd_rreq_beats),
+    .m_hwr_wreq_valid (m_hwr_wreq_valid),
+    .m_hwr_wreq_ready (m_hwr_wreq_ready),
+    .m_hwr_wreq_addr  (m_hwr_wreq_addr),
+    .m_hwr_wreq_beats (m_hwr_wreq_beats),
+    .m_hwr_wdata_valid(m_hwr_wdata_valid),
+    .m_hwr_wdata_ready(m_hwr_wdata_ready),
+    .m_hwr_wdata      (m_hwr_wdata),
+    .m_hwr_wdone_valid(m_hwr_wdone_valid),
+    .ch_rd_en         (ch_rd_en),
+    .ch_rd_half       (ch_rd_half),
+    .fe_job_valid     (fe_job_valid),
+    .fe_job_ready     (fe_job_ready),
+    .fe_job_tag       (fe_job_tag),
+    .fe_job_half      (fe_job_half),
+    .fe_job_status    (fe_job_status),
+    .ch_release_valid (ch_release_valid),
+    .ch_release_half  (ch_release_half),
+    .busy             (busy),
+    .filling          (state_reg != 3'd0),
+    .fill_half        (fill_half_reg),
+    .fill_slot        (slot_reg),
+    .tables_ready     (tables_ready),
+    .wr_valid         (obs_wr_valid),
+    .wr_sym           (obs_wr_sym),
+    .wr_index         (obs_wr_index),
+    .beat_push        (rb_push),
+    .beat_room        (fifo_ready)
+);
