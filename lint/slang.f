@@ -7,3 +7,7 @@
 // The shared localparams are included into every unit and each unit uses only
 // some of them.
 --suppress-warnings ../rtl/kl_params.vh
+
+// Field selects such as prof_z[slot*`KL_Z_W +: `KL_Z_W] multiply a small
+// unsigned index by an integer width, which is the intended arithmetic.
+-Wno-arith-op-mismatch

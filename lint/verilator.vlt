@@ -12,3 +12,12 @@ lint_off -rule LATCH -file "*common/kl_clock_gate.v"
 // The shared localparams are included into every unit and each unit uses only
 // some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/kl_params.vh" -match "*"
+
+// HARQ buffer bytes carry the channel index in bits 5:0, and the specification
+// ignores bits 7:6 on read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_frontend.v" -match "*m_hrd_rdata*"
+
+// kl_output computes job sizes at full width and takes the low bits, which
+// hold every legal size.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_output.v" -match "*_calc*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_output.v" -match "*fill_wrap*"

@@ -5,7 +5,8 @@
 // them m bits each into 128-bit beats and write them to the result buffer.
 // The same byte stream feeds a byte-serial CRC; zero bits are prepended so the
 // payload ends on a byte boundary, which leaves an init-0 CRC unchanged.
-// Jobs that arrive with an error status complete without a result write.
+// Jobs that arrive with an error status, or whose ring is being aborted,
+// complete without a result write.
 module kl_output #(
     parameter integer LANES  = 16,
     parameter integer EDGES  = 6144,
@@ -120,6 +121,7 @@ module kl_output #(
   reg                       wreq_sent_reg;
   reg                       wdone_seen_reg;
   reg                       werr_reg;
+  wire                      job_aborted;
   reg  [      `KL_NB_W-1:0] job_nb_reg;
   reg  [      `KL_MB_W-1:0] job_mb_reg;
   reg  [       `KL_Z_W-1:0] job_z_reg;
@@ -141,7 +143,9 @@ module kl_output #(
 
   assign out_job_ready = (state_reg == ST_IDLE);
   assign accept_job = out_job_valid & out_job_ready;
-  assign error_job = (out_job_status != `KL_ST_OK) && (out_job_status != `KL_ST_NOT_CONVERGED);
+  assign job_aborted = abort_ring[out_job_ring];
+  assign error_job = job_aborted || ((out_job_status != `KL_ST_OK) &&
+                                     (out_job_status != `KL_ST_NOT_CONVERGED));
 
   // Job sizes, one cycle after acceptance
   wire [  BITS_W-1:0] k_syms;
@@ -171,7 +175,7 @@ module kl_output #(
   always @(posedge clk) begin
     if (accept_job) begin
       tag_reg        <= out_job_tag;
-      status_reg     <= out_job_status;
+      status_reg     <= job_aborted ? `KL_ST_ABORTED : out_job_status;
       iterations_reg <= out_job_iterations;
       weight_reg     <= out_job_weight;
       dst_reg        <= out_job_dst;
@@ -456,6 +460,7 @@ module kl_output #(
     input [7:0] data;
     integer bit_index;
     begin
+      reverse8 = 8'd0;
       for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
         reverse8[7-bit_index] = data[bit_index];
       end
@@ -579,12 +584,5 @@ module kl_output #(
   assign done_crc_ok = result_written && crc_on && !werr_reg && crc_match;
 
   assign busy = (state_reg != ST_IDLE);
-
-  // The result write always runs to its end; kl_regs_jobq reports ABORTED.
-  wire unused_inputs;
-
-  assign unused_inputs = &{1'b0, out_job_ring, abort_ring, info_calc[`KL_LEN_W-1:BITS_W],
-                           beats_calc[BITS_W-1:BEATS_W], words_calc[BITS_W-1:WORDS_W],
-                           fill_wrap[FILL_W], beat_fifo_ready, crc_fifo_ready};
 
 endmodule

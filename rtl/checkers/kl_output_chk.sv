@@ -1,10 +1,7 @@
 // Assertions for kl_output
 `include "kl_defs.vh"
 
-module kl_output_chk #(
-    parameter integer LANES  = 16,
-    parameter integer SYM_AW = 7
-) (
+module kl_output_chk (
     input clk,
     input rst_n,
     input out_job_valid,
@@ -107,10 +104,7 @@ module kl_output_chk #(
 
 endmodule
 
-bind kl_output kl_output_chk #(
-    .LANES (LANES),
-    .SYM_AW(SYM_AW)
-) u_kl_output_chk (
+bind kl_output kl_output_chk u_kl_output_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .out_job_valid    (out_job_valid),

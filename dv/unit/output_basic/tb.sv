@@ -53,6 +53,7 @@ module tb;
   wire                                done_crc_checked;
   wire                                done_crc_ok;
   wire                                busy;
+  reg  [                 `KL_RINGS-1:0] abort_mask;
 
   kl_output #(
       .LANES(LANES),
@@ -71,7 +72,7 @@ module tb;
       .out_job_weight    (out_job_weight),
       .out_job_s         (out_job_s),
       .out_job_dst       (out_job_dst),
-      .abort_ring        (4'd0),
+      .abort_ring        (abort_mask),
       .dec_rd_en         (dec_rd_en),
       .dec_rd_addr       (dec_rd_addr),
       .dec_rd_data       (dec_rd_data),
@@ -259,7 +260,7 @@ module tb;
       prof_crc[2*1+:2] = crc_type;
 
       if (status_kind == 0) expect_status = `KL_ST_DMA_READ_ERR;
-      else if (status_kind == 1) expect_status = `KL_ST_ABORTED;
+      else if (status_kind == 1) expect_status = `KL_ST_OK;
       else if (status_kind < 4) expect_status = `KL_ST_NOT_CONVERGED;
       else expect_status = `KL_ST_OK;
 
@@ -270,6 +271,7 @@ module tb;
       out_job_valid <= 1'b1;
       out_job_tag <= job;
       out_job_ring <= job >> 2;
+      abort_mask <= (status_kind == 1) ? (4'b0001 << ((job >> 2) & 3)) : 4'b0000;
       out_job_slot <= 2'd1;
       out_job_status <= expect_status;
       out_job_iterations <= $urandom % 33;
@@ -279,7 +281,9 @@ module tb;
       @(posedge clk);
       while (!out_job_ready) @(posedge clk);
       out_job_valid <= 1'b0;
+      abort_mask <= 4'b0000;
       done_ready <= 1'b0;
+      if (status_kind == 1) expect_status = `KL_ST_ABORTED;
       while (!done_valid) @(posedge clk);
       repeat ($urandom % 4) @(posedge clk);
       done_ready <= 1'b1;
@@ -339,6 +343,7 @@ module tb;
   initial begin
     errors = 0;
     out_job_valid = 1'b0;
+    abort_mask = 4'b0000;
     done_ready = 1'b0;
     done_delay = 0;
     prof_gf_m = 0;
