@@ -1,78 +1,84 @@
 `include "kl_defs.vh"
 
+// Decoder pass sequencer. A job runs check-node and variable-node passes until
+// a check-node pass finds a zero syndrome, or up to its iteration limit and a
+// final syndrome-only check, and then goes to kl_output. Before every pass the
+// lane table bank holding the pass's phase is selected, and the idle bank is
+// loaded ahead with the job's next phase or, when the job needs no other
+// phase, with the first phase of the job waiting at the frontend.
 module kl_iter_ctl #(
-    parameter integer LANES = 16,
-    parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5,
+    parameter integer LANES   = 16,
+    parameter integer EDGES   = 6144,
+    parameter integer MSG_W   = 5,
     parameter integer EDGE_AW = $clog2(EDGES / LANES)
 ) (
     input wire clk,
     input wire rst_n,
 
     // filled channel half from the frontend
-    input  wire                     fe_job_valid,
-    output wire                     fe_job_ready,
-    input  wire [    `KL_TAG_W-1:0] fe_job_tag,
-    input  wire [   `KL_RING_W-1:0] fe_job_ring,
-    input  wire [   `KL_SLOT_W-1:0] fe_job_slot,
-    input  wire [   `KL_ITER_W-1:0] fe_job_max_iter,
-    input  wire [    `KL_LEN_W-1:0] fe_job_s,
-    input  wire [   `KL_ADDR_W-1:0] fe_job_dst,
-    input  wire                     fe_job_half,
-    input  wire [ `KL_STATUS_W-1:0] fe_job_status,
-    output wire                     ch_release_valid,
-    output wire                     ch_release_half,
-    input  wire [    `KL_RINGS-1:0] abort_ring,
+    input  wire                    fe_job_valid,
+    output wire                    fe_job_ready,
+    input  wire [   `KL_TAG_W-1:0] fe_job_tag,
+    input  wire [  `KL_RING_W-1:0] fe_job_ring,
+    input  wire [  `KL_SLOT_W-1:0] fe_job_slot,
+    input  wire [  `KL_ITER_W-1:0] fe_job_max_iter,
+    input  wire [   `KL_LEN_W-1:0] fe_job_s,
+    input  wire [  `KL_ADDR_W-1:0] fe_job_dst,
+    input  wire                    fe_job_half,
+    input  wire [`KL_STATUS_W-1:0] fe_job_status,
+    output wire                    ch_release_valid,
+    output wire                    ch_release_half,
+    input  wire [   `KL_RINGS-1:0] abort_ring,
 
     // profile records and list port A
-    input  wire [               `KL_SLOTS-1:0] prof_valid,
-    input  wire [               `KL_SLOTS-1:0] prof_busy,
-    input  wire [     `KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
-    input  wire [    `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
-    input  wire [       `KL_SLOTS*`KL_Z_W-1:0] prof_z,
-    input  wire [      `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
-    input  wire [      `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
-    input  wire [    `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc,
+    input  wire [             `KL_SLOTS-1:0] prof_valid,
+    input  wire [             `KL_SLOTS-1:0] prof_busy,
+    input  wire [   `KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
+    input  wire [  `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
+    input  wire [     `KL_SLOTS*`KL_Z_W-1:0] prof_z,
+    input  wire [    `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    input  wire [    `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
+    input  wire [  `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc,
     input  wire [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
-    output wire [              `KL_SLOT_W-1:0] list_a_slot,
-    output wire [              `KL_CIRC_W-1:0] list_a_index,
-    input  wire [         `KL_ROW_ENTRY_W-1:0] list_a_row_entry,
-    input  wire [         `KL_COL_ENTRY_W-1:0] list_a_col_entry,
+    output wire [            `KL_SLOT_W-1:0] list_a_slot,
+    output wire [            `KL_CIRC_W-1:0] list_a_index,
+    input  wire [       `KL_ROW_ENTRY_W-1:0] list_a_row_entry,
+    input  wire [       `KL_COL_ENTRY_W-1:0] list_a_col_entry,
 
     // lane table banks
-    output wire                           tbl_sel_bank,
-    output wire                           tbl_load_valid,
-    input  wire                           tbl_load_ready,
-    output wire                           tbl_load_bank,
-    output wire [         `KL_SLOT_W-1:0] tbl_load_slot,
-    output wire [          `KL_GEN_W-1:0] tbl_load_gen,
-    output wire [        `KL_PHASE_W-1:0] tbl_load_phase,
-    output wire                           tbl_load_cancel,
-    input  wire                           tbl_load_done,
-    input  wire [                    1:0] tbl_tag_valid,
-    input  wire [       2*`KL_SLOT_W-1:0] tbl_tag_slot,
-    input  wire [        2*`KL_GEN_W-1:0] tbl_tag_gen,
-    input  wire [      2*`KL_PHASE_W-1:0] tbl_tag_phase,
-    input  wire [                    1:0] tbl_loading,
+    output wire                     tbl_sel_bank,
+    output wire                     tbl_load_valid,
+    input  wire                     tbl_load_ready,
+    output wire                     tbl_load_bank,
+    output wire [   `KL_SLOT_W-1:0] tbl_load_slot,
+    output wire [    `KL_GEN_W-1:0] tbl_load_gen,
+    output wire [  `KL_PHASE_W-1:0] tbl_load_phase,
+    output wire                     tbl_load_cancel,
+    input  wire                     tbl_load_done,
+    input  wire [              1:0] tbl_tag_valid,
+    input  wire [ 2*`KL_SLOT_W-1:0] tbl_tag_slot,
+    input  wire [  2*`KL_GEN_W-1:0] tbl_tag_gen,
+    input  wire [2*`KL_PHASE_W-1:0] tbl_tag_phase,
+    input  wire [              1:0] tbl_loading,
 
     // step stream to kl_msgmem_perm, one circulant and one lane group a step
-    output wire                     step_valid,
-    input  wire                     step_ready,
-    output wire [              1:0] step_kind,
-    output wire                     step_first_pass,
-    output wire                     step_syn,
-    output wire                     step_half,
-    output wire [      EDGE_AW-1:0] step_base,
-    output wire [    `KL_COL_W-1:0] step_col,
-    output wire [  `KL_SHIFT_W-1:0] step_shift,
-    output wire [  `KL_LABEL_W-1:0] step_label,
-    output wire [      `KL_Z_W-1:0] step_z,
-    output wire [      `KL_Z_W-1:0] step_z0,
-    output wire                     step_node_start,
-    output wire                     step_node_end,
-    output wire [    `KL_DEG_W-1:0] step_edge,
-    output wire [    `KL_DEG_W-1:0] step_degree,
-    input  wire                     mm_idle,
+    output wire                   step_valid,
+    input  wire                   step_ready,
+    output wire [            1:0] step_kind,
+    output wire                   step_first_pass,
+    output wire                   step_syn,
+    output wire                   step_half,
+    output wire [    EDGE_AW-1:0] step_base,
+    output wire [  `KL_COL_W-1:0] step_col,
+    output wire [`KL_SHIFT_W-1:0] step_shift,
+    output wire [`KL_LABEL_W-1:0] step_label,
+    output wire [    `KL_Z_W-1:0] step_z,
+    output wire [    `KL_Z_W-1:0] step_z0,
+    output wire                   step_node_start,
+    output wire                   step_node_end,
+    output wire [  `KL_DEG_W-1:0] step_edge,
+    output wire [  `KL_DEG_W-1:0] step_degree,
+    input  wire                   mm_idle,
 
     // lanes
     output wire [`KL_GF_M_W-1:0] gf_m,
@@ -80,21 +86,524 @@ module kl_iter_ctl #(
     input  wire [     LANES-1:0] cn_syn_nonzero,
 
     // decoded job to kl_output
-    output wire                     out_job_valid,
-    input  wire                     out_job_ready,
-    output wire [    `KL_TAG_W-1:0] out_job_tag,
-    output wire [   `KL_RING_W-1:0] out_job_ring,
-    output wire [   `KL_SLOT_W-1:0] out_job_slot,
-    output wire [ `KL_STATUS_W-1:0] out_job_status,
-    output wire [   `KL_ITER_W-1:0] out_job_iterations,
-    output wire [ `KL_WEIGHT_W-1:0] out_job_weight,
-    output wire [    `KL_LEN_W-1:0] out_job_s,
-    output wire [   `KL_ADDR_W-1:0] out_job_dst,
-    input  wire                     dec_release_valid,
+    output wire                    out_job_valid,
+    input  wire                    out_job_ready,
+    output wire [   `KL_TAG_W-1:0] out_job_tag,
+    output wire [  `KL_RING_W-1:0] out_job_ring,
+    output wire [  `KL_SLOT_W-1:0] out_job_slot,
+    output wire [`KL_STATUS_W-1:0] out_job_status,
+    output wire [  `KL_ITER_W-1:0] out_job_iterations,
+    output wire [`KL_WEIGHT_W-1:0] out_job_weight,
+    output wire [   `KL_LEN_W-1:0] out_job_s,
+    output wire [  `KL_ADDR_W-1:0] out_job_dst,
+    input  wire                    dec_release_valid,
 
     output wire busy
 );
 
   `include "kl_params.vh"
+
+  // step kinds, shared with kl_msgmem_perm
+  localparam [1:0] STEP_CN = 2'd0;
+  localparam [1:0] STEP_VN = 2'd1;
+  localparam [1:0] STEP_CHECK = 2'd2;
+
+  // job states
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_BUILD = 3'd1;
+  localparam [2:0] ST_SETTLE = 3'd2;
+  localparam [2:0] ST_SETUP = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_ABORT = 3'd5;
+  localparam [2:0] ST_OUT = 3'd6;
+
+  localparam integer LANE_CNT_W = $clog2(LANES + 1);
+  localparam integer SYN_W = 10;
+  localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
+  localparam [`KL_STATUS_W-1:0] STATUS_NOT_CONVERGED = `KL_ST_NOT_CONVERGED;
+  localparam [`KL_STATUS_W-1:0] STATUS_ABORTED = `KL_ST_ABORTED;
+  localparam [`KL_ITER_W-1:0] ITER_ONE = 1;
+
+  // phase of iteration k, the largest p whose start is at most k
+  // phase 0 always starts at iteration 1, so its byte is not compared
+  function [`KL_PHASE_W-1:0] phase_of(input [`KL_PHASES*8-1:8] starts, input [7:0] k);
+    if (starts[31:24] <= k) phase_of = 2'd3;
+    else if (starts[23:16] <= k) phase_of = 2'd2;
+    else if (starts[15:8] <= k) phase_of = 2'd1;
+    else phase_of = 2'd0;
+  endfunction
+
+  reg  [             2:0] state_reg;
+  reg                     ready_reg;
+
+  // ---------------------------------------------------------------------
+  // Job registers
+
+  reg  [   `KL_TAG_W-1:0] job_tag_reg;
+  reg  [  `KL_RING_W-1:0] job_ring_reg;
+  reg  [  `KL_SLOT_W-1:0] job_slot_reg;
+  reg  [  `KL_ITER_W-1:0] job_max_iter_reg;
+  reg  [   `KL_LEN_W-1:0] job_s_reg;
+  reg  [  `KL_ADDR_W-1:0] job_dst_reg;
+  reg                     job_half_reg;
+  reg  [   `KL_GEN_W-1:0] job_gen_reg;
+  reg  [  `KL_GF_M_W-1:0] job_m_reg;
+  reg  [     `KL_Z_W-1:0] job_z_reg;
+  reg  [  `KL_CIRC_W-1:0] job_ncirc_reg;
+  reg  [    `KL_MB_W-1:0] job_mb_reg;
+  reg  [    `KL_NB_W-1:0] job_nb_reg;
+  reg  [`KL_PHASES*8-1:0] job_starts_reg;
+
+  // per-slot profile fields
+  wire [   `KL_GEN_W-1:0] slot_gen         [0:`KL_SLOTS-1];
+  wire [  `KL_GF_M_W-1:0] slot_m           [0:`KL_SLOTS-1];
+  wire [     `KL_Z_W-1:0] slot_z           [0:`KL_SLOTS-1];
+  wire [    `KL_MB_W-1:0] slot_mb          [0:`KL_SLOTS-1];
+  wire [    `KL_NB_W-1:0] slot_nb          [0:`KL_SLOTS-1];
+  wire [  `KL_CIRC_W-1:0] slot_ncirc       [0:`KL_SLOTS-1];
+  wire [`KL_PHASES*8-1:0] slot_starts      [0:`KL_SLOTS-1];
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < `KL_SLOTS; slot_index = slot_index + 1) begin : g_slot
+      assign slot_gen[slot_index]    = prof_gen[slot_index*`KL_GEN_W+:`KL_GEN_W];
+      assign slot_m[slot_index]      = prof_gf_m[slot_index*`KL_GF_M_W+:`KL_GF_M_W];
+      assign slot_z[slot_index]      = prof_z[slot_index*`KL_Z_W+:`KL_Z_W];
+      assign slot_mb[slot_index]     = prof_mb[slot_index*`KL_MB_W+:`KL_MB_W];
+      assign slot_nb[slot_index]     = prof_nb[slot_index*`KL_NB_W+:`KL_NB_W];
+      assign slot_ncirc[slot_index]  = prof_ncirc[slot_index*`KL_CIRC_W+:`KL_CIRC_W];
+      assign slot_starts[slot_index] = prof_phase_start[slot_index*`KL_PHASES*8+:`KL_PHASES*8];
+    end
+  endgenerate
+
+  wire                    job_take = fe_job_valid && fe_job_ready;
+  wire [   `KL_GEN_W-1:0] fe_gen = slot_gen[fe_job_slot];
+  wire [`KL_PHASES*8-1:0] fe_starts = slot_starts[fe_job_slot];
+
+  always @(posedge clk) begin
+    if (job_take) begin
+      job_tag_reg      <= fe_job_tag;
+      job_ring_reg     <= fe_job_ring;
+      job_slot_reg     <= fe_job_slot;
+      job_max_iter_reg <= fe_job_max_iter;
+      job_s_reg        <= fe_job_s;
+      job_dst_reg      <= fe_job_dst;
+      job_half_reg     <= fe_job_half;
+      job_gen_reg      <= fe_gen;
+      job_m_reg        <= slot_m[fe_job_slot];
+      job_z_reg        <= slot_z[fe_job_slot];
+      job_ncirc_reg    <= slot_ncirc[fe_job_slot];
+      job_mb_reg       <= slot_mb[fe_job_slot];
+      job_nb_reg       <= slot_nb[fe_job_slot];
+      job_starts_reg   <= fe_starts;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Iteration, pass and phase
+
+  reg [`KL_ITER_W-1:0] iter_reg;
+  reg [1:0] kind_reg;
+  reg [`KL_PHASE_W-1:0] phase_reg;
+  reg [`KL_PHASE_W-1:0] next_phase_reg;
+  reg [7:0] next_start_reg;
+  reg need_next_reg;
+
+  // the phase registers settle one cycle after the iteration changes
+  wire [7:0] iter_byte = {{(8 - `KL_ITER_W) {1'b0}}, iter_reg};
+  wire [`KL_PHASE_W-1:0] phase_now = phase_of(job_starts_reg[`KL_PHASES*8-1:8], iter_byte);
+  wire [7:0] next_start_now = job_starts_reg[{phase_now+1'b1, 3'b000}+:8];
+  wire                     has_next_now = (phase_now != 2'd3) &&
+      (next_start_now <= {{(8 - `KL_ITER_W) {1'b0}}, job_max_iter_reg});
+
+  always @(posedge clk) begin
+    if (state_reg != ST_IDLE) begin
+      phase_reg      <= phase_now;
+      next_start_reg <= next_start_now;
+      next_phase_reg <= phase_of(job_starts_reg[`KL_PHASES*8-1:8], next_start_now);
+      need_next_reg  <= has_next_now;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Lane table banks
+
+  reg                   sel_bank_reg;
+  reg                   job_selected_reg;
+  reg                   load_valid_reg;
+  reg                   load_busy_reg;
+  reg                   load_current_reg;
+  reg                   load_bank_reg;
+  reg [ `KL_SLOT_W-1:0] load_slot_reg;
+  reg [  `KL_GEN_W-1:0] load_gen_reg;
+  reg [`KL_PHASE_W-1:0] load_phase_reg;
+  reg                   cancel_reg;
+
+  function [1:0] banks_holding(input [`KL_SLOT_W-1:0] slot, input [`KL_GEN_W-1:0] gen,
+                               input [`KL_PHASE_W-1:0] phase);
+    integer bank;
+    banks_holding = 2'b00;
+    for (bank = 0; bank < 2; bank = bank + 1) begin
+      banks_holding[bank] = tbl_tag_valid[bank] &&
+          (tbl_tag_slot[bank*`KL_SLOT_W+:`KL_SLOT_W] == slot) &&
+          (tbl_tag_gen[bank*`KL_GEN_W+:`KL_GEN_W] == gen) &&
+          (tbl_tag_phase[bank*`KL_PHASE_W+:`KL_PHASE_W] == phase);
+    end
+  endfunction
+
+  function slot_usable(input [`KL_SLOT_W-1:0] slot);
+    slot_usable = prof_valid[slot] && !prof_busy[slot];
+  endfunction
+
+  wire [1:0] need_banks = banks_holding(job_slot_reg, job_gen_reg, phase_reg);
+  wire [1:0] next_banks = banks_holding(job_slot_reg, job_gen_reg, next_phase_reg);
+  wire [`KL_PHASE_W-1:0] fe_first_phase = phase_of(fe_starts[`KL_PHASES*8-1:8], 8'd1);
+  wire [1:0] fe_banks = banks_holding(fe_job_slot, fe_gen, fe_first_phase);
+
+  // a bank that is the target of a load cannot be selected
+  wire load_open = load_valid_reg || load_busy_reg;
+  wire [1:0] bank_free = ~tbl_loading & {!(load_open && load_bank_reg), !(load_open && !load_bank_reg)};
+  wire [1:0] need_ready = need_banks & bank_free;
+  wire pick_bank = need_ready[sel_bank_reg] ? sel_bank_reg : !sel_bank_reg;
+
+  // ---------------------------------------------------------------------
+  // Pass start
+
+  wire table_pass = (kind_reg != STEP_CHECK);
+  wire dec_wait;
+  wire abort_hit = abort_ring[job_ring_reg];
+  reg aborting_reg;
+  wire setup_go = (state_reg == ST_SETUP) && !abort_hit &&
+      (!table_pass || (!dec_wait && (need_ready != 2'b00)));
+  wire selecting = setup_go && table_pass;
+  wire pass_start = setup_go;
+  wire pass_syn = (kind_reg == STEP_CHECK) || (kind_reg == STEP_CN && iter_reg != ITER_ONE);
+  wire pass_first = (kind_reg == STEP_CN) && (iter_reg == ITER_ONE);
+
+  // ---------------------------------------------------------------------
+  // Load requests
+
+  wire setup_missing = (state_reg == ST_SETUP) && table_pass && (need_banks == 2'b00) && !abort_hit;
+  wire want_next = (state_reg == ST_RUN) && (kind_reg == STEP_VN) && !aborting_reg &&
+      need_next_reg && (iter_byte + 8'd1 == next_start_reg) && (next_banks == 2'b00);
+  wire job_done_with_tables = (state_reg == ST_OUT) ||
+      (job_selected_reg && !need_next_reg && (state_reg == ST_RUN || state_reg == ST_SETTLE));
+  wire want_prefetch = job_done_with_tables && fe_job_valid && (fe_job_status == STATUS_OK) &&
+      (fe_banks == 2'b00) && slot_usable(
+      fe_job_slot
+  );
+  wire load_idle = !load_open && !selecting;
+  wire start_need = load_idle && setup_missing && slot_usable(job_slot_reg);
+  wire start_next = load_idle && !setup_missing && want_next && slot_usable(job_slot_reg);
+  wire start_prefetch = load_idle && !setup_missing && !want_next && want_prefetch;
+  wire load_start = start_need || start_next || start_prefetch;
+
+  // An abort cancels its own job's load, and a slot that starts loading a new
+  // profile cancels any copy still being made of it.
+  wire abort_release;
+  wire cancel_now = load_busy_reg && !tbl_load_done &&
+      ((abort_release && load_current_reg) || prof_busy[load_slot_reg]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid_reg   <= 1'b0;
+      load_busy_reg    <= 1'b0;
+      load_current_reg <= 1'b0;
+      load_bank_reg    <= 1'b0;
+      cancel_reg       <= 1'b0;
+      sel_bank_reg     <= 1'b0;
+    end else begin
+      cancel_reg <= cancel_now;
+      if (load_start) begin
+        load_valid_reg   <= 1'b1;
+        load_current_reg <= !start_prefetch;
+        load_bank_reg    <= !sel_bank_reg;
+      end else if (load_valid_reg && tbl_load_ready) begin
+        load_valid_reg <= 1'b0;
+        load_busy_reg  <= 1'b1;
+      end else if (tbl_load_done || cancel_now) begin
+        load_busy_reg <= 1'b0;
+      end
+      if (selecting) sel_bank_reg <= pick_bank;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_start) begin
+      load_slot_reg  <= start_prefetch ? fe_job_slot : job_slot_reg;
+      load_gen_reg   <= start_prefetch ? fe_gen : job_gen_reg;
+      load_phase_reg <= start_prefetch ? fe_first_phase : start_next ? next_phase_reg : phase_reg;
+    end
+  end
+
+  assign tbl_sel_bank = sel_bank_reg;
+  assign tbl_load_valid = load_valid_reg;
+  assign tbl_load_bank = load_bank_reg;
+  assign tbl_load_slot = load_slot_reg;
+  assign tbl_load_gen = load_gen_reg;
+  assign tbl_load_phase = load_phase_reg;
+  assign tbl_load_cancel = cancel_reg;
+
+  // ---------------------------------------------------------------------
+  // Steps
+
+  reg  build_pending_reg;
+  wire build_start = (state_reg == ST_BUILD) && build_pending_reg;
+  wire build_done;
+  wire pass_issued;
+
+  kl_iter_ctl_steps #(
+      .LANES  (LANES),
+      .EDGE_AW(EDGE_AW)
+  ) u_steps (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_slot        (job_slot_reg),
+      .job_ncirc       (job_ncirc_reg),
+      .job_mb          (job_mb_reg),
+      .job_nb          (job_nb_reg),
+      .job_z           (job_z_reg),
+      .job_half        (job_half_reg),
+      .build_start     (build_start),
+      .build_done      (build_done),
+      .pass_start      (pass_start),
+      .pass_kind       (kind_reg),
+      .pass_first      (pass_first),
+      .pass_syn        (pass_syn),
+      .pass_stop       (aborting_reg),
+      .pass_issued     (pass_issued),
+      .list_a_slot     (list_a_slot),
+      .list_a_index    (list_a_index),
+      .list_a_row_entry(list_a_row_entry),
+      .list_a_col_entry(list_a_col_entry),
+      .step_valid      (step_valid),
+      .step_ready      (step_ready),
+      .step_kind       (step_kind),
+      .step_first_pass (step_first_pass),
+      .step_syn        (step_syn),
+      .step_half       (step_half),
+      .step_base       (step_base),
+      .step_col        (step_col),
+      .step_shift      (step_shift),
+      .step_label      (step_label),
+      .step_z          (step_z),
+      .step_z0         (step_z0),
+      .step_node_start (step_node_start),
+      .step_node_end   (step_node_end),
+      .step_edge       (step_edge),
+      .step_degree     (step_degree)
+  );
+
+  // ---------------------------------------------------------------------
+  // Syndrome weight
+
+  reg  [       SYN_W-1:0] syn_outstanding_reg;
+  reg  [  LANE_CNT_W-1:0] syn_count_reg;
+  reg                     syn_count_valid_reg;
+  reg  [`KL_WEIGHT_W-1:0] weight_reg;
+  wire [  LANE_CNT_W-1:0] syn_count;
+  wire                    syn_issue = step_valid && step_ready && step_node_end && step_syn;
+  wire                    syn_idle = (syn_outstanding_reg == {SYN_W{1'b0}}) && !syn_count_valid_reg;
+
+  kl_popcount #(
+      .N(LANES)
+  ) u_syn_count (
+      .in   (cn_syn_nonzero),
+      .count(syn_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      syn_outstanding_reg <= {SYN_W{1'b0}};
+      syn_count_valid_reg <= 1'b0;
+      weight_reg          <= {`KL_WEIGHT_W{1'b0}};
+    end else begin
+      if (syn_issue && !cn_syn_valid) syn_outstanding_reg <= syn_outstanding_reg + 1'b1;
+      else if (!syn_issue && cn_syn_valid) syn_outstanding_reg <= syn_outstanding_reg - 1'b1;
+      syn_count_valid_reg <= cn_syn_valid;
+      if (pass_start && pass_syn) begin
+        weight_reg <= {`KL_WEIGHT_W{1'b0}};
+      end else if (syn_count_valid_reg) begin
+        weight_reg <= weight_reg + {{(`KL_WEIGHT_W - LANE_CNT_W) {1'b0}}, syn_count_reg};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cn_syn_valid) syn_count_reg <= syn_count;
+  end
+
+  // ---------------------------------------------------------------------
+  // Job sequence
+
+  reg  [`KL_STATUS_W-1:0] out_status_reg;
+  reg  [  `KL_ITER_W-1:0] out_iter_reg;
+  reg  [`KL_WEIGHT_W-1:0] out_weight_reg;
+  reg                     ch_release_reg;
+  reg                     dec_owned_reg;
+
+  wire                    pass_done = pass_issued && mm_idle && syn_idle;
+  wire                    out_take = out_job_valid && out_job_ready;
+  wire                    converged = (weight_reg == {`KL_WEIGHT_W{1'b0}});
+  wire                    last_iter = (iter_reg == job_max_iter_reg);
+  wire                    list_hit;
+  reg                     list_valid_reg;
+  reg  [  `KL_SLOT_W-1:0] list_slot_reg;
+  reg  [   `KL_GEN_W-1:0] list_gen_reg;
+
+  assign list_hit = list_valid_reg && (list_slot_reg == fe_job_slot) && (list_gen_reg == fe_gen);
+  assign dec_wait = (kind_reg == STEP_VN) && (iter_reg == ITER_ONE) && !dec_owned_reg;
+  assign abort_release = (state_reg == ST_ABORT) && pass_done && !load_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg         <= ST_IDLE;
+      ready_reg         <= 1'b0;
+      iter_reg          <= ITER_ONE;
+      kind_reg          <= STEP_CN;
+      aborting_reg      <= 1'b0;
+      job_selected_reg  <= 1'b0;
+      build_pending_reg <= 1'b0;
+      list_valid_reg    <= 1'b0;
+      ch_release_reg    <= 1'b0;
+      dec_owned_reg     <= 1'b1;
+      out_status_reg    <= STATUS_OK;
+      out_iter_reg      <= {`KL_ITER_W{1'b0}};
+      out_weight_reg    <= {`KL_WEIGHT_W{1'b0}};
+    end else begin
+      ready_reg      <= 1'b1;
+      ch_release_reg <= 1'b0;
+
+      // decision memory, free again once kl_output has read it
+      if (out_take && (out_status_reg == STATUS_OK || out_status_reg == STATUS_NOT_CONVERGED))
+        dec_owned_reg <= 1'b0;
+      else if (dec_release_valid) dec_owned_reg <= 1'b1;
+
+      // a list walk always finishes, so the tables stay consistent
+      if (build_start) begin
+        build_pending_reg <= 1'b0;
+        list_valid_reg    <= 1'b0;
+      end
+      if (build_done) begin
+        list_valid_reg <= 1'b1;
+        list_slot_reg  <= job_slot_reg;
+        list_gen_reg   <= job_gen_reg;
+      end
+
+      if (abort_hit && state_reg != ST_IDLE && state_reg != ST_OUT) aborting_reg <= 1'b1;
+
+      case (state_reg)
+        ST_IDLE: begin
+          iter_reg         <= ITER_ONE;
+          kind_reg         <= STEP_CN;
+          job_selected_reg <= 1'b0;
+          if (job_take) begin
+            out_iter_reg   <= {`KL_ITER_W{1'b0}};
+            out_weight_reg <= {`KL_WEIGHT_W{1'b0}};
+            if (fe_job_status != STATUS_OK) begin
+              out_status_reg <= fe_job_status;
+              ch_release_reg <= 1'b1;
+              state_reg      <= ST_OUT;
+            end else if (list_hit) begin
+              state_reg <= ST_SETTLE;
+            end else begin
+              build_pending_reg <= 1'b1;
+              state_reg         <= ST_BUILD;
+            end
+          end
+        end
+
+        ST_BUILD: begin
+          if (build_done) state_reg <= (aborting_reg || abort_hit) ? ST_ABORT : ST_SETTLE;
+        end
+
+        ST_SETTLE: begin
+          state_reg <= abort_hit ? ST_ABORT : ST_SETUP;
+        end
+
+        ST_SETUP: begin
+          if (abort_hit) state_reg <= ST_ABORT;
+          else if (setup_go) begin
+            if (table_pass) job_selected_reg <= 1'b1;
+            state_reg <= ST_RUN;
+          end
+        end
+
+        ST_RUN: begin
+          if (abort_hit) begin
+            state_reg <= ST_ABORT;
+          end else if (pass_done) begin
+            case (kind_reg)
+              STEP_CN: begin
+                if (pass_syn && converged) begin
+                  out_status_reg <= STATUS_OK;
+                  out_iter_reg   <= iter_reg;
+                  out_weight_reg <= weight_reg;
+                  ch_release_reg <= 1'b1;
+                  state_reg      <= ST_OUT;
+                end else begin
+                  kind_reg  <= STEP_VN;
+                  state_reg <= ST_SETTLE;
+                end
+              end
+              STEP_VN: begin
+                if (last_iter) begin
+                  kind_reg <= STEP_CHECK;
+                end else begin
+                  iter_reg <= iter_reg + 1'b1;
+                  kind_reg <= STEP_CN;
+                end
+                state_reg <= ST_SETTLE;
+              end
+              default: begin
+                out_status_reg <= converged ? STATUS_OK : STATUS_NOT_CONVERGED;
+                out_iter_reg   <= job_max_iter_reg;
+                out_weight_reg <= weight_reg;
+                ch_release_reg <= 1'b1;
+                state_reg      <= ST_OUT;
+              end
+            endcase
+          end
+        end
+
+        ST_ABORT: begin
+          if (abort_release) begin
+            out_status_reg <= STATUS_ABORTED;
+            out_iter_reg   <= {`KL_ITER_W{1'b0}};
+            out_weight_reg <= {`KL_WEIGHT_W{1'b0}};
+            ch_release_reg <= 1'b1;
+            aborting_reg   <= 1'b0;
+            state_reg      <= ST_OUT;
+          end
+        end
+
+        ST_OUT: begin
+          if (out_take) state_reg <= ST_IDLE;
+        end
+
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+
+  // ---------------------------------------------------------------------
+  // Outputs
+
+  assign fe_job_ready = ready_reg && (state_reg == ST_IDLE);
+  assign ch_release_valid = ch_release_reg;
+  assign ch_release_half = job_half_reg;
+  assign gf_m = job_m_reg;
+  assign busy = (state_reg != ST_IDLE);
+
+  assign out_job_valid = (state_reg == ST_OUT);
+  assign out_job_tag = job_tag_reg;
+  assign out_job_ring = job_ring_reg;
+  assign out_job_slot = job_slot_reg;
+  assign out_job_status = out_status_reg;
+  assign out_job_iterations = out_iter_reg;
+  assign out_job_weight = out_weight_reg;
+  assign out_job_s = job_s_reg;
+  assign out_job_dst = job_dst_reg;
 
 endmodule

@@ -1,33 +1,44 @@
 `include "kl_defs.vh"
 
+// Edge, decision and channel memory access for the decoder lanes. A step reads
+// one word in every bank, where a check-node step at shift s reads word w or
+// w + 1 of its block and rotates by s mod LANES to bring the banks into lane
+// order, and reaches the lanes four cycles after it was accepted. The addresses
+// and rotation of every edge are kept in a ring of node records, and the lane
+// outputs are written back through the inverse rotation to where they came from.
 module kl_msgmem_perm #(
-    parameter integer LANES = 16,
-    parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5,
+    parameter integer LANES   = 16,
+    parameter integer EDGES   = 6144,
+    parameter integer MSG_W   = 5,
     parameter integer EDGE_AW = $clog2(EDGES / LANES),
-    parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES)
+    parameter integer SYM_AW  = $clog2(`KL_N_MAX / LANES)
 ) (
     input wire clk,
     input wire rst_n,
 
     // step stream from kl_iter_ctl
-    input  wire                    step_valid,
-    output wire                    step_ready,
-    input  wire [             1:0] step_kind,
-    input  wire                    step_first_pass,
-    input  wire                    step_syn,
-    input  wire                    step_half,
-    input  wire [     EDGE_AW-1:0] step_base,
-    input  wire [   `KL_COL_W-1:0] step_col,
-    input  wire [ `KL_SHIFT_W-1:0] step_shift,
-    input  wire [ `KL_LABEL_W-1:0] step_label,
-    input  wire [     `KL_Z_W-1:0] step_z,
-    input  wire [     `KL_Z_W-1:0] step_z0,
-    input  wire                    step_node_start,
-    input  wire                    step_node_end,
-    input  wire [   `KL_DEG_W-1:0] step_edge,
-    input  wire [   `KL_DEG_W-1:0] step_degree,
-    output wire                    mm_idle,
+    input  wire                   step_valid,
+    output wire                   step_ready,
+    input  wire [            1:0] step_kind,
+    input  wire                   step_first_pass,
+    input  wire                   step_syn,
+    input  wire                   step_half,
+    input  wire [    EDGE_AW-1:0] step_base,
+    input  wire [  `KL_COL_W-1:0] step_col,
+    input  wire [`KL_SHIFT_W-1:0] step_shift,
+    input  wire [`KL_LABEL_W-1:0] step_label,
+    // Z and z0 are multiples of LANES
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `KL_Z_W-1:0] step_z,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `KL_Z_W-1:0] step_z0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                   step_node_start,
+    input  wire                   step_node_end,
+    input  wire [  `KL_DEG_W-1:0] step_edge,
+    input  wire [  `KL_DEG_W-1:0] step_degree,
+    output wire                   mm_idle,
 
     // channel memory read port in kl_frontend
     output wire [         LANES-1:0] ch_rd_en,
@@ -50,8 +61,11 @@ module kl_msgmem_perm #(
     output wire [LANES*`KL_SYM_W-1:0] cn_in_dec,
     input  wire                       cn_out_valid,
     input  wire [      `KL_DEG_W-1:0] cn_out_edge,
+    // output group bits are checked against the records only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       cn_out_group,
-    input  wire [     LANES*MSG_W-1:0] cn_out_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    LANES*MSG_W-1:0] cn_out_msg,
 
     // variable-node lanes
     output wire                       vn_in_valid,
@@ -60,14 +74,18 @@ module kl_msgmem_perm #(
     output wire [     `KL_VDEG_W-1:0] vn_in_edge,
     output wire [     `KL_VDEG_W-1:0] vn_in_degree,
     output wire                       vn_in_group,
-    output wire [     LANES*MSG_W-1:0] vn_in_msg,
+    output wire [    LANES*MSG_W-1:0] vn_in_msg,
     output wire [ LANES*`KL_CH_W-1:0] vn_in_ch,
     input  wire                       vn_out_valid,
     input  wire [     `KL_VDEG_W-1:0] vn_out_edge,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       vn_out_group,
-    input  wire [     LANES*MSG_W-1:0] vn_out_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    LANES*MSG_W-1:0] vn_out_msg,
     input  wire                       vn_dec_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       vn_dec_group,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [LANES*`KL_SYM_W-1:0] vn_dec,
 
     // decision read port of kl_output, aligned words, data one cycle after enable
@@ -77,5 +95,527 @@ module kl_msgmem_perm #(
 );
 
   `include "kl_params.vh"
+
+  // step kinds, shared with kl_iter_ctl
+  localparam [1:0] STEP_CN = 2'd0;
+  localparam [1:0] STEP_VN = 2'd1;
+  localparam [1:0] STEP_CHECK = 2'd2;
+
+  // word index inside a column block of Z / LANES words
+  localparam integer BLK_W = $clog2(`KL_Z_MAX / LANES);
+  localparam integer SHIFT_HI_W = `KL_SHIFT_W - LANE_W;
+
+  // node record ring, deep enough to cover the lane latency at degree 2
+  localparam integer NODE_SLOTS = 8;
+  localparam integer NODE_W = 3;
+  localparam integer REC_ENTRIES = NODE_SLOTS * `KL_DEG_MAX;
+  localparam integer REC_AW = $clog2(REC_ENTRIES);
+  localparam integer REC_W = 2 * EDGE_AW + LANE_W;
+  localparam integer LANE_BUS_W = `KL_CH_W + `KL_SYM_W;
+
+  localparam [REC_AW-1:0] DEG_MAX = `KL_DEG_MAX;
+
+  function [REC_AW-1:0] record_index(input [NODE_W-1:0] slot, input [`KL_DEG_W-1:0] edge_number);
+    record_index = {{(REC_AW - NODE_W) {1'b0}}, slot} * DEG_MAX +
+        {{(REC_AW - `KL_DEG_W) {1'b0}}, edge_number};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Step intake
+
+  reg ready_reg;
+  reg [NODE_W:0] node_issue_ptr_reg;
+  reg [NODE_W:0] node_wb_ptr_reg;
+  reg [NODE_W:0] dec_issue_ptr_reg;
+  reg [NODE_W:0] dec_wb_ptr_reg;
+  reg [NODE_W - 1:0] node_slot_reg;
+  reg group_reg;
+
+  wire [NODE_W:0] node_count = node_issue_ptr_reg - node_wb_ptr_reg;
+  wire [NODE_W:0] dec_count = dec_issue_ptr_reg - dec_wb_ptr_reg;
+  wire node_full = node_count[NODE_W];
+  wire dec_full = dec_count[NODE_W];
+  wire step_writes = (step_kind != STEP_CHECK);
+  wire step_is_vn = (step_kind == STEP_VN);
+
+  // A new node needs a free record slot, and a variable node also a decision slot.
+  wire ring_stall = step_node_start && step_writes && (node_full || (step_is_vn && dec_full));
+
+  assign step_ready = ready_reg && !ring_stall;
+
+  wire step_take = step_valid && step_ready;
+  wire new_node = step_take && step_node_start && step_writes;
+  wire new_dec = new_node && step_is_vn;
+  wire [NODE_W-1:0] step_slot = step_node_start ? node_issue_ptr_reg[NODE_W-1:0] : node_slot_reg;
+  wire step_group = step_node_start ? !group_reg : group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg          <= 1'b0;
+      node_issue_ptr_reg <= {(NODE_W + 1) {1'b0}};
+      dec_issue_ptr_reg  <= {(NODE_W + 1) {1'b0}};
+      node_slot_reg      <= {NODE_W{1'b0}};
+      group_reg          <= 1'b0;
+    end else begin
+      ready_reg <= 1'b1;
+      if (new_node) begin
+        node_issue_ptr_reg <= node_issue_ptr_reg + 1'b1;
+        node_slot_reg      <= node_issue_ptr_reg[NODE_W-1:0];
+      end
+      if (new_dec) dec_issue_ptr_reg <= dec_issue_ptr_reg + 1'b1;
+      if (step_take && step_node_start) group_reg <= !group_reg;
+    end
+  end
+
+  // Word of the block read by the banks at or above s mod LANES, and by the
+  // banks below it. Variable-node steps read the aligned word.
+  wire [BLK_W:0] block_words = step_z[`KL_Z_W-1:LANE_W];
+  wire [BLK_W - 1:0] group_word = step_z0[LANE_W+BLK_W-1:LANE_W];
+  wire [   SHIFT_HI_W-1:0] shift_hi = step_is_vn ? {SHIFT_HI_W{1'b0}} : step_shift[`KL_SHIFT_W-1:LANE_W];
+  wire [LANE_W-1:0] shift_lo = step_is_vn ? {LANE_W{1'b0}} : step_shift[LANE_W-1:0];
+  wire [BLK_W:0] word_sum = {1'b0, group_word} + {{(BLK_W + 1 - SHIFT_HI_W) {1'b0}}, shift_hi};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BLK_W:0] word_wrap = word_sum - block_words;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      BLK_W - 1:0] word_low = (word_sum >= block_words) ? word_wrap[BLK_W-1:0] : word_sum[BLK_W-1:0];
+
+  wire [BLK_W:0] word_inc = {1'b0, word_low} + 1'b1;
+  wire [BLK_W - 1:0] word_high = (word_inc == block_words) ? {BLK_W{1'b0}} : word_inc[BLK_W-1:0];
+  wire [      SYM_AW-1:0] column_base = {{(SYM_AW - `KL_COL_W) {1'b0}}, step_col} *
+      {{(SYM_AW - BLK_W - 1) {1'b0}}, block_words};
+
+  // ---------------------------------------------------------------------
+  // Stage 1: block words
+
+  reg p1_valid_reg;
+  reg [1:0] p1_kind_reg;
+  reg p1_first_pass_reg;
+  reg p1_syn_reg;
+  reg p1_half_reg;
+  reg [EDGE_AW-1:0] p1_base_reg;
+  reg [SYM_AW-1:0] p1_column_base_reg;
+  reg [BLK_W-1:0] p1_word_low_reg;
+  reg [BLK_W-1:0] p1_word_high_reg;
+  reg [LANE_W-1:0] p1_shift_lo_reg;
+  reg [`KL_LABEL_W-1:0] p1_label_reg;
+  reg p1_node_start_reg;
+  reg p1_node_end_reg;
+  reg [`KL_DEG_W-1:0] p1_edge_reg;
+  reg [`KL_DEG_W-1:0] p1_degree_reg;
+  reg p1_group_reg;
+  reg [NODE_W-1:0] p1_slot_reg;
+  reg [NODE_W-1:0] p1_dec_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) p1_valid_reg <= 1'b0;
+    else p1_valid_reg <= step_take;
+  end
+
+  always @(posedge clk) begin
+    if (step_take) begin
+      p1_kind_reg        <= step_kind;
+      p1_first_pass_reg  <= step_first_pass;
+      p1_syn_reg         <= step_syn;
+      p1_half_reg        <= step_half;
+      p1_base_reg        <= step_base;
+      p1_column_base_reg <= column_base;
+      p1_word_low_reg    <= word_low;
+      p1_word_high_reg   <= word_high;
+      p1_shift_lo_reg    <= shift_lo;
+      p1_label_reg       <= step_label;
+      p1_node_start_reg  <= step_node_start;
+      p1_node_end_reg    <= step_node_end;
+      p1_edge_reg        <= step_edge;
+      p1_degree_reg      <= step_degree;
+      p1_group_reg       <= step_group;
+      p1_slot_reg        <= step_slot;
+      p1_dec_slot_reg    <= dec_issue_ptr_reg[NODE_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 2: addresses, memory reads and node records
+
+  reg                   p2_valid_reg;
+  reg [            1:0] p2_kind_reg;
+  reg                   p2_first_pass_reg;
+  reg                   p2_syn_reg;
+  reg                   p2_half_reg;
+  reg [    EDGE_AW-1:0] p2_edge_addr_low_reg;
+  reg [    EDGE_AW-1:0] p2_edge_addr_high_reg;
+  reg [     SYM_AW-1:0] p2_sym_addr_low_reg;
+  reg [     SYM_AW-1:0] p2_sym_addr_high_reg;
+  reg [     LANE_W-1:0] p2_shift_lo_reg;
+  reg [`KL_LABEL_W-1:0] p2_label_reg;
+  reg                   p2_node_start_reg;
+  reg                   p2_node_end_reg;
+  reg [  `KL_DEG_W-1:0] p2_edge_reg;
+  reg [  `KL_DEG_W-1:0] p2_degree_reg;
+  reg                   p2_group_reg;
+  reg [     NODE_W-1:0] p2_slot_reg;
+  reg [     NODE_W-1:0] p2_dec_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) p2_valid_reg <= 1'b0;
+    else p2_valid_reg <= p1_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (p1_valid_reg) begin
+      p2_kind_reg           <= p1_kind_reg;
+      p2_first_pass_reg     <= p1_first_pass_reg;
+      p2_syn_reg            <= p1_syn_reg;
+      p2_half_reg           <= p1_half_reg;
+      p2_edge_addr_low_reg  <= p1_base_reg + {{(EDGE_AW - BLK_W) {1'b0}}, p1_word_low_reg};
+      p2_edge_addr_high_reg <= p1_base_reg + {{(EDGE_AW - BLK_W) {1'b0}}, p1_word_high_reg};
+      p2_sym_addr_low_reg   <= p1_column_base_reg + {{(SYM_AW - BLK_W) {1'b0}}, p1_word_low_reg};
+      p2_sym_addr_high_reg  <= p1_column_base_reg + {{(SYM_AW - BLK_W) {1'b0}}, p1_word_high_reg};
+      p2_shift_lo_reg       <= p1_shift_lo_reg;
+      p2_label_reg          <= p1_label_reg;
+      p2_node_start_reg     <= p1_node_start_reg;
+      p2_node_end_reg       <= p1_node_end_reg;
+      p2_edge_reg           <= p1_edge_reg;
+      p2_degree_reg         <= p1_degree_reg;
+      p2_group_reg          <= p1_group_reg;
+      p2_slot_reg           <= p1_slot_reg;
+      p2_dec_slot_reg       <= p1_dec_slot_reg;
+    end
+  end
+
+  // memories read by this step
+  wire p2_is_cn = (p2_kind_reg == STEP_CN);
+  wire p2_is_vn = (p2_kind_reg == STEP_VN);
+  wire p2_is_check = (p2_kind_reg == STEP_CHECK);
+  wire p2_edge_read = p2_valid_reg && (p2_is_vn || (p2_is_cn && !p2_first_pass_reg));
+  wire p2_ch_read = p2_valid_reg && (p2_is_vn || (p2_is_cn && p2_first_pass_reg));
+  wire p2_dec_read = p2_valid_reg && (p2_is_check || (p2_is_cn && p2_syn_reg));
+
+  // node records
+  reg [REC_W-1:0] edge_record_mem[0:REC_ENTRIES-1];
+  reg [`KL_DEG_W-1:0] node_degree_mem[0:NODE_SLOTS-1];
+  reg [SYM_AW-1:0] dec_record_mem[0:NODE_SLOTS-1];
+
+  wire [REC_AW-1:0] p2_record_index = record_index(p2_slot_reg, p2_edge_reg);
+
+  always @(posedge clk) begin
+    if (p2_valid_reg && !p2_is_check) begin
+      edge_record_mem[p2_record_index] <= {
+        p2_edge_addr_high_reg, p2_edge_addr_low_reg, p2_shift_lo_reg
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_reg && !p2_is_check && p2_node_start_reg) begin
+      node_degree_mem[p2_slot_reg] <= p2_degree_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_reg && p2_is_vn && p2_node_start_reg) begin
+      dec_record_mem[p2_dec_slot_reg] <= p2_sym_addr_low_reg;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Memories
+
+  wire [  LANES*EDGE_AW-1:0] edge_rd_addr;
+  wire [    LANES*MSG_W-1:0] edge_rd_data;
+  wire [  LANES*EDGE_AW-1:0] edge_wr_addr;
+  wire [    LANES*MSG_W-1:0] edge_wr_data;
+  wire                       edge_wr_en;
+  wire [          LANES-1:0] dec_mem_rd_en;
+  wire [   LANES*SYM_AW-1:0] dec_mem_rd_addr;
+  wire [LANES*`KL_SYM_W-1:0] dec_mem_rd_data;
+  wire                       dec_mem_wr_en;
+  wire [         SYM_AW-1:0] dec_mem_wr_addr;
+  wire [LANES*`KL_SYM_W-1:0] dec_mem_wr_data;
+  wire [   LANES*SYM_AW-1:0] sym_rd_addr;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
+      localparam [LANE_W:0] BANK_ID = bank;
+      wire wrapped = ({1'b0, p2_shift_lo_reg} > BANK_ID);
+
+      assign edge_rd_addr[bank*EDGE_AW+:EDGE_AW] = wrapped ? p2_edge_addr_high_reg : p2_edge_addr_low_reg;
+      assign sym_rd_addr[bank*SYM_AW+:SYM_AW] = wrapped ? p2_sym_addr_high_reg : p2_sym_addr_low_reg;
+      assign dec_mem_rd_addr[bank*SYM_AW+:SYM_AW] = p2_dec_read ? sym_rd_addr[bank*SYM_AW+:SYM_AW] : dec_rd_addr;
+      assign dec_mem_rd_en[bank] = p2_dec_read || dec_rd_en;
+
+      kl_ram_1r1w #(
+          .WIDTH(MSG_W),
+          .DEPTH(EDGE_DEPTH)
+      ) u_edge_ram (
+          .clk    (clk),
+          .rd_en  (p2_edge_read),
+          .rd_addr(edge_rd_addr[bank*EDGE_AW+:EDGE_AW]),
+          .rd_data(edge_rd_data[bank*MSG_W+:MSG_W]),
+          .wr_en  (edge_wr_en),
+          .wr_addr(edge_wr_addr[bank*EDGE_AW+:EDGE_AW]),
+          .wr_data(edge_wr_data[bank*MSG_W+:MSG_W])
+      );
+
+      kl_ram_1r1w #(
+          .WIDTH(`KL_SYM_W),
+          .DEPTH(SYM_DEPTH)
+      ) u_dec_ram (
+          .clk    (clk),
+          .rd_en  (dec_mem_rd_en[bank]),
+          .rd_addr(dec_mem_rd_addr[bank*SYM_AW+:SYM_AW]),
+          .rd_data(dec_mem_rd_data[bank*`KL_SYM_W+:`KL_SYM_W]),
+          .wr_en  (dec_mem_wr_en),
+          .wr_addr(dec_mem_wr_addr),
+          .wr_data(dec_mem_wr_data[bank*`KL_SYM_W+:`KL_SYM_W])
+      );
+    end
+  endgenerate
+
+  assign ch_rd_en = {LANES{p2_ch_read}};
+  assign ch_rd_half = p2_half_reg;
+  assign ch_rd_addr = sym_rd_addr;
+  assign dec_rd_data = dec_mem_rd_data;
+
+  // ---------------------------------------------------------------------
+  // Stage 3: rotation into lane order
+
+  reg                   p3_valid_reg;
+  reg [            1:0] p3_kind_reg;
+  reg                   p3_first_pass_reg;
+  reg                   p3_syn_reg;
+  reg [     LANE_W-1:0] p3_shift_lo_reg;
+  reg [`KL_LABEL_W-1:0] p3_label_reg;
+  reg                   p3_node_start_reg;
+  reg                   p3_node_end_reg;
+  reg [  `KL_DEG_W-1:0] p3_edge_reg;
+  reg [  `KL_DEG_W-1:0] p3_degree_reg;
+  reg                   p3_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) p3_valid_reg <= 1'b0;
+    else p3_valid_reg <= p2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_reg) begin
+      p3_kind_reg       <= p2_kind_reg;
+      p3_first_pass_reg <= p2_first_pass_reg;
+      p3_syn_reg        <= p2_syn_reg;
+      p3_shift_lo_reg   <= p2_shift_lo_reg;
+      p3_label_reg      <= p2_label_reg;
+      p3_node_start_reg <= p2_node_start_reg;
+      p3_node_end_reg   <= p2_node_end_reg;
+      p3_edge_reg       <= p2_edge_reg;
+      p3_degree_reg     <= p2_degree_reg;
+      p3_group_reg      <= p2_group_reg;
+    end
+  end
+
+  wire p3_is_cn = (p3_kind_reg == STEP_CN);
+  wire p3_is_vn = (p3_kind_reg == STEP_VN);
+  wire p3_cn_lane = p3_valid_reg && !p3_is_vn;
+  wire p3_vn_lane = p3_valid_reg && p3_is_vn;
+  wire p3_syn_en = p3_syn_reg || !p3_is_cn;
+
+  // bank-ordered words, message or channel index beside the decision
+  wire [LANES*LANE_BUS_W-1:0] bank_words;
+  wire [LANES*LANE_BUS_W-1:0] lane_words;
+  wire [   LANES*`KL_CH_W-1:0] lane_msg;
+  wire [  LANES*`KL_SYM_W-1:0] lane_dec;
+
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_lane_word
+      wire [`KL_CH_W-1:0] message = p3_first_pass_reg ? ch_rd_data[bank*`KL_CH_W+:`KL_CH_W] :
+          {{(`KL_CH_W - MSG_W) {1'b0}}, edge_rd_data[bank*MSG_W+:MSG_W]};
+      assign bank_words[bank*LANE_BUS_W+:LANE_BUS_W] = {
+        message, dec_mem_rd_data[bank*`KL_SYM_W+:`KL_SYM_W]
+      };
+      assign lane_msg[bank*`KL_CH_W+:`KL_CH_W] = lane_words[bank*LANE_BUS_W+`KL_SYM_W+:`KL_CH_W];
+      assign lane_dec[bank*`KL_SYM_W+:`KL_SYM_W] = lane_words[bank*LANE_BUS_W+:`KL_SYM_W];
+    end
+  endgenerate
+
+  kl_rotate #(
+      .LANES(LANES),
+      .W    (LANE_BUS_W)
+  ) u_read_rotate (
+      .in    (bank_words),
+      .amount(p3_shift_lo_reg),
+      .out   (lane_words)
+  );
+
+  // ---------------------------------------------------------------------
+  // Lane inputs
+
+  reg                       cn_valid_reg;
+  reg                       cn_first_pass_reg;
+  reg                       cn_table_en_reg;
+  reg                       cn_syn_en_reg;
+  reg                       cn_node_start_reg;
+  reg                       cn_node_end_reg;
+  reg [      `KL_DEG_W-1:0] cn_edge_reg;
+  reg [      `KL_DEG_W-1:0] cn_degree_reg;
+  reg                       cn_group_reg;
+  reg [    `KL_LABEL_W-1:0] cn_label_reg;
+  reg [ LANES*`KL_CH_W-1:0] cn_msg_reg;
+  reg [LANES*`KL_SYM_W-1:0] cn_dec_reg;
+  reg                       vn_valid_reg;
+  reg                       vn_node_start_reg;
+  reg                       vn_node_end_reg;
+  reg [     `KL_VDEG_W-1:0] vn_edge_reg;
+  reg [     `KL_VDEG_W-1:0] vn_degree_reg;
+  reg                       vn_group_reg;
+  reg [    LANES*MSG_W-1:0] vn_msg_reg;
+  reg [ LANES*`KL_CH_W-1:0] vn_ch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cn_valid_reg <= 1'b0;
+      vn_valid_reg <= 1'b0;
+    end else begin
+      cn_valid_reg <= p3_cn_lane;
+      vn_valid_reg <= p3_vn_lane;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_cn_lane) begin
+      cn_first_pass_reg <= p3_first_pass_reg;
+      cn_table_en_reg   <= p3_is_cn;
+      cn_syn_en_reg     <= p3_syn_en;
+      cn_node_start_reg <= p3_node_start_reg;
+      cn_node_end_reg   <= p3_node_end_reg;
+      cn_edge_reg       <= p3_edge_reg;
+      cn_degree_reg     <= p3_degree_reg;
+      cn_group_reg      <= p3_group_reg;
+      cn_label_reg      <= p3_label_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_cn_lane && p3_is_cn) cn_msg_reg <= lane_msg;
+  end
+
+  always @(posedge clk) begin
+    if (p3_cn_lane && p3_syn_en) cn_dec_reg <= lane_dec;
+  end
+
+  always @(posedge clk) begin
+    if (p3_vn_lane) begin
+      vn_node_start_reg <= p3_node_start_reg;
+      vn_node_end_reg   <= p3_node_end_reg;
+      vn_edge_reg       <= p3_edge_reg[`KL_VDEG_W-1:0];
+      vn_degree_reg     <= p3_degree_reg[`KL_VDEG_W-1:0];
+      vn_group_reg      <= p3_group_reg;
+      vn_msg_reg        <= edge_rd_data;
+      vn_ch_reg         <= ch_rd_data;
+    end
+  end
+
+  assign cn_in_valid = cn_valid_reg;
+  assign cn_in_first_pass = cn_first_pass_reg;
+  assign cn_in_table_en = cn_table_en_reg;
+  assign cn_in_syn_en = cn_syn_en_reg;
+  assign cn_in_node_start = cn_node_start_reg;
+  assign cn_in_node_end = cn_node_end_reg;
+  assign cn_in_edge = cn_edge_reg;
+  assign cn_in_degree = cn_degree_reg;
+  assign cn_in_group = cn_group_reg;
+  assign cn_in_label = cn_label_reg;
+  assign cn_in_msg = cn_msg_reg;
+  assign cn_in_dec = cn_dec_reg;
+  assign vn_in_valid = vn_valid_reg;
+  assign vn_in_node_start = vn_node_start_reg;
+  assign vn_in_node_end = vn_node_end_reg;
+  assign vn_in_edge = vn_edge_reg;
+  assign vn_in_degree = vn_degree_reg;
+  assign vn_in_group = vn_group_reg;
+  assign vn_in_msg = vn_msg_reg;
+  assign vn_in_ch = vn_ch_reg;
+
+  // ---------------------------------------------------------------------
+  // Write-back, stage 1: record lookup
+
+  wire out_valid = cn_out_valid || vn_out_valid;
+  wire [  `KL_DEG_W-1:0] out_edge = cn_out_valid ? cn_out_edge :
+      {{(`KL_DEG_W - `KL_VDEG_W) {1'b0}}, vn_out_edge};
+  wire [LANES*MSG_W-1:0] out_msg = cn_out_valid ? cn_out_msg : vn_out_msg;
+  wire [NODE_W-1:0] wb_slot = node_wb_ptr_reg[NODE_W-1:0];
+  wire [REC_AW-1:0] wb_record_index = record_index(wb_slot, out_edge);
+  wire [`KL_DEG_W-1:0] wb_degree = node_degree_mem[wb_slot];
+  wire wb_node_done = out_valid && (out_edge == wb_degree - 1'b1);
+  wire dec_out = vn_dec_valid;
+
+  reg w1_valid_reg;
+  reg [LANES*MSG_W-1:0] w1_msg_reg;
+  reg [REC_W-1:0] w1_record_reg;
+  reg w1_dec_valid_reg;
+  reg [LANES*`KL_SYM_W-1:0] w1_dec_reg;
+  reg [SYM_AW-1:0] w1_dec_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      node_wb_ptr_reg  <= {(NODE_W + 1) {1'b0}};
+      dec_wb_ptr_reg   <= {(NODE_W + 1) {1'b0}};
+      w1_valid_reg     <= 1'b0;
+      w1_dec_valid_reg <= 1'b0;
+    end else begin
+      if (wb_node_done) node_wb_ptr_reg <= node_wb_ptr_reg + 1'b1;
+      if (dec_out) dec_wb_ptr_reg <= dec_wb_ptr_reg + 1'b1;
+      w1_valid_reg     <= out_valid;
+      w1_dec_valid_reg <= dec_out;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_valid) begin
+      w1_msg_reg    <= out_msg;
+      w1_record_reg <= edge_record_mem[wb_record_index];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_out) begin
+      w1_dec_reg      <= vn_dec;
+      w1_dec_addr_reg <= dec_record_mem[dec_wb_ptr_reg[NODE_W-1:0]];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Write-back, stage 2: inverse rotation into bank order
+
+  wire [EDGE_AW-1:0] w1_addr_high = w1_record_reg[LANE_W+EDGE_AW+:EDGE_AW];
+  wire [EDGE_AW-1:0] w1_addr_low = w1_record_reg[LANE_W+:EDGE_AW];
+  wire [ LANE_W-1:0] w1_shift_lo = w1_record_reg[LANE_W-1:0];
+  wire [ LANE_W-1:0] w1_unrotate = {LANE_W{1'b0}} - w1_shift_lo;
+
+  kl_rotate #(
+      .LANES(LANES),
+      .W    (MSG_W)
+  ) u_write_rotate (
+      .in    (w1_msg_reg),
+      .amount(w1_unrotate),
+      .out   (edge_wr_data)
+  );
+
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_write_addr
+      localparam [LANE_W:0] BANK_ID = bank;
+      assign edge_wr_addr[bank*EDGE_AW+:EDGE_AW] = ({1'b0, w1_shift_lo} > BANK_ID) ? w1_addr_high : w1_addr_low;
+    end
+  endgenerate
+
+  assign edge_wr_en = w1_valid_reg;
+  assign dec_mem_wr_en = w1_dec_valid_reg;
+  assign dec_mem_wr_addr = w1_dec_addr_reg;
+  assign dec_mem_wr_data = w1_dec_reg;
+
+  // ---------------------------------------------------------------------
+  // Idle once every step has reached the lanes and every write is done
+
+  assign mm_idle = !p1_valid_reg && !p2_valid_reg && !p3_valid_reg && !cn_valid_reg &&
+      !vn_valid_reg && (node_count == {(NODE_W + 1) {1'b0}}) &&
+      (dec_count == {(NODE_W + 1) {1'b0}}) && !w1_valid_reg && !w1_dec_valid_reg;
 
 endmodule

@@ -1,0 +1,7 @@
++incdir+../../../rtl
++incdir+../../../rtl/common
+../../../rtl/common/kl_popcount.v
+../../../rtl/kl_iter_ctl_steps.v
+../../../rtl/kl_iter_ctl.v
+../../../rtl/checkers/kl_iter_ctl_chk.sv
+tb.sv

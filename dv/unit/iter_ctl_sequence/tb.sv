@@ -1,0 +1,988 @@
+// kl_iter_ctl against a model of the pass sequence, with fake memories, lanes and lane tables
+`include "kl_defs.vh"
+
+module tb;
+
+  parameter integer LANES = 16;
+  parameter integer EDGES = 6144;
+  parameter integer MSG_W = 5;
+  parameter integer CYCLES = 3000000;
+
+  localparam integer EDGE_AW = $clog2(EDGES / LANES);
+  localparam [1:0] STEP_CN = 2'd0;
+  localparam [1:0] STEP_VN = 2'd1;
+  localparam [1:0] STEP_CHECK = 2'd2;
+  localparam integer ST_OK = `KL_ST_OK;
+  localparam integer ST_NOT_CONVERGED = `KL_ST_NOT_CONVERGED;
+  localparam integer ST_ABORTED = `KL_ST_ABORTED;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------
+  // DUT ports
+
+  reg                               fe_job_valid = 0;
+  wire                              fe_job_ready;
+  reg  [             `KL_TAG_W-1:0] fe_job_tag = 0;
+  reg  [            `KL_RING_W-1:0] fe_job_ring = 0;
+  reg  [            `KL_SLOT_W-1:0] fe_job_slot = 0;
+  reg  [            `KL_ITER_W-1:0] fe_job_max_iter = 0;
+  reg  [             `KL_LEN_W-1:0] fe_job_s = 0;
+  reg  [            `KL_ADDR_W-1:0] fe_job_dst = 0;
+  reg                               fe_job_half = 0;
+  reg  [          `KL_STATUS_W-1:0] fe_job_status = 0;
+  wire                              ch_release_valid;
+  wire                              ch_release_half;
+  reg  [             `KL_RINGS-1:0] abort_ring = 0;
+  reg  [             `KL_SLOTS-1:0] prof_valid = 0;
+  reg  [             `KL_SLOTS-1:0] prof_busy = 0;
+  reg  [   `KL_SLOTS*`KL_GEN_W-1:0] prof_gen = 0;
+  reg  [  `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m = 0;
+  reg  [     `KL_SLOTS*`KL_Z_W-1:0] prof_z = 0;
+  reg  [    `KL_SLOTS*`KL_MB_W-1:0] prof_mb = 0;
+  reg  [    `KL_SLOTS*`KL_NB_W-1:0] prof_nb = 0;
+  reg  [  `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc = 0;
+  reg  [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start = 0;
+  wire [            `KL_SLOT_W-1:0] list_a_slot;
+  wire [            `KL_CIRC_W-1:0] list_a_index;
+  reg  [       `KL_ROW_ENTRY_W-1:0] list_a_row_entry;
+  reg  [       `KL_COL_ENTRY_W-1:0] list_a_col_entry;
+  wire                              tbl_sel_bank;
+  wire                              tbl_load_valid;
+  reg                               tbl_load_ready = 0;
+  wire                              tbl_load_bank;
+  wire [            `KL_SLOT_W-1:0] tbl_load_slot;
+  wire [             `KL_GEN_W-1:0] tbl_load_gen;
+  wire [           `KL_PHASE_W-1:0] tbl_load_phase;
+  wire                              tbl_load_cancel;
+  reg                               tbl_load_done = 0;
+  reg  [                       1:0] tbl_tag_valid = 0;
+  reg  [          2*`KL_SLOT_W-1:0] tbl_tag_slot = 0;
+  reg  [           2*`KL_GEN_W-1:0] tbl_tag_gen = 0;
+  reg  [         2*`KL_PHASE_W-1:0] tbl_tag_phase = 0;
+  reg  [                       1:0] tbl_loading = 0;
+  wire                              step_valid;
+  reg                               step_ready = 0;
+  wire [                       1:0] step_kind;
+  wire                              step_first_pass;
+  wire                              step_syn;
+  wire                              step_half;
+  wire [               EDGE_AW-1:0] step_base;
+  wire [             `KL_COL_W-1:0] step_col;
+  wire [           `KL_SHIFT_W-1:0] step_shift;
+  wire [           `KL_LABEL_W-1:0] step_label;
+  wire [               `KL_Z_W-1:0] step_z;
+  wire [               `KL_Z_W-1:0] step_z0;
+  wire                              step_node_start;
+  wire                              step_node_end;
+  wire [             `KL_DEG_W-1:0] step_edge;
+  wire [             `KL_DEG_W-1:0] step_degree;
+  reg                               mm_idle = 1;
+  wire [            `KL_GF_M_W-1:0] gf_m;
+  reg                               cn_syn_valid = 0;
+  reg  [                 LANES-1:0] cn_syn_nonzero = 0;
+  wire                              out_job_valid;
+  reg                               out_job_ready = 0;
+  wire [             `KL_TAG_W-1:0] out_job_tag;
+  wire [            `KL_RING_W-1:0] out_job_ring;
+  wire [            `KL_SLOT_W-1:0] out_job_slot;
+  wire [          `KL_STATUS_W-1:0] out_job_status;
+  wire [            `KL_ITER_W-1:0] out_job_iterations;
+  wire [          `KL_WEIGHT_W-1:0] out_job_weight;
+  wire [             `KL_LEN_W-1:0] out_job_s;
+  wire [            `KL_ADDR_W-1:0] out_job_dst;
+  reg                               dec_release_valid = 0;
+  wire                              busy;
+
+  kl_iter_ctl #(
+      .LANES(LANES),
+      .EDGES(EDGES),
+      .MSG_W(MSG_W)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_job_valid      (fe_job_valid),
+      .fe_job_ready      (fe_job_ready),
+      .fe_job_tag        (fe_job_tag),
+      .fe_job_ring       (fe_job_ring),
+      .fe_job_slot       (fe_job_slot),
+      .fe_job_max_iter   (fe_job_max_iter),
+      .fe_job_s          (fe_job_s),
+      .fe_job_dst        (fe_job_dst),
+      .fe_job_half       (fe_job_half),
+      .fe_job_status     (fe_job_status),
+      .ch_release_valid  (ch_release_valid),
+      .ch_release_half   (ch_release_half),
+      .abort_ring        (abort_ring),
+      .prof_valid        (prof_valid),
+      .prof_busy         (prof_busy),
+      .prof_gen          (prof_gen),
+      .prof_gf_m         (prof_gf_m),
+      .prof_z            (prof_z),
+      .prof_mb           (prof_mb),
+      .prof_nb           (prof_nb),
+      .prof_ncirc        (prof_ncirc),
+      .prof_phase_start  (prof_phase_start),
+      .list_a_slot       (list_a_slot),
+      .list_a_index      (list_a_index),
+      .list_a_row_entry  (list_a_row_entry),
+      .list_a_col_entry  (list_a_col_entry),
+      .tbl_sel_bank      (tbl_sel_bank),
+      .tbl_load_valid    (tbl_load_valid),
+      .tbl_load_ready    (tbl_load_ready),
+      .tbl_load_bank     (tbl_load_bank),
+      .tbl_load_slot     (tbl_load_slot),
+      .tbl_load_gen      (tbl_load_gen),
+      .tbl_load_phase    (tbl_load_phase),
+      .tbl_load_cancel   (tbl_load_cancel),
+      .tbl_load_done     (tbl_load_done),
+      .tbl_tag_valid     (tbl_tag_valid),
+      .tbl_tag_slot      (tbl_tag_slot),
+      .tbl_tag_gen       (tbl_tag_gen),
+      .tbl_tag_phase     (tbl_tag_phase),
+      .tbl_loading       (tbl_loading),
+      .step_valid        (step_valid),
+      .step_ready        (step_ready),
+      .step_kind         (step_kind),
+      .step_first_pass   (step_first_pass),
+      .step_syn          (step_syn),
+      .step_half         (step_half),
+      .step_base         (step_base),
+      .step_col          (step_col),
+      .step_shift        (step_shift),
+      .step_label        (step_label),
+      .step_z            (step_z),
+      .step_z0           (step_z0),
+      .step_node_start   (step_node_start),
+      .step_node_end     (step_node_end),
+      .step_edge         (step_edge),
+      .step_degree       (step_degree),
+      .mm_idle           (mm_idle),
+      .gf_m              (gf_m),
+      .cn_syn_valid      (cn_syn_valid),
+      .cn_syn_nonzero    (cn_syn_nonzero),
+      .out_job_valid     (out_job_valid),
+      .out_job_ready     (out_job_ready),
+      .out_job_tag       (out_job_tag),
+      .out_job_ring      (out_job_ring),
+      .out_job_slot      (out_job_slot),
+      .out_job_status    (out_job_status),
+      .out_job_iterations(out_job_iterations),
+      .out_job_weight    (out_job_weight),
+      .out_job_s         (out_job_s),
+      .out_job_dst       (out_job_dst),
+      .dec_release_valid (dec_release_valid),
+      .busy              (busy)
+  );
+
+  initial begin
+    repeat (CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  int errors = 0;
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $error("%s at %0t", message, $time);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Profile model
+
+  int p_z[4], p_m[4], p_gen[4], p_c[4], p_rows[4], p_cols[4];
+  int p_start[4][4];
+  int re_row[4][48], re_col[4][48], re_shift[4][48], re_label[4][48], re_deg[4][48];
+  bit re_first[4][48], re_last[4][48];
+  int ce_index[4][48], ce_deg[4][48];
+  bit ce_first[4][48], ce_last[4][48];
+
+  // row_cols[r] lists the columns of row r in edge order; rows and columns
+  // appear in the lists in the order given
+  task automatic make_profile(input int slot, input int z, input int starts[4], input int rows[$],
+                              input int row_cols[8][$], input int col_order[$]);
+    int count;
+    int col_count[16];
+    p_z[slot] = z;
+    p_m[slot] = 2 + slot % 3;
+    for (int p = 0; p < 4; p++) p_start[slot][p] = starts[p];
+    count = 0;
+    foreach (col_count[j]) col_count[j] = 0;
+    foreach (rows[k]) begin
+      int r, d;
+      r = rows[k];
+      d = row_cols[r].size();
+      for (int e = 0; e < d; e++) begin
+        re_row[slot][count]   = r;
+        re_col[slot][count]   = row_cols[r][e];
+        re_shift[slot][count] = $urandom_range(z - 1);
+        re_label[slot][count] = $urandom_range(15, 1);
+        re_deg[slot][count]   = d;
+        re_first[slot][count] = (e == 0);
+        re_last[slot][count]  = (e == d - 1);
+        col_count[row_cols[r][e]]++;
+        count++;
+      end
+    end
+    p_c[slot] = count;
+    p_rows[slot] = rows.size();
+    p_cols[slot] = col_order.size();
+    begin
+      int position;
+      position = 0;
+      foreach (col_order[k]) begin
+        int j, seen;
+        int members[$];
+        j = col_order[k];
+        members.delete();
+        for (int c = 0; c < count; c++) if (re_col[slot][c] == j) members.push_back(c);
+        members.shuffle();
+        foreach (members[e]) begin
+          ce_index[slot][position] = members[e];
+          ce_deg[slot][position]   = members.size();
+          ce_first[slot][position] = (e == 0);
+          ce_last[slot][position]  = (e == members.size() - 1);
+          position++;
+        end
+      end
+    end
+    prof_valid[slot] = 1'b1;
+    prof_gf_m[slot*`KL_GF_M_W+:`KL_GF_M_W] = `KL_GF_M_W'(p_m[slot]);
+    prof_z[slot*`KL_Z_W+:`KL_Z_W] = `KL_Z_W'(z);
+    prof_mb[slot*`KL_MB_W+:`KL_MB_W] = `KL_MB_W'(rows.size());
+    prof_nb[slot*`KL_NB_W+:`KL_NB_W] = `KL_NB_W'(col_order.size());
+    prof_ncirc[slot*`KL_CIRC_W+:`KL_CIRC_W] = `KL_CIRC_W'(count);
+    for (int p = 0; p < 4; p++) prof_phase_start[(slot*4+p)*8+:8] = 8'(starts[p]);
+  endtask
+
+  task automatic new_generation(input int slot);
+    p_gen[slot] = (p_gen[slot] + 1) % 16;
+    prof_gen[slot*`KL_GEN_W+:`KL_GEN_W] = `KL_GEN_W'(p_gen[slot]);
+  endtask
+
+  // list port A
+  always @* begin
+    int s, i, c;
+    s = list_a_slot;
+    i = list_a_index;
+    list_a_row_entry = '0;
+    list_a_col_entry = '0;
+    list_a_row_entry[`KL_RE_ROW_LSB+:`KL_ROW_W] = `KL_ROW_W'(re_row[s][i]);
+    list_a_row_entry[`KL_RE_COL_LSB+:`KL_COL_W] = `KL_COL_W'(re_col[s][i]);
+    list_a_row_entry[`KL_RE_SHIFT_LSB+:`KL_SHIFT_W] = `KL_SHIFT_W'(re_shift[s][i]);
+    list_a_row_entry[`KL_RE_LABEL_LSB+:`KL_LABEL_W] = `KL_LABEL_W'(re_label[s][i]);
+    list_a_row_entry[`KL_RE_FIRST_BIT] = re_first[s][i];
+    list_a_row_entry[`KL_RE_LAST_BIT] = re_last[s][i];
+    list_a_row_entry[`KL_RE_DEG_LSB+:`KL_DEG_W] = `KL_DEG_W'(re_deg[s][i]);
+    c = ce_index[s][i];
+    list_a_col_entry[`KL_CE_ROW_LSB+:`KL_ROW_W] = `KL_ROW_W'(re_row[s][c]);
+    list_a_col_entry[`KL_CE_COL_LSB+:`KL_COL_W] = `KL_COL_W'(re_col[s][c]);
+    list_a_col_entry[`KL_CE_SHIFT_LSB+:`KL_SHIFT_W] = `KL_SHIFT_W'(re_shift[s][c]);
+    list_a_col_entry[`KL_CE_LABEL_LSB+:`KL_LABEL_W] = `KL_LABEL_W'(re_label[s][c]);
+    list_a_col_entry[`KL_CE_CIRC_LSB+:`KL_CIRC_W] = `KL_CIRC_W'(c);
+    list_a_col_entry[`KL_CE_FIRST_BIT] = ce_first[s][i];
+    list_a_col_entry[`KL_CE_LAST_BIT] = ce_last[s][i];
+    list_a_col_entry[`KL_CE_DEG_LSB+:`KL_VDEG_W] = `KL_VDEG_W'(ce_deg[s][i]);
+  end
+
+  function automatic int phase_of(input int slot, input int k);
+    int p;
+    p = 0;
+    for (int q = 1; q < 4; q++) if (p_start[slot][q] <= k) p = q;
+    return p;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Fake lane tables
+
+  int current_job = -1;
+  int model_iter = 0;
+  int model_kind = 0;
+  int load_time = 0;  // 0: random
+  int load_left = 0;
+  int loads_accepted = 0;
+  int cancels = 0;
+  int load_log_slot[$], load_log_phase[$], load_log_job[$], load_log_kind[$], load_log_iter[$];
+
+  always @(posedge clk) begin
+    tbl_load_done <= 1'b0;
+    if (!rst_n) begin
+      tbl_tag_valid  <= 2'b00;
+      tbl_loading    <= 2'b00;
+      tbl_load_ready <= 1'b0;
+    end else begin
+      tbl_load_ready <= (tbl_loading == 2'b00);
+      for (int b = 0; b < 2; b++) begin
+        if (tbl_tag_valid[b] && prof_busy[tbl_tag_slot[b*`KL_SLOT_W+:`KL_SLOT_W]])
+          tbl_tag_valid[b] <= 1'b0;
+      end
+      if (tbl_load_cancel) begin
+        check(tbl_loading != 2'b00, "cancel without a load");
+        tbl_loading <= 2'b00;
+        cancels++;
+      end else if (tbl_loading != 2'b00) begin
+        load_left--;
+        if (load_left == 0) begin
+          int b;
+          b = tbl_loading[1] ? 1 : 0;
+          tbl_loading <= 2'b00;
+          tbl_tag_valid[b] <= 1'b1;
+          tbl_load_done <= 1'b1;
+        end
+      end
+      if (tbl_load_valid && tbl_load_ready) begin
+        int b;
+        b = tbl_load_bank;
+        check(b != tbl_sel_bank, "load into the selected bank");
+        check(prof_valid[tbl_load_slot] && !prof_busy[tbl_load_slot], "load from an unusable slot");
+        tbl_loading[b] <= 1'b1;
+        tbl_tag_valid[b] <= 1'b0;
+        tbl_tag_slot[b*`KL_SLOT_W+:`KL_SLOT_W] <= tbl_load_slot;
+        tbl_tag_gen[b*`KL_GEN_W+:`KL_GEN_W] <= tbl_load_gen;
+        tbl_tag_phase[b*`KL_PHASE_W+:`KL_PHASE_W] <= tbl_load_phase;
+        tbl_load_ready <= 1'b0;
+        load_left = (load_time != 0) ? load_time : $urandom_range(150, 20);
+        loads_accepted++;
+        load_log_slot.push_back(tbl_load_slot);
+        load_log_phase.push_back(tbl_load_phase);
+        load_log_job.push_back(current_job);
+        load_log_kind.push_back(model_kind);
+        load_log_iter.push_back(model_iter);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Jobs
+
+  typedef struct {
+    int tag;
+    int ring;
+    int slot;
+    int max_iter;
+    int s;
+    int dst;
+    bit half;
+    int status;
+    int converge_at;  // first check-node pass with zero syndrome, 0 for never
+    bit final_zero;
+    int abort_after;  // steps of the job before the abort, -1 for none
+  } job_t;
+
+  job_t job_queue[$];
+  job_t active_jobs[$];  // accepted by the DUT, in order
+  int jobs_sent = 0;
+  int jobs_done = 0;
+  int fe_rate = 100;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fe_job_valid <= 1'b0;
+    end else begin
+      if (fe_job_valid && fe_job_ready) begin
+        active_jobs.push_back(job_queue.pop_front());
+        job_taken(active_jobs[active_jobs.size()-1]);
+        fe_job_valid <= 1'b0;
+      end else if (!fe_job_valid && job_queue.size() != 0 && $urandom_range(99) < fe_rate) begin
+        job_t j;
+        j = job_queue[0];
+        fe_job_valid    <= 1'b1;
+        fe_job_tag      <= `KL_TAG_W'(j.tag);
+        fe_job_ring     <= `KL_RING_W'(j.ring);
+        fe_job_slot     <= `KL_SLOT_W'(j.slot);
+        fe_job_max_iter <= `KL_ITER_W'(j.max_iter);
+        fe_job_s        <= `KL_LEN_W'(j.s);
+        fe_job_dst      <= j.dst;
+        fe_job_half     <= j.half;
+        fe_job_status   <= `KL_STATUS_W'(j.status);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Pass model: the steps each pass must issue, in order
+
+  typedef struct {
+    bit [1:0] kind;
+    int c;
+    int col;
+    int z0;
+    int edge_number;
+    int degree;
+    bit node_start;
+    bit node_end;
+    int gap;  // empty cycles expected before this step
+  } step_t;
+
+  step_t expected[$];
+  int model_job_index = 0;  // index in active_jobs of the job being decoded
+  int model_weight = 0;
+  int model_steps_of_job = 0;
+  bit model_active = 0;
+  bit dec_owned = 1;
+  bit ch_released = 0;
+  bit last_node_end = 1;
+  bit aborting = 0;
+  int status_count[16];
+  int bubbles_seen[16];
+
+  task automatic build_pass(input int slot, input bit [1:0] kind);
+    step_t s;
+    int previous_degree;
+    int z;
+    z = p_z[slot];
+    previous_degree = 0;
+    expected.delete();
+    s.kind = kind;
+    if (kind == STEP_VN) begin
+      int i;
+      i = 0;
+      while (i < p_c[slot]) begin
+        int d;
+        d = ce_deg[slot][i];
+        for (int z0 = 0; z0 < z; z0 += LANES) begin
+          for (int e = 0; e < d; e++) begin
+            s.c = ce_index[slot][i+e];
+            s.col = re_col[slot][s.c];
+            s.z0 = z0;
+            s.edge_number = e;
+            s.degree = d;
+            s.node_start = (e == 0);
+            s.node_end = (e == d - 1);
+            s.gap = (e == 0 && previous_degree > d) ? previous_degree - d : 0;
+            expected.push_back(s);
+          end
+          previous_degree = d;
+        end
+        i += d;
+      end
+    end else begin
+      int i;
+      i = 0;
+      while (i < p_c[slot]) begin
+        int d;
+        d = re_deg[slot][i];
+        for (int z0 = 0; z0 < z; z0 += LANES) begin
+          for (int e = d - 1; e >= 0; e--) begin
+            s.c = i + e;
+            s.col = re_col[slot][s.c];
+            s.z0 = z0;
+            s.edge_number = e;
+            s.degree = d;
+            s.node_start = (e == d - 1);
+            s.node_end = (e == 0);
+            s.gap = (e == d - 1 && previous_degree > d) ? previous_degree - d : 0;
+            expected.push_back(s);
+          end
+          previous_degree = d;
+        end
+        i += d;
+      end
+    end
+  endtask
+
+  function automatic job_t model_job();
+    return active_jobs[model_job_index];
+  endfunction
+
+  // what the checks of pass k report: zero on the converging pass
+  function automatic bit pass_zero(input job_t j, input int k, input bit [1:0] kind);
+    if (kind == STEP_CHECK) return j.final_zero;
+    return (j.converge_at != 0 && k == j.converge_at);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Fake memory and lanes
+
+  typedef struct {
+    longint due;
+    bit syn;
+    bit zero;
+  } flight_t;
+
+  flight_t flight[$];
+  longint now = 0;
+  int ready_rate = 100;
+  int gap_count = 0;
+  bit gap_counting = 0;
+  int steps_total = 0;
+
+  always @(posedge clk) now++;
+
+  // mm_idle and syndrome results as the issued steps drain
+  always @(posedge clk) begin
+    cn_syn_valid <= 1'b0;
+    if (flight.size() != 0 && flight[0].due <= now) begin
+      flight_t f;
+      f = flight.pop_front();
+      if (f.syn) begin
+        logic [LANES-1:0] flags;
+        flags = f.zero ? '0 : LANES'($urandom);
+        if (!f.zero && flags == '0) flags[0] = 1'b1;
+        cn_syn_valid   <= 1'b1;
+        cn_syn_nonzero <= flags;
+        model_weight += $countones(flags);
+      end
+    end
+    mm_idle <= (flight.size() == 0);
+    step_ready <= rst_n && ($urandom_range(99) < ready_rate);
+  end
+
+  // step checks
+  always @(posedge clk) begin
+    if (rst_n && step_valid && step_ready) begin
+      job_t j;
+      step_t s;
+      flight_t f;
+      longint due;
+      j = model_job();
+      check(model_active, "step with no job in the decoder");
+      check(expected.size() != 0, "step beyond the end of the pass");
+      if (expected.size() != 0) s = expected.pop_front();
+      steps_total++;
+      model_steps_of_job++;
+
+      check(step_kind == s.kind, $sformatf("kind %0d, model %0d", step_kind, s.kind));
+      check(step_first_pass == (model_kind == STEP_CN && model_iter == 1), "first_pass");
+      check(step_syn == (model_kind == STEP_CHECK || (model_kind == STEP_CN && model_iter >= 2)),
+            "syn");
+      check(step_half == j.half, "half");
+      check(step_base == EDGE_AW'(s.c * (p_z[j.slot] / LANES)), $sformatf(
+            "base %0d, model %0d", step_base, s.c * (p_z[j.slot] / LANES)));
+      check(step_col == s.col, "col");
+      check(step_shift == re_shift[j.slot][s.c], "shift");
+      check(step_label == re_label[j.slot][s.c], "label");
+      check(step_z == p_z[j.slot] && step_z0 == s.z0, "z or z0");
+      check(step_node_start == s.node_start && step_node_end == s.node_end, "node flags");
+      check(step_edge == s.edge_number && step_degree == s.degree, $sformatf(
+            "edge %0d degree %0d, model %0d %0d", step_edge, step_degree, s.edge_number, s.degree));
+      check(gf_m == p_m[j.slot], "gf_m");
+      check(!gap_counting || gap_count == s.gap, $sformatf(
+            "%0d empty cycles before a degree-%0d node, model %0d", gap_count, s.degree, s.gap));
+      if (s.gap != 0 && gap_counting) bubbles_seen[s.gap]++;
+      gap_counting = 1;
+      gap_count = 0;
+      last_node_end = step_node_end;
+
+      // tables of the pass
+      if (s.kind != STEP_CHECK) begin
+        int b;
+        b = tbl_sel_bank;
+        check(
+            tbl_tag_valid[b] && !tbl_loading[b] &&
+                  tbl_tag_slot[b*`KL_SLOT_W+:`KL_SLOT_W] == j.slot &&
+                  tbl_tag_gen[b*`KL_GEN_W+:`KL_GEN_W] == p_gen[j.slot] &&
+                  tbl_tag_phase[b*`KL_PHASE_W+:`KL_PHASE_W] == phase_of(
+            j.slot, model_iter), $sformatf(
+            "selected bank does not hold slot %0d phase %0d", j.slot, phase_of(j.slot, model_iter)
+            ));
+      end
+      if (s.kind == STEP_VN && model_iter == 1)
+        check(dec_owned, "decisions still owned by kl_output");
+      if (s.kind == STEP_VN || (s.kind == STEP_CN && model_iter == 1))
+        check(!ch_released, "channel read after ch_release");
+
+      // the memory drains in order with a random latency
+      due = now + $urandom_range(12, 3);
+      if (flight.size() != 0 && flight[$].due > due) due = flight[$].due;
+      f.due  = due;
+      f.syn  = step_node_end && step_syn;
+      f.zero = pass_zero(j, model_iter, s.kind);
+      flight.push_back(f);
+
+      // abort of the running job
+      if (j.abort_after >= 0 && model_steps_of_job == j.abort_after) abort_ring[j.ring] <= 1'b1;
+    end else if (rst_n && !step_valid && gap_counting) begin
+      gap_count++;
+    end
+  end
+
+  // the next pass of the model once a pass has been issued and drained
+  always @(posedge clk) begin
+    if (rst_n && model_active && expected.size() == 0 && flight.size() == 0 && !aborting) begin
+      job_t j;
+      j = model_job();
+      if (model_kind == STEP_CN) begin
+        if (model_iter >= 2 && j.converge_at == model_iter) begin
+          finish_model(ST_OK, model_iter, 0);
+        end else begin
+          model_kind = STEP_VN;
+          build_pass(j.slot, STEP_VN);
+        end
+      end else if (model_kind == STEP_VN) begin
+        if (model_iter == j.max_iter) begin
+          model_kind   = STEP_CHECK;
+          model_weight = 0;
+          build_pass(j.slot, STEP_CN);
+          foreach (expected[i]) expected[i].kind = STEP_CHECK;
+        end else begin
+          model_iter++;
+          model_kind   = STEP_CN;
+          model_weight = 0;
+          build_pass(j.slot, STEP_CN);
+        end
+      end else begin
+        finish_model(j.final_zero ? ST_OK : ST_NOT_CONVERGED, j.max_iter, model_weight);
+      end
+      gap_counting = 0;
+    end
+  end
+
+  // results expected from kl_iter_ctl, in order
+  int exp_status[$], exp_iter[$], exp_weight[$];
+
+  task automatic finish_model(input int status, input int iterations, input int weight);
+    exp_status.push_back(status);
+    exp_iter.push_back(iterations);
+    exp_weight.push_back(weight);
+    model_active = 0;
+    expected.delete();
+  endtask
+
+  // a job entering the decoder
+  task automatic job_taken(input job_t j);
+    check(!model_active, "job taken while another is decoding");
+    model_job_index = active_jobs.size() - 1;
+    current_job = j.tag;
+    model_steps_of_job = 0;
+    ch_released = 0;
+    last_node_end = 1;
+    if (j.status != ST_OK) begin
+      exp_status.push_back(j.status);
+      exp_iter.push_back(0);
+      exp_weight.push_back(0);
+    end else if (j.abort_after == 0) begin
+      abort_ring[j.ring] <= 1'b1;
+      aborting = 1;
+      exp_status.push_back(ST_ABORTED);
+      exp_iter.push_back(0);
+      exp_weight.push_back(0);
+    end else begin
+      model_active = 1;
+      model_iter   = 1;
+      model_kind   = STEP_CN;
+      model_weight = 0;
+      gap_counting = 0;
+      build_pass(j.slot, STEP_CN);
+    end
+  endtask
+
+  // abort raised by the step checker: the model stops expecting steps
+  always @(posedge clk) begin
+    if (rst_n && model_active && abort_ring != 0 && !aborting) begin
+      aborting = 1;
+      exp_status.push_back(ST_ABORTED);
+      exp_iter.push_back(0);
+      exp_weight.push_back(0);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Fake output stage
+
+  int out_rate = 100;
+  int release_delay = 0;
+  int channel_releases = 0;
+
+  always @(posedge clk) begin
+    dec_release_valid <= 1'b0;
+    out_job_ready <= rst_n && ($urandom_range(99) < out_rate);
+    if (release_delay > 0) begin
+      release_delay--;
+      if (release_delay == 0) begin
+        dec_release_valid <= 1'b1;
+        dec_owned = 1;
+      end
+    end
+    if (rst_n && ch_release_valid) begin
+      job_t j;
+      j = active_jobs[active_jobs.size()-1];
+      check(!ch_released, "second ch_release for a job");
+      check(ch_release_half == j.half, "ch_release half");
+      ch_released = 1;
+      channel_releases++;
+    end
+    if (rst_n && out_job_valid && out_job_ready) begin
+      job_t j;
+      check(exp_status.size() != 0, "out_job with nothing expected");
+      j = active_jobs[jobs_done];
+      if (exp_status.size() != 0) begin
+        int status, iterations, weight;
+        status = exp_status.pop_front();
+        iterations = exp_iter.pop_front();
+        weight = exp_weight.pop_front();
+        check(out_job_tag == j.tag && out_job_ring == j.ring && out_job_slot == j.slot,
+              "out_job identity");
+        check(out_job_s == j.s && out_job_dst == j.dst, "out_job s or dst");
+        check(out_job_status == status, $sformatf(
+              "job %0d status %0d, model %0d", j.tag, out_job_status, status));
+        if (status != ST_ABORTED) begin
+          check(out_job_iterations == iterations, $sformatf(
+                "job %0d iterations %0d, model %0d", j.tag, out_job_iterations, iterations));
+          check(out_job_weight == weight, $sformatf(
+                "job %0d weight %0d, model %0d", j.tag, out_job_weight, weight));
+        end
+      end
+      check(ch_released, "job left without ch_release");
+      if (out_job_status == ST_OK || out_job_status == ST_NOT_CONVERGED) begin
+        dec_owned = 0;
+        release_delay = $urandom_range(200, 5);
+      end
+      if (aborting) begin
+        check(last_node_end, "aborted job left a node unfinished");
+        abort_ring <= '0;
+        aborting = 0;
+        model_active = 0;
+        expected.delete();
+      end
+      status_count[out_job_status]++;
+      jobs_done++;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Scenarios
+
+  int next_tag = 0;
+
+  function automatic job_t make_job(input int slot, input int max_iter, input int converge_at);
+    job_t j;
+    j.tag  = next_tag % 4;
+    j.ring = next_tag % 3;
+    next_tag++;
+    j.slot = slot;
+    j.max_iter = max_iter;
+    j.s = $urandom_range(100);
+    j.dst = $urandom;
+    j.half = next_tag[0];
+    j.status = ST_OK;
+    j.converge_at = converge_at;
+    j.final_zero = $urandom_range(1);
+    j.abort_after = -1;
+    return j;
+  endfunction
+
+  task automatic run_jobs(input job_t jobs[$]);
+    int target;
+    target = jobs_done + jobs.size();
+    foreach (jobs[i]) job_queue.push_back(jobs[i]);
+    while (jobs_done != target) @(posedge clk);
+    while (release_delay != 0) @(posedge clk);
+    repeat (5) @(posedge clk);
+  endtask
+
+  // loads logged since a given index whose job is `tag'
+  function automatic int loads_since(input int first);
+    return load_log_slot.size() - first;
+  endfunction
+
+  task automatic degree_drop_profile(input int slot, input int starts[4]);
+    int rows[$];
+    int row_cols[8][$];
+    int col_order[$];
+    // rows of degree 12, 4, 8, 4 in list order; columns 0, 1, 4, 5 of degree 3
+    for (int c = 0; c < 12; c++) row_cols[0].push_back(c);
+    for (int c = 0; c < 4; c++) row_cols[1].push_back(c);
+    for (int c = 4; c < 12; c++) row_cols[2].push_back(c);
+    row_cols[3] = '{0, 1, 4, 5};
+    rows = '{0, 1, 2, 3};
+    col_order = '{0, 2, 1, 3, 4, 6, 5, 7, 8, 9, 10, 11};
+    make_profile(slot, 32, starts, rows, row_cols, col_order);
+  endtask
+
+  task automatic random_profile(input int slot, input int z, input int starts[4]);
+    int rows[$];
+    int row_cols[8][$];
+    int col_order[$];
+    int mb, nb;
+    mb = $urandom_range(4, 3);
+    nb = $urandom_range(10, mb + 2);
+    for (int j = 0; j < nb; j++) begin
+      int picks  [$];
+      int degree;
+      for (int r = 0; r < mb; r++) picks.push_back(r);
+      picks.shuffle();
+      degree = $urandom_range(3, 2);
+      for (int e = 0; e < degree; e++) row_cols[picks[e]].push_back(j);
+    end
+    for (int r = 0; r < mb; r++) begin
+      rows.push_back(r);
+      row_cols[r].shuffle();
+    end
+    rows.shuffle();
+    for (int j = 0; j < nb; j++) col_order.push_back(j);
+    col_order.shuffle();
+    make_profile(slot, z, starts, rows, row_cols, col_order);
+  endtask
+
+  initial begin
+    int seed;
+    job_t jobs[$];
+    int first_load;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    foreach (p_gen[s]) p_gen[s] = 0;
+
+    random_profile(0, 64, '{1, 3, 255, 255});
+    random_profile(1, 32, '{1, 1, 2, 4});
+    random_profile(2, 16, '{1, 2, 3, 5});
+    degree_drop_profile(3, '{1, 2, 255, 255});
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // degree drops of 12 to 4 and 3 to 2
+    $display("degree drops");
+    jobs.delete();
+    jobs.push_back(make_job(3, 3, 0));
+    jobs.push_back(make_job(3, 4, 3));
+    run_jobs(jobs);
+    check(bubbles_seen[8] != 0 && bubbles_seen[4] != 0 && bubbles_seen[1] != 0,
+          "degree drops 12 to 4, 8 to 4 and 3 to 2 not seen");
+
+    // back-to-back jobs of one profile need no load in steady state
+    $display("steady state");
+    jobs.delete();
+    for (int n = 0; n < 3; n++) jobs.push_back(make_job(0, 20, 4));
+    run_jobs(jobs);
+    first_load = load_log_slot.size();
+    jobs.delete();
+    for (int n = 0; n < 5; n++) jobs.push_back(make_job(0, 20, 4));
+    run_jobs(jobs);
+    check(loads_since(first_load) == 0, $sformatf(
+          "%0d loads in steady state", loads_since(first_load)));
+
+    // phase switch on the last iteration while the next job's first phase is wanted
+    $display("switch on the last iteration");
+    begin
+      job_t a, b;
+      int first;
+      a = make_job(0, 3, 0);
+      b = make_job(2, 2, 2);
+      first = load_log_slot.size();
+      // slot 0 phase 0 is resident from the steady state, phase 1 too
+      jobs.delete();
+      jobs.push_back(make_job(2, 1, 0));
+      run_jobs(jobs);
+      first   = load_log_slot.size();
+      fe_rate = 100;
+      jobs.delete();
+      jobs.push_back(a);
+      jobs.push_back(b);
+      run_jobs(jobs);
+      // job a loads slot 0 phase 0 at its start and phase 1 in its second
+      // variable-node pass, then the idle bank takes slot 2 phase 0
+      check(load_log_slot.size() - first >= 2, "too few loads around the phase switch");
+      for (int i = first; i < load_log_slot.size(); i++) begin
+        $display("  load slot %0d phase %0d during job %0d kind %0d iteration %0d",
+                 load_log_slot[i], load_log_phase[i], load_log_job[i], load_log_kind[i],
+                 load_log_iter[i]);
+        if (load_log_slot[i] == 0 && load_log_phase[i] == 1)
+          check(load_log_kind[i] == STEP_VN && load_log_iter[i] == 2,
+                "phase 1 not loaded in the variable-node pass before the switch");
+        if (load_log_slot[i] == 2 && load_log_phase[i] == 0)
+          check(load_log_job[i] == a.tag && load_log_iter[i] == 3,
+                "next job's first phase not loaded during the last iteration");
+      end
+    end
+
+    // a profile load accepted for the job's slot stays pending: the next
+    // phase must still load
+    $display("pending profile load");
+    begin
+      job_t d;
+      int   first;
+      int   starts[4];
+      starts = '{1, 5, 255, 255};
+      random_profile(1, 32, starts);
+      new_generation(1);
+      first = load_log_slot.size();
+      d = make_job(1, 8, 0);
+      jobs.delete();
+      jobs.push_back(d);
+      run_jobs(jobs);
+      check(load_log_slot.size() - first == 2, $sformatf(
+            "%0d loads for the pending-load case", load_log_slot.size() - first));
+      for (int i = first; i < load_log_slot.size(); i++) begin
+        if (load_log_phase[i] == 1)
+          check(load_log_kind[i] == STEP_VN && load_log_iter[i] == 4,
+                "phase 1 not loaded in iteration 4");
+      end
+    end
+
+    // abort during a table load
+    $display("abort during a load");
+    begin
+      job_t e;
+      int   cancels_before;
+      cancels_before = cancels;
+      new_generation(2);
+      load_time = 400;
+      e = make_job(2, 4, 0);
+      jobs.delete();
+      jobs.push_back(e);
+      fork
+        run_jobs(jobs);
+        begin
+          // abort once the load has started
+          wait (tbl_loading != 2'b00);
+          repeat (20) @(posedge clk);
+          abort_ring[e.ring] <= 1'b1;
+        end
+      join
+      load_time = 0;
+      check(cancels == cancels_before + 1, "load of an aborted job not cancelled");
+    end
+
+    // random jobs with errors, aborts and back-pressure
+    $display("random jobs");
+    for (int round = 0; round < 3; round++) begin
+      ready_rate = (round == 1) ? 60 : 100;
+      out_rate = (round == 2) ? 30 : 100;
+      fe_rate = 50;
+      jobs.delete();
+      for (int n = 0; n < 15; n++) begin
+        job_t j;
+        int   slot;
+        slot = $urandom_range(3);
+        j = make_job(slot, $urandom_range(6, 1), 0);
+        if ($urandom_range(2) == 0) j.converge_at = $urandom_range(j.max_iter + 1, 2);
+        if ($urandom_range(9) == 0) j.status = `KL_ST_DMA_READ_ERR;
+        if ($urandom_range(7) == 0) j.abort_after = $urandom_range(300, 1);
+        if (round == 0 && n == 0) j.status = `KL_ST_DMA_READ_ERR;
+        if (round == 0 && n == 1) j.abort_after = 0;
+        jobs.push_back(j);
+      end
+      run_jobs(jobs);
+
+      // a new profile in one slot between rounds: its tables drop while it loads
+      begin
+        int slot;
+        slot = $urandom_range(2);
+        prof_busy[slot] = 1'b1;
+        repeat (3) @(posedge clk);
+        random_profile(slot, (slot == 0) ? 64 : 32, '{1, 2, 4, 255});
+        new_generation(slot);
+        prof_busy[slot] = 1'b0;
+      end
+    end
+
+    repeat (20) @(posedge clk);
+    $display("%0d jobs, %0d steps, %0d loads, %0d cancels, %0d errors", jobs_done, steps_total,
+             loads_accepted, cancels, errors);
+    $display("status counts: ok %0d, not converged %0d, read error %0d, aborted %0d",
+             status_count[ST_OK], status_count[ST_NOT_CONVERGED],
+             status_count[`KL_ST_DMA_READ_ERR], status_count[ST_ABORTED]);
+    check(
+        status_count[ST_OK] != 0 && status_count[ST_NOT_CONVERGED] != 0 &&
+              status_count[`KL_ST_DMA_READ_ERR] != 0 && status_count[ST_ABORTED] > 1,
+        "a job outcome was never seen");
+    if (errors == 0 && jobs_done > 0 && steps_total > 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
++incdir+../../../rtl
++incdir+../../../rtl/common
+../../../rtl/common/kl_ram_1r1w.v
+../../../rtl/common/kl_rotate.v
+../../../rtl/kl_msgmem_perm.v
+../../../rtl/checkers/kl_msgmem_perm_chk.sv
+tb.sv

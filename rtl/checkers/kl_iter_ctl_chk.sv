@@ -1,0 +1,246 @@
+// Assertions for kl_iter_ctl
+`include "kl_defs.vh"
+
+module kl_iter_ctl_chk #(
+    parameter integer EDGE_AW = 9,
+    parameter integer SYN_W   = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // frontend job and channel half
+    input wire                    fe_job_valid,
+    input wire                    fe_job_ready,
+    input wire [   `KL_TAG_W-1:0] fe_job_tag,
+    input wire [  `KL_SLOT_W-1:0] fe_job_slot,
+    input wire [  `KL_ITER_W-1:0] fe_job_max_iter,
+    input wire                    fe_job_half,
+    input wire [`KL_STATUS_W-1:0] fe_job_status,
+    input wire                    ch_release_valid,
+
+    // profiles and lane tables
+    input wire [  `KL_SLOTS-1:0] prof_valid,
+    input wire [  `KL_SLOTS-1:0] prof_busy,
+    input wire                   tbl_sel_bank,
+    input wire                   tbl_load_valid,
+    input wire                   tbl_load_ready,
+    input wire                   tbl_load_bank,
+    input wire [ `KL_SLOT_W-1:0] tbl_load_slot,
+    input wire [  `KL_GEN_W-1:0] tbl_load_gen,
+    input wire [`KL_PHASE_W-1:0] tbl_load_phase,
+    input wire                   tbl_load_cancel,
+    input wire [            1:0] tbl_loading,
+
+    // steps
+    input wire                   step_valid,
+    input wire                   step_ready,
+    input wire [            1:0] step_kind,
+    input wire                   step_first_pass,
+    input wire                   step_syn,
+    input wire                   step_half,
+    input wire [    EDGE_AW-1:0] step_base,
+    input wire [  `KL_COL_W-1:0] step_col,
+    input wire [`KL_SHIFT_W-1:0] step_shift,
+    input wire [`KL_LABEL_W-1:0] step_label,
+    input wire [    `KL_Z_W-1:0] step_z0,
+    input wire                   step_node_start,
+    input wire                   step_node_end,
+    input wire [  `KL_DEG_W-1:0] step_edge,
+    input wire [  `KL_DEG_W-1:0] step_degree,
+    input wire                   cn_syn_valid,
+
+    // decoded job
+    input wire                    out_job_valid,
+    input wire                    out_job_ready,
+    input wire [   `KL_TAG_W-1:0] out_job_tag,
+    input wire [`KL_STATUS_W-1:0] out_job_status,
+    input wire [  `KL_ITER_W-1:0] out_job_iterations,
+    input wire [`KL_WEIGHT_W-1:0] out_job_weight,
+
+    // internal
+    input wire [           2:0] state_reg,
+    input wire [`KL_ITER_W-1:0] iter_reg,
+    input wire                  dec_owned_reg,
+    input wire                  load_busy_reg,
+    input wire [     SYN_W-1:0] syn_outstanding_reg
+);
+
+  localparam [1:0] STEP_VN = 2'd1;
+  localparam [1:0] STEP_CHECK = 2'd2;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_ABORT = 3'd5;
+  localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
+  localparam [`KL_ITER_W-1:0] ITER_ONE = 1;
+
+  // handshakes
+  a_fe_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fe_job_valid && !fe_job_ready) |=> fe_job_valid &&
+      $stable(
+      {fe_job_tag, fe_job_slot, fe_job_max_iter, fe_job_half, fe_job_status}
+  ))
+  else $error("kl_iter_ctl: frontend job changed while waiting");
+
+  a_out_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_job_valid && !out_job_ready) |=> out_job_valid &&
+      $stable(
+      {out_job_tag, out_job_status, out_job_iterations, out_job_weight}
+  ))
+  else $error("kl_iter_ctl: out_job changed while waiting");
+
+  a_load_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tbl_load_valid && !tbl_load_ready) |=> tbl_load_valid &&
+      $stable(
+      {tbl_load_bank, tbl_load_slot, tbl_load_gen, tbl_load_phase}
+  ))
+  else $error("kl_iter_ctl: load request changed while waiting");
+
+  a_step_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (step_valid && !step_ready) |=> step_valid && $stable(
+      {
+    step_kind,
+    step_first_pass,
+    step_syn,
+    step_half,
+    step_base,
+    step_col,
+    step_shift,
+    step_label,
+    step_z0,
+    step_node_start,
+    step_node_end,
+    step_edge,
+    step_degree
+  }
+  ))
+  else $error("kl_iter_ctl: step changed while stalled");
+
+  // lane tables
+  a_load_not_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_load_valid |-> tbl_load_bank != tbl_sel_bank)
+  else $error("kl_iter_ctl: load aimed at the selected bank");
+
+  a_read_not_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (step_valid && step_kind != STEP_CHECK) |-> !tbl_loading[tbl_sel_bank])
+  else $error("kl_iter_ctl: steps issued while the selected bank loads");
+
+  a_load_slot_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      tbl_load_valid
+  ) |-> prof_valid[tbl_load_slot] && !prof_busy[tbl_load_slot])
+  else $error("kl_iter_ctl: load requested from slot %0d while invalid or busy", tbl_load_slot);
+
+  a_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_load_valid && load_busy_reg))
+  else $error("kl_iter_ctl: second load while one runs");
+
+  a_cancel_running :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_load_cancel |-> $past(load_busy_reg))
+  else $error("kl_iter_ctl: cancel with no load running");
+
+  a_bank_stable_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg == ST_RUN |=> $stable(
+      tbl_sel_bank
+  ))
+  else $error("kl_iter_ctl: bank select changed during a pass");
+
+  // steps
+  a_steps_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid |-> state_reg == ST_RUN || state_reg == ST_ABORT)
+  else $error("kl_iter_ctl: step outside a pass");
+
+  a_step_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> step_edge < step_degree)
+  else $error("kl_iter_ctl: step edge outside its degree");
+
+  a_decisions_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (step_valid && step_kind == STEP_VN && iter_reg == ITER_ONE) |-> dec_owned_reg)
+  else $error("kl_iter_ctl: first variable-node pass before dec_release");
+
+  a_syn_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_syn_valid |-> syn_outstanding_reg != '0 || (step_valid && step_ready && step_node_end && step_syn))
+  else $error("kl_iter_ctl: syndrome result with no row group outstanding");
+
+  // success only with a zero syndrome
+  a_ok_zero_weight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_job_valid && out_job_status == STATUS_OK) |-> out_job_weight == '0)
+  else $error("kl_iter_ctl: OK with syndrome weight %0d", out_job_weight);
+
+  // one channel release per job, before the job leaves
+  bit released;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      released <= 1'b0;
+    end else begin
+      if (ch_release_valid && released) $error("kl_iter_ctl: channel half released twice");
+      if (out_job_valid && out_job_ready && !released && !ch_release_valid)
+        $error("kl_iter_ctl: job left without releasing its channel half");
+      if (fe_job_valid && fe_job_ready) released <= 1'b0;
+      else if (ch_release_valid) released <= 1'b1;
+    end
+  end
+
+endmodule
+
+bind kl_iter_ctl kl_iter_ctl_chk #(
+    .EDGE_AW(EDGE_AW),
+    .SYN_W  (SYN_W)
+) u_kl_iter_ctl_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .fe_job_valid       (fe_job_valid),
+    .fe_job_ready       (fe_job_ready),
+    .fe_job_tag         (fe_job_tag),
+    .fe_job_slot        (fe_job_slot),
+    .fe_job_max_iter    (fe_job_max_iter),
+    .fe_job_half        (fe_job_half),
+    .fe_job_status      (fe_job_status),
+    .ch_release_valid   (ch_release_valid),
+    .prof_valid         (prof_valid),
+    .prof_busy          (prof_busy),
+    .tbl_sel_bank       (tbl_sel_bank),
+    .tbl_load_valid     (tbl_load_valid),
+    .tbl_load_ready     (tbl_load_ready),
+    .tbl_load_bank      (tbl_load_bank),
+    .tbl_load_slot      (tbl_load_slot),
+    .tbl_load_gen       (tbl_load_gen),
+    .tbl_load_phase     (tbl_load_phase),
+    .tbl_load_cancel    (tbl_load_cancel),
+    .tbl_loading        (tbl_loading),
+    .step_valid         (step_valid),
+    .step_ready         (step_ready),
+    .step_kind          (step_kind),
+    .step_first_pass    (step_first_pass),
+    .step_syn           (step_syn),
+    .step_half          (step_half),
+    .step_base          (step_base),
+    .step_col           (step_col),
+    .step_shift         (step_shift),
+    .step_label         (step_label),
+    .step_z0            (step_z0),
+    .step_node_start    (step_node_start),
+    .step_node_end      (step_node_end),
+    .step_edge          (step_edge),
+    .step_degree        (step_degree),
+    .cn_syn_valid       (cn_syn_valid),
+    .out_job_valid      (out_job_valid),
+    .out_job_ready      (out_job_ready),
+    .out_job_tag        (out_job_tag),
+    .out_job_status     (out_job_status),
+    .out_job_iterations (out_job_iterations),
+    .out_job_weight     (out_job_weight),
+    .state_reg          (state_reg),
+    .iter_reg           (iter_reg),
+    .dec_owned_reg      (dec_owned_reg),
+    .load_busy_reg      (load_busy_reg),
+    .syn_outstanding_reg(syn_outstanding_reg)
+);
