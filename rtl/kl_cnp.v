@@ -1,5 +1,11 @@
 `include "kl_defs.vh"
 
+// Serial check-node lanes in lockstep, one shared control and LANES datapaths.
+// A row group arrives in reverse edge order through CH2MSG, CN_MUL and the
+// backward chain, and leaves in forward order through the forward chain, the
+// combine and CN_INV once it has fully arrived and the group before it has left.
+// Two groups overlap in a lane, one arriving and one leaving, and the GF syndrome
+// of the decisions is accumulated on the arriving side.
 module kl_cnp #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -11,18 +17,18 @@ module kl_cnp #(
     input wire [`KL_GF_M_W-1:0] gf_m,
 
     // edges in, reverse edge order within a row group
-    input  wire                       cn_in_valid,
-    input  wire                       cn_in_first_pass,
-    input  wire                       cn_in_table_en,
-    input  wire                       cn_in_syn_en,
-    input  wire                       cn_in_node_start,
-    input  wire                       cn_in_node_end,
-    input  wire [      `KL_DEG_W-1:0] cn_in_edge,
-    input  wire [      `KL_DEG_W-1:0] cn_in_degree,
-    input  wire                       cn_in_group,
-    input  wire [    `KL_LABEL_W-1:0] cn_in_label,
-    input  wire [ LANES*`KL_CH_W-1:0] cn_in_msg,
-    input  wire [LANES*`KL_SYM_W-1:0] cn_in_dec,
+    input wire                       cn_in_valid,
+    input wire                       cn_in_first_pass,
+    input wire                       cn_in_table_en,
+    input wire                       cn_in_syn_en,
+    input wire                       cn_in_node_start,
+    input wire                       cn_in_node_end,
+    input wire [      `KL_DEG_W-1:0] cn_in_edge,
+    input wire [      `KL_DEG_W-1:0] cn_in_degree,
+    input wire                       cn_in_group,
+    input wire [    `KL_LABEL_W-1:0] cn_in_label,
+    input wire [ LANES*`KL_CH_W-1:0] cn_in_msg,
+    input wire [LANES*`KL_SYM_W-1:0] cn_in_dec,
 
     // check-to-variable messages out, forward edge order
     output wire                   cn_out_valid,
@@ -51,5 +57,296 @@ module kl_cnp #(
 );
 
   `include "kl_params.vh"
+
+  localparam integer LABEL_MSG_W = `KL_LABEL_W + MSG_W;
+  localparam [LANE_CNT_W-1:0] ALL_LANES = LANES[LANE_CNT_W-1:0];
+
+  // Input stage
+  wire in_table = cn_in_valid && cn_in_table_en;
+  wire in_syn = cn_in_valid && cn_in_syn_en;
+  wire in_any = in_table || in_syn;
+
+  reg in_valid_reg;
+  reg in_syn_valid_reg;
+  reg in_first_pass_reg;
+  reg in_start_reg;
+  reg in_end_reg;
+  reg [`KL_DEG_W-1:0] in_edge_reg;
+  reg [`KL_DEG_W-1:0] in_degree_reg;
+  reg in_group_reg;
+  reg [`KL_LABEL_W-1:0] in_label_reg;
+  reg group_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+      in_syn_valid_reg <= 1'b0;
+      group_open_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= in_table;
+      in_syn_valid_reg <= in_syn;
+      if (cn_in_valid && cn_in_node_end) group_open_reg <= 1'b0;
+      else if (cn_in_valid && cn_in_node_start) group_open_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_any) begin
+      in_first_pass_reg <= cn_in_first_pass;
+      in_start_reg <= cn_in_node_start;
+      in_end_reg <= cn_in_node_end;
+      in_edge_reg <= cn_in_edge;
+      in_degree_reg <= cn_in_degree;
+      in_group_reg <= cn_in_group;
+      in_label_reg <= cn_in_label;
+    end
+  end
+
+  // Message stage (CH2MSG)
+  reg y_valid_reg;
+  reg y_start_reg;
+  reg y_end_reg;
+  reg [`KL_DEG_W-1:0] y_edge_reg;
+  reg [`KL_DEG_W-1:0] y_degree_reg;
+  reg y_group_reg;
+  reg [`KL_LABEL_W-1:0] y_label_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) y_valid_reg <= 1'b0;
+    else y_valid_reg <= in_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (in_valid_reg) begin
+      y_start_reg <= in_start_reg;
+      y_end_reg <= in_end_reg;
+      y_edge_reg <= in_edge_reg;
+      y_degree_reg <= in_degree_reg;
+      y_group_reg <= in_group_reg;
+      y_label_reg <= in_label_reg;
+    end
+  end
+
+  // Product stage (CN_MUL), then the backward chain and the stores
+  reg t_valid_reg;
+  reg t_start_reg;
+  reg t_end_reg;
+  reg [`KL_DEG_W-1:0] t_edge_reg;
+  reg [`KL_DEG_W-1:0] t_degree_reg;
+  reg t_group_reg;
+  reg [`KL_LABEL_W-1:0] t_label_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) t_valid_reg <= 1'b0;
+    else t_valid_reg <= y_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (y_valid_reg) begin
+      t_start_reg <= y_start_reg;
+      t_end_reg <= y_end_reg;
+      t_edge_reg <= y_edge_reg;
+      t_degree_reg <= y_degree_reg;
+      t_group_reg <= y_group_reg;
+      t_label_reg <= y_label_reg;
+    end
+  end
+
+  wire chain_en = t_valid_reg && !t_end_reg;
+
+  // labels and degree per row group, shared by all lanes
+  reg [`KL_LABEL_W-1:0] label_store[0:2*`KL_DEG_MAX-1];
+  reg [`KL_DEG_W-1:0] degree_store[0:1];
+  wire [4:0] label_write_index = (t_group_reg ? `KL_DEG_MAX : 0) + {1'b0, t_edge_reg};
+
+  always @(posedge clk) begin
+    if (t_valid_reg) label_store[label_write_index] <= t_label_reg;
+  end
+
+  always @(posedge clk) begin
+    if (t_valid_reg && t_start_reg) degree_store[t_group_reg] <= t_degree_reg;
+  end
+
+  // Departure scheduling. A group may leave once its edge 0 has passed the
+  // backward chain and the group before it has left.
+  reg [1:0] arrived_reg;
+  reg depart_active_reg;
+  reg depart_slot_reg;
+  reg [`KL_DEG_W-1:0] depart_edge_reg;
+  reg [`KL_DEG_W-1:0] depart_degree_reg;
+
+  // A group completing its arrival in this cycle may start to leave at once.
+  wire [1:0] complete = (t_valid_reg && t_end_reg) ? (t_group_reg ? 2'b10 : 2'b01) : 2'b00;
+  wire [1:0] pending = arrived_reg | complete;
+  wire depart_last = (depart_edge_reg == depart_degree_reg - 1'b1);
+  wire depart_free = !depart_active_reg || depart_last;
+  wire start_slot = pending[!depart_slot_reg] ? !depart_slot_reg : depart_slot_reg;
+  wire depart_start = depart_free && (pending != 2'b00);
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_arrived
+      always @(posedge clk) begin
+        if (!rst_n) arrived_reg[slot] <= 1'b0;
+        else arrived_reg[slot] <= pending[slot] && !(depart_start && start_slot == slot);
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      depart_active_reg <= 1'b0;
+      depart_slot_reg   <= 1'b0;
+      depart_edge_reg   <= {`KL_DEG_W{1'b0}};
+    end else if (depart_start) begin
+      depart_active_reg <= 1'b1;
+      depart_slot_reg   <= start_slot;
+      depart_edge_reg   <= {`KL_DEG_W{1'b0}};
+    end else if (depart_active_reg) begin
+      depart_active_reg <= !depart_last;
+      depart_edge_reg   <= depart_edge_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (depart_start) depart_degree_reg <= degree_store[start_slot];
+  end
+
+  // Read stage
+  reg read_valid_reg;
+  reg read_first_reg;
+  reg read_last_reg;
+  reg [`KL_DEG_W-1:0] read_edge_reg;
+  reg read_group_reg;
+  reg [`KL_LABEL_W-1:0] read_label_reg;
+  wire [4:0] label_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) read_valid_reg <= 1'b0;
+    else read_valid_reg <= depart_active_reg;
+  end
+
+  always @(posedge clk) begin
+    if (depart_active_reg) begin
+      read_first_reg <= (depart_edge_reg == {`KL_DEG_W{1'b0}});
+      read_last_reg  <= depart_last;
+      read_edge_reg  <= depart_edge_reg;
+      read_group_reg <= depart_slot_reg;
+      read_label_reg <= label_store[label_read_index];
+    end
+  end
+
+  // Chain and combine stage
+  reg combine_valid_reg;
+  reg [`KL_DEG_W-1:0] combine_edge_reg;
+  reg combine_group_reg;
+  reg [`KL_LABEL_W-1:0] combine_label_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) combine_valid_reg <= 1'b0;
+    else combine_valid_reg <= read_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (read_valid_reg) begin
+      combine_edge_reg  <= read_edge_reg;
+      combine_group_reg <= read_group_reg;
+      combine_label_reg <= read_label_reg;
+    end
+  end
+
+  // Output stage (CN_INV)
+  reg out_valid_reg;
+  reg [`KL_DEG_W-1:0] out_edge_reg;
+  reg out_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) out_valid_reg <= 1'b0;
+    else out_valid_reg <= combine_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (combine_valid_reg) begin
+      out_edge_reg  <= combine_edge_reg;
+      out_group_reg <= combine_group_reg;
+    end
+  end
+
+  // Syndrome report
+  wire syn_report = in_syn_valid_reg && in_end_reg;
+  reg  syn_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) syn_valid_reg <= 1'b0;
+    else syn_valid_reg <= syn_report;
+  end
+
+  // Lanes
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      kl_cnp_lane #(
+          .MSG_W(MSG_W)
+      ) u_lane (
+          .clk         (clk),
+          .in_msg      (cn_in_msg[lane*`KL_CH_W+:`KL_CH_W]),
+          .in_dec      (cn_in_dec[lane*`KL_SYM_W+:`KL_SYM_W]),
+          .in_msg_en   (in_table),
+          .in_dec_en   (in_syn),
+          .first_pass  (in_first_pass_reg),
+          .y_en        (in_valid_reg),
+          .mul_label   (y_label_reg),
+          .t_en        (y_valid_reg),
+          .chain_en    (chain_en),
+          .chain_start (t_start_reg),
+          .store_en    (t_valid_reg),
+          .store_slot  (t_group_reg),
+          .store_edge  (t_edge_reg),
+          .read_en     (depart_active_reg),
+          .read_slot   (depart_slot_reg),
+          .read_edge   (depart_edge_reg),
+          .forward_en  (read_valid_reg && !read_last_reg),
+          .combine_en  (read_valid_reg),
+          .depart_first(read_first_reg),
+          .depart_last (read_last_reg),
+          .out_en      (combine_valid_reg),
+          .inv_label   (combine_label_reg),
+          .field_m     (gf_m),
+          .syn_label   (in_label_reg),
+          .syn_en      (in_syn_valid_reg),
+          .syn_start   (in_start_reg),
+          .syn_report  (syn_report),
+          .syn_nonzero (cn_syn_nonzero[lane]),
+          .out_msg     (cn_out_msg[lane*MSG_W+:MSG_W]),
+          .mul_addr    (cn_mul_addr[lane*LABEL_MSG_W+:LABEL_MSG_W]),
+          .mul_data    (cn_mul_data[lane*MSG_W+:MSG_W]),
+          .conv_addr   (cn_conv_addr[lane*6*MSG_W+:6*MSG_W]),
+          .conv_data   (cn_conv_data[lane*3*MSG_W+:3*MSG_W]),
+          .inv_addr    (cn_inv_addr[lane*LABEL_MSG_W+:LABEL_MSG_W]),
+          .inv_data    (cn_inv_data[lane*MSG_W+:MSG_W]),
+          .ch2msg_addr (cn_ch2msg_addr[lane*`KL_CH_W+:`KL_CH_W]),
+          .ch2msg_data (cn_ch2msg_data[lane*MSG_W+:MSG_W])
+      );
+    end
+  endgenerate
+
+  // Activity. The lanes share one control, so every lane has the same enable.
+  wire datapath_enable = in_table || in_valid_reg || y_valid_reg || t_valid_reg
+      || depart_active_reg || read_valid_reg || combine_valid_reg;
+  wire syn_enable = in_syn || in_syn_valid_reg;
+
+  wire table_held = in_valid_reg || y_valid_reg || t_valid_reg || arrived_reg != 2'b00
+      || depart_active_reg || read_valid_reg || combine_valid_reg || out_valid_reg;
+
+  assign cn_active_count  = datapath_enable ? ALL_LANES : {LANE_CNT_W{1'b0}};
+  assign syn_active_count = syn_enable ? ALL_LANES : {LANE_CNT_W{1'b0}};
+  wire syn_held = in_syn_valid_reg || group_open_reg;
+
+  assign busy = in_table || table_held || syn_enable || group_open_reg || syn_valid_reg;
+
+  assign cn_out_valid = out_valid_reg;
+  assign cn_out_edge = out_edge_reg;
+  assign cn_out_group = out_group_reg;
+  assign cn_syn_valid = syn_valid_reg;
 
 endmodule

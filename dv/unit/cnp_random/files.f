@@ -1,0 +1,11 @@
++incdir+../../../rtl
++incdir+../../../rtl/common
+../../../rtl/common/kl_flop_table.v
+../../../rtl/kl_lane_tbl.v
+../../../rtl/kl_cnp_lane.v
+../../../rtl/kl_cnp.v
+../../../rtl/checkers/kl_lane_tbl_chk.sv
+../../../rtl/checkers/kl_cnp_chk.sv
+../lane_tbl_banks/tb_image_source.sv
+tb_gf.sv
+tb.sv

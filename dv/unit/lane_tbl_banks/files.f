@@ -1,0 +1,7 @@
++incdir+../../../rtl
++incdir+../../../rtl/common
+../../../rtl/common/kl_flop_table.v
+../../../rtl/kl_lane_tbl.v
+../../../rtl/checkers/kl_lane_tbl_chk.sv
+tb_image_source.sv
+tb.sv

@@ -1,0 +1,375 @@
+// Lane table banks: loads, bank switch, every read port, cancel and tag drop
+`timescale 1ns / 1ps
+
+module tb;
+  import tb_tables_pkg::*;
+
+  parameter int LANES = 16;
+  parameter int MSG_W = 5;
+
+  localparam int PAIRS = LANES / 2;
+  localparam int MSG_N = 1 << MSG_W;
+  localparam int CYCLE_LIMIT = 400000;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #1.3 clk = !clk;
+
+  logic sel_bank;
+  logic load_valid;
+  logic load_ready;
+  logic load_bank;
+  logic [1:0] load_slot;
+  logic [3:0] load_gen;
+  logic [1:0] load_phase;
+  logic load_cancel;
+  logic load_done;
+  logic [1:0] tag_valid;
+  logic [3:0] tag_slot;
+  logic [7:0] tag_gen;
+  logic [3:0] tag_phase;
+  logic [1:0] loading;
+  logic [3:0] prof_busy;
+  logic load_pulse;
+  logic tl_req_valid;
+  logic tl_req_ready;
+  logic [1:0] tl_req_slot;
+  logic [1:0] tl_req_phase;
+  logic tl_cancel;
+  logic tl_word_valid;
+  logic [8:0] tl_word_index;
+  logic [255:0] tl_word_data;
+  logic tl_done;
+
+  logic [LANES*(4+MSG_W)-1:0] cn_mul_addr;
+  logic [LANES*MSG_W-1:0] cn_mul_data;
+  logic [LANES*6*MSG_W-1:0] cn_conv_addr;
+  logic [LANES*3*MSG_W-1:0] cn_conv_data;
+  logic [LANES*(4+MSG_W)-1:0] cn_inv_addr;
+  logic [LANES*MSG_W-1:0] cn_inv_data;
+  logic [LANES*6-1:0] cn_ch2msg_addr;
+  logic [LANES*MSG_W-1:0] cn_ch2msg_data;
+  logic [LANES*(6+MSG_W)-1:0] vn_a_addr;
+  logic [LANES*MSG_W-1:0] vn_a_data;
+  logic [LANES*2*MSG_W-1:0] vn_b_addr;
+  logic [LANES*MSG_W-1:0] vn_b_data;
+  logic [LANES*2*MSG_W-1:0] vn_dec_addr;
+  logic [LANES*4-1:0] vn_dec_data;
+
+  kl_lane_tbl #(
+      .LANES(LANES),
+      .MSG_W(MSG_W)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sel_bank      (sel_bank),
+      .load_valid    (load_valid),
+      .load_ready    (load_ready),
+      .load_bank     (load_bank),
+      .load_slot     (load_slot),
+      .load_gen      (load_gen),
+      .load_phase    (load_phase),
+      .load_cancel   (load_cancel),
+      .load_done     (load_done),
+      .tag_valid     (tag_valid),
+      .tag_slot      (tag_slot),
+      .tag_gen       (tag_gen),
+      .tag_phase     (tag_phase),
+      .loading       (loading),
+      .prof_busy     (prof_busy),
+      .load_pulse    (load_pulse),
+      .tl_req_valid  (tl_req_valid),
+      .tl_req_ready  (tl_req_ready),
+      .tl_req_slot   (tl_req_slot),
+      .tl_req_phase  (tl_req_phase),
+      .tl_cancel     (tl_cancel),
+      .tl_word_valid (tl_word_valid),
+      .tl_word_index (tl_word_index),
+      .tl_word_data  (tl_word_data),
+      .tl_done       (tl_done),
+      .cn_mul_addr   (cn_mul_addr),
+      .cn_mul_data   (cn_mul_data),
+      .cn_conv_addr  (cn_conv_addr),
+      .cn_conv_data  (cn_conv_data),
+      .cn_inv_addr   (cn_inv_addr),
+      .cn_inv_data   (cn_inv_data),
+      .cn_ch2msg_addr(cn_ch2msg_addr),
+      .cn_ch2msg_data(cn_ch2msg_data),
+      .vn_a_addr     (vn_a_addr),
+      .vn_a_data     (vn_a_data),
+      .vn_b_addr     (vn_b_addr),
+      .vn_b_data     (vn_b_data),
+      .vn_dec_addr   (vn_dec_addr),
+      .vn_dec_data   (vn_dec_data)
+  );
+
+  tb_image_source #(
+      .MSG_W(MSG_W)
+  ) source (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tl_req_valid (tl_req_valid),
+      .tl_req_ready (tl_req_ready),
+      .tl_req_slot  (tl_req_slot),
+      .tl_req_phase (tl_req_phase),
+      .tl_cancel    (tl_cancel),
+      .tl_word_valid(tl_word_valid),
+      .tl_word_index(tl_word_index),
+      .tl_word_data (tl_word_data),
+      .tl_done      (tl_done)
+  );
+
+  int errors = 0;
+  int checks = 0;
+  int done_pulses = 0;
+  int load_pulses = 0;
+  int cancel_pulses = 0;
+  int cycle = 0;
+
+  // watchdog and pulse counters
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog: no end after %0d cycles", CYCLE_LIMIT);
+    if (rst_n && load_done) done_pulses <= done_pulses + 1;
+    if (rst_n && load_pulse) load_pulses <= load_pulses + 1;
+    if (rst_n && tl_cancel) cancel_pulses <= cancel_pulses + 1;
+  end
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $error("%s", what);
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Drive one load and wait for its end. A cancel_after of zero or more cancels
+  // it that many cycles after acceptance.
+  task automatic load(input bit bank, input int slot, input int gen, input int phase,
+                      input int cancel_after = -1, input int busy_after = -1);
+    int waited = 0;
+    load_valid = 1;
+    load_bank  = bank;
+    load_slot  = slot[1:0];
+    load_gen   = gen[3:0];
+    load_phase = phase[1:0];
+    while (!load_ready) step();
+    step();
+    load_valid = 0;
+    if (tag_valid[bank] || !loading[bank]) fail("bank not marked loading after acceptance");
+    while (!load_done) begin
+      if (waited == cancel_after) begin
+        load_cancel = 1;
+        step();
+        load_cancel = 0;
+        step();
+        if (loading != 2'b00 || tag_valid[bank]) fail("cancelled bank still loading or tagged");
+        return;
+      end
+      if (waited == busy_after) begin
+        prof_busy[slot] = 1;
+        step();
+        prof_busy[slot] = 0;
+        waited++;
+        continue;
+      end
+      if (tag_valid[bank] || !loading[bank]) fail("bank tag valid or loading low during its load");
+      step();
+      waited++;
+    end
+    step();
+    if (loading != 2'b00) fail("loading still high after load_done");
+  endtask
+
+  task automatic check_tag(input bit bank, input int slot, input int gen, input int phase);
+    if (!tag_valid[bank]) fail($sformatf("bank %0d tag not valid", bank));
+    if (tag_slot[bank*2+:2] != slot[1:0] || tag_gen[bank*4+:4] != gen[3:0]
+        || tag_phase[bank*2+:2] != phase[1:0])
+      fail($sformatf(
+           "bank %0d tag %0d/%0d/%0d, expected %0d/%0d/%0d",
+           bank,
+           tag_slot[bank*2+:2],
+           tag_gen[bank*4+:4],
+           tag_phase[bank*2+:2],
+           slot,
+           gen,
+           phase
+           ));
+  endtask
+
+  function automatic int port_address(int sweep, int cycle_index, int lane, int port, int entries);
+    if (sweep) return (cycle_index + lane * 37 + port * 101) % entries;
+    return $urandom_range(0, entries - 1);
+  endfunction
+
+  // Put an address on every port, then compare every port with the image.
+  task automatic check_ports(input int slot, input int phase, input int cycles, input bit sweep);
+    int address;
+    int expected;
+    for (int index = 0; index < cycles; index++) begin
+      int address_of[LANES][13];
+      for (int lane = 0; lane < LANES; lane++) begin
+        address = port_address(sweep, index, lane, 0, 16 * MSG_N);
+        cn_mul_addr[lane*(4+MSG_W)+:4+MSG_W] = address[4+MSG_W-1:0];
+        address_of[lane][0] = address;
+        for (int port = 0; port < 3; port++) begin
+          address = port_address(sweep, index, lane, 1 + port, MSG_N * MSG_N);
+          cn_conv_addr[(lane*3+port)*2*MSG_W+:2*MSG_W] = address[2*MSG_W-1:0];
+          address_of[lane][1+port] = address;
+        end
+        address = port_address(sweep, index, lane, 4, 16 * MSG_N);
+        cn_inv_addr[lane*(4+MSG_W)+:4+MSG_W] = address[4+MSG_W-1:0];
+        address_of[lane][4] = address;
+        address = port_address(sweep, index, lane, 5, 64);
+        cn_ch2msg_addr[lane*6+:6] = address[5:0];
+        address_of[lane][5] = address;
+        address = port_address(sweep, index, lane, 6, 64 * MSG_N);
+        vn_a_addr[lane*(6+MSG_W)+:6+MSG_W] = address[6+MSG_W-1:0];
+        address_of[lane][6] = address;
+        address = port_address(sweep, index, lane, 7, MSG_N * MSG_N);
+        vn_b_addr[lane*2*MSG_W+:2*MSG_W] = address[2*MSG_W-1:0];
+        address_of[lane][7] = address;
+        address = port_address(sweep, index, lane, 8, MSG_N * MSG_N);
+        vn_dec_addr[lane*2*MSG_W+:2*MSG_W] = address[2*MSG_W-1:0];
+        address_of[lane][8] = address;
+      end
+      #0.5;
+      for (int lane = 0; lane < LANES; lane++) begin
+        compare(lane, "CN_MUL", cn_mul_data[lane*MSG_W+:MSG_W], source.entry(
+                slot, phase, MUL, address_of[lane][0]));
+        for (int port = 0; port < 3; port++)
+        compare(lane, "CN_CONV", cn_conv_data[(lane*3+port)*MSG_W+:MSG_W], source.entry(
+                slot, phase, CONV, address_of[lane][1+port]));
+        compare(lane, "CN_INV", cn_inv_data[lane*MSG_W+:MSG_W], source.entry(
+                slot, phase, INV, address_of[lane][4]));
+        compare(lane, "CH2MSG", cn_ch2msg_data[lane*MSG_W+:MSG_W], source.entry(
+                slot, phase, CH2MSG, address_of[lane][5]));
+        compare(lane, "VN_A", vn_a_data[lane*MSG_W+:MSG_W], source.entry(
+                slot, phase, VNA, address_of[lane][6]));
+        compare(lane, "VN_B", vn_b_data[lane*MSG_W+:MSG_W], source.entry(
+                slot, phase, VNB, address_of[lane][7]));
+        compare(lane, "VN_DEC", {28'd0, vn_dec_data[lane*4+:4]}, source.entry(
+                slot, phase, DEC, address_of[lane][8]));
+      end
+      step();
+    end
+  endtask
+
+  task automatic compare(input int lane, input string name, input logic [31:0] got,
+                         input int expected);
+    checks++;
+    if (got !== expected)
+      fail($sformatf("lane %0d %s read %0d, expected %0d", lane, name, got, expected));
+  endtask
+
+  initial begin
+    int entries_max;
+    sel_bank = 1;
+    load_valid = 0;
+    load_bank = 0;
+    load_slot = 0;
+    load_gen = 0;
+    load_phase = 0;
+    load_cancel = 0;
+    prof_busy = 0;
+    cn_mul_addr = '0;
+    cn_conv_addr = '0;
+    cn_inv_addr = '0;
+    cn_ch2msg_addr = '0;
+    vn_a_addr = '0;
+    vn_b_addr = '0;
+    vn_dec_addr = '0;
+    entries_max = 64 * MSG_N;
+    for (int slot = 0; slot < 4; slot++)
+    for (int phase = 0; phase < 4; phase++) source.randomize_image(slot, phase);
+
+    repeat (5) step();
+    rst_n = 1;
+    step();
+    if (tag_valid != 2'b00 || loading != 2'b00 || !load_ready) fail("state after reset");
+
+    // first bank while the lanes point at the other one
+    load(0, 1, 3, 2);
+    check_tag(0, 1, 3, 2);
+    if (tag_valid[1]) fail("bank 1 tagged without a load");
+
+    // second bank while the first one is read
+    sel_bank = 0;
+    fork
+      load(1, 2, 5, 0);
+      check_ports(1, 2, 3 * 402 + 40, 0);
+    join_any
+    wait fork;
+    check_tag(1, 2, 5, 0);
+    check_tag(0, 1, 3, 2);
+
+    // every entry of every port in both banks
+    check_ports(1, 2, entries_max, 1);
+    sel_bank = 1;
+    step();
+    check_ports(2, 0, entries_max, 1);
+    $display("banks checked, %0d reads", checks);
+
+    // cancel right after acceptance, then in the middle of the words
+    load(0, 3, 7, 1, 0);
+    check_tag(1, 2, 5, 0);
+    load(0, 3, 7, 1, 20 + $urandom_range(0, source.IMAGE_WORDS / 2));
+    load(0, 3, 7, 1, source.IMAGE_WORDS / 2 + $urandom_range(0, source.IMAGE_WORDS / 2));
+    if (cancel_pulses != 3) fail($sformatf("%0d tl_cancel pulses, expected 3", cancel_pulses));
+    load(0, 0, 9, 3);
+    check_tag(0, 0, 9, 3);
+    sel_bank = 0;
+    step();
+    check_ports(0, 3, entries_max, 1);
+
+    // a tag is dropped when its slot becomes busy, and only then
+    prof_busy[1] = 1;
+    step();
+    prof_busy[1] = 0;
+    step();
+    check_tag(0, 0, 9, 3);
+    check_tag(1, 2, 5, 0);
+    prof_busy[2] = 1;
+    step();
+    prof_busy[2] = 0;
+    if (tag_valid[1]) fail("bank 1 tag kept while its slot was busy");
+    check_tag(0, 0, 9, 3);
+
+    // a slot that turns busy during the load leaves the bank untagged
+    load(1, 2, 6, 1, -1, 30);
+    if (tag_valid[1]) fail("bank 1 tagged after its slot was busy during the load");
+    load(1, 2, 6, 1);
+    check_tag(1, 2, 6, 1);
+
+    // reset in the middle of a load, and a load in the first cycle after it
+    sel_bank = 1;
+    fork
+      load(0, 1, 1, 1);
+      begin
+        repeat (40) step();
+        rst_n = 0;
+      end
+    join_any
+    disable fork;
+    load_valid = 0;
+    step();
+    step();
+    rst_n = 1;
+    if (tag_valid != 2'b00 || loading != 2'b00) fail("tags or loading after reset");
+    load(0, 3, 2, 3);
+    check_tag(0, 3, 2, 3);
+    sel_bank = 0;
+    step();
+    check_ports(3, 3, 2 * MSG_N * MSG_N, 0);
+
+    if (done_pulses != load_pulses) fail("load_done and load_pulse counts differ");
+    if (done_pulses != 6) fail($sformatf("%0d load_done pulses, expected 6", done_pulses));
+    $display("%0d port reads checked, %0d loads done, %0d errors", checks, done_pulses, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

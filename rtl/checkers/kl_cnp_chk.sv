@@ -1,0 +1,252 @@
+// Assertions for kl_cnp
+module kl_cnp_chk #(
+    parameter integer LANES = 16,
+    parameter integer LANE_CNT_W = 5
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [           2:0] gf_m,
+    input logic                  cn_in_valid,
+    input logic                  cn_in_first_pass,
+    input logic                  cn_in_table_en,
+    input logic                  cn_in_syn_en,
+    input logic                  cn_in_node_start,
+    input logic                  cn_in_node_end,
+    input logic [           3:0] cn_in_edge,
+    input logic [           3:0] cn_in_degree,
+    input logic                  cn_in_group,
+    input logic [           3:0] cn_in_label,
+    input logic                  cn_out_valid,
+    input logic [           3:0] cn_out_edge,
+    input logic                  cn_out_group,
+    input logic                  cn_syn_valid,
+    input logic [LANE_CNT_W-1:0] cn_active_count,
+    input logic [LANE_CNT_W-1:0] syn_active_count,
+    input logic                  busy,
+    // internal
+    input logic                  t_valid,
+    input logic                  t_start,
+    input logic                  t_group,
+    input logic [           1:0] arrived,
+    input logic                  depart_active,
+    input logic                  depart_slot,
+    input logic                  table_held,
+    input logic                  syn_held
+);
+
+  localparam [LANE_CNT_W-1:0] ALL_LANES = LANE_CNT_W'(LANES);
+
+  // Input bookkeeping: the open group, the previous edge, and the distance to the
+  // end of the previous table group.
+  logic open_reg;
+  logic [3:0] edge_reg;
+  logic [3:0] degree_reg;
+  logic group_reg;
+  logic [2:0] mode_reg;
+  logic seen_group_reg;
+  logic table_seen_reg;
+  logic [3:0] table_degree_reg;
+  logic [4:0] since_table_end_reg;
+  logic last_table_en_reg;
+  logic seen_edge_reg;
+
+  wire in_mode_changed = {cn_in_first_pass, cn_in_table_en, cn_in_syn_en} != mode_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 1'b0;
+      seen_group_reg <= 1'b0;
+      table_seen_reg <= 1'b0;
+      since_table_end_reg <= '0;
+      seen_edge_reg <= 1'b0;
+    end else begin
+      if (since_table_end_reg != 5'd31) since_table_end_reg <= since_table_end_reg + 5'd1;
+      if (cn_in_valid) begin
+        open_reg <= !cn_in_node_end;
+        edge_reg <= cn_in_edge;
+        degree_reg <= cn_in_degree;
+        group_reg <= cn_in_group;
+        mode_reg <= {cn_in_first_pass, cn_in_table_en, cn_in_syn_en};
+        last_table_en_reg <= cn_in_table_en;
+        seen_edge_reg <= 1'b1;
+        if (cn_in_node_start) seen_group_reg <= 1'b1;
+        if (cn_in_node_end && cn_in_table_en) begin
+          table_seen_reg <= 1'b1;
+          table_degree_reg <= cn_in_degree;
+          since_table_end_reg <= 5'd1;
+        end
+      end
+    end
+  end
+
+  // row group protocol on the inputs
+  a_degree_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_in_valid |-> cn_in_degree >= 4'd4 && cn_in_degree <= 4'd12)
+  else $error("kl_cnp: degree %0d outside 4 to 12", cn_in_degree);
+
+  a_edge_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cn_in_valid |-> cn_in_edge < cn_in_degree)
+  else $error("kl_cnp: edge %0d of degree %0d", cn_in_edge, cn_in_degree);
+
+  a_start_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_in_valid |-> cn_in_node_start == (cn_in_edge == cn_in_degree - 4'd1))
+  else $error("kl_cnp: node_start does not mark edge d - 1");
+
+  a_end_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_in_valid |-> cn_in_node_end == (cn_in_edge == 4'd0))
+  else $error("kl_cnp: node_end does not mark edge 0");
+
+  a_reverse_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_in_valid && open_reg |-> !cn_in_node_start && cn_in_edge == edge_reg - 4'd1
+      && cn_in_degree == degree_reg && cn_in_group == group_reg && !in_mode_changed)
+  else $error("kl_cnp: edge %0d does not follow edge %0d of its row group", cn_in_edge, edge_reg);
+
+  a_group_toggles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_in_valid && cn_in_node_start && seen_group_reg |-> cn_in_group != group_reg)
+  else $error("kl_cnp: group bit did not toggle");
+
+  a_label_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) cn_in_valid |-> cn_in_label != 4'd0)
+  else $error("kl_cnp: label 0");
+
+  a_field_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_in_valid && cn_in_syn_en |-> gf_m >= 3'd2 && gf_m <= 3'd4)
+  else $error("kl_cnp: GF order %0d", gf_m);
+
+  a_field_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(gf_m) |-> !syn_held)
+  else $error("kl_cnp: gf_m changed while the lanes were busy");
+
+  // The table datapath is switched on or off only while it is empty.
+  a_table_mode_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_in_valid && seen_edge_reg && cn_in_table_en != last_table_en_reg |-> !table_held)
+  else $error("kl_cnp: table_en changed while table groups were in the lane");
+
+  // Bubbles where the degree drops: a table group must not complete its arrival
+  // before the previous table group has had its degree in cycles to leave.
+  a_degree_drop_bubbles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_in_valid && cn_in_node_end && cn_in_table_en && table_seen_reg
+      |-> since_table_end_reg >= {1'b0, table_degree_reg})
+  else
+    $error(
+        "kl_cnp: row group ends %0d cycles after one of degree %0d",
+        since_table_end_reg,
+        table_degree_reg
+    );
+
+  // A lane holds at most two row groups: a group starts writing its slot only when
+  // the group that used the slot before has left.
+  a_two_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && t_start |-> !arrived[t_group] && !(depart_active && depart_slot == t_group))
+  else $error("kl_cnp: row group overwrites slot %0d before it has left", t_group);
+
+  a_one_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) arrived != 2'b11)
+  else $error("kl_cnp: two row groups waiting to leave");
+
+  // outputs in forward edge order
+  logic out_seen_reg;
+  logic [3:0] out_edge_reg;
+  logic out_group_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_seen_reg <= 1'b0;
+    end else if (cn_out_valid) begin
+      out_seen_reg  <= 1'b1;
+      out_edge_reg  <= cn_out_edge;
+      out_group_reg <= cn_out_group;
+    end
+  end
+
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_out_valid && out_seen_reg && cn_out_edge != 4'd0
+      |-> cn_out_edge == out_edge_reg + 4'd1 && cn_out_group == out_group_reg)
+  else $error("kl_cnp: output edge %0d follows edge %0d", cn_out_edge, out_edge_reg);
+
+  a_out_edge_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cn_out_valid |-> cn_out_edge < 4'd12)
+  else $error("kl_cnp: output edge %0d", cn_out_edge);
+
+  // one syndrome report per row group, two cycles after its last edge
+  a_syn_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_in_valid && cn_in_syn_en && cn_in_node_end |-> ##2 cn_syn_valid)
+  else $error("kl_cnp: syndrome not reported");
+
+  a_syn_only_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) cn_syn_valid |-> $past(
+      cn_in_valid && cn_in_syn_en && cn_in_node_end, 2
+  ))
+  else $error("kl_cnp: syndrome reported without a row group end");
+
+  // activity
+  a_active_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cn_active_count == '0 || cn_active_count == ALL_LANES)
+  else $error("kl_cnp: cn_active_count %0d", cn_active_count);
+
+  a_syn_active_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_active_count == '0 || syn_active_count == ALL_LANES)
+  else $error("kl_cnp: syn_active_count %0d", syn_active_count);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy |-> cn_active_count == '0 && syn_active_count == '0 && !cn_out_valid && !cn_syn_valid)
+  else $error("kl_cnp: activity while not busy");
+
+  a_no_output_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cn_out_valid |-> busy)
+  else $error("kl_cnp: output while not busy");
+
+  a_reset_state :
+  assert property (@(posedge clk)
+      !rst_n |=> !cn_out_valid && !cn_syn_valid && !table_held && !syn_held)
+  else $error("kl_cnp: output or busy after reset");
+
+endmodule
+
+bind kl_cnp kl_cnp_chk #(
+    .LANES     (LANES),
+    .LANE_CNT_W(LANE_CNT_W)
+) u_kl_cnp_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .gf_m            (gf_m),
+    .cn_in_valid     (cn_in_valid),
+    .cn_in_first_pass(cn_in_first_pass),
+    .cn_in_table_en  (cn_in_table_en),
+    .cn_in_syn_en    (cn_in_syn_en),
+    .cn_in_node_start(cn_in_node_start),
+    .cn_in_node_end  (cn_in_node_end),
+    .cn_in_edge      (cn_in_edge),
+    .cn_in_degree    (cn_in_degree),
+    .cn_in_group     (cn_in_group),
+    .cn_in_label     (cn_in_label),
+    .cn_out_valid    (cn_out_valid),
+    .cn_out_edge     (cn_out_edge),
+    .cn_out_group    (cn_out_group),
+    .cn_syn_valid    (cn_syn_valid),
+    .cn_active_count (cn_active_count),
+    .syn_active_count(syn_active_count),
+    .busy            (busy),
+    .t_valid         (t_valid_reg),
+    .t_start         (t_start_reg),
+    .t_group         (t_group_reg),
+    .arrived         (arrived_reg),
+    .depart_active   (depart_active_reg),
+    .depart_slot     (depart_slot_reg),
+    .table_held      (table_held),
+    .syn_held        (syn_held)
+);

@@ -1,0 +1,184 @@
+// Assertions for kl_vnp
+module kl_vnp_chk #(
+    parameter integer LANES = 16,
+    parameter integer LANE_CNT_W = 5
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  vn_in_valid,
+    input logic                  vn_in_node_start,
+    input logic                  vn_in_node_end,
+    input logic [           1:0] vn_in_edge,
+    input logic [           1:0] vn_in_degree,
+    input logic                  vn_in_group,
+    input logic                  vn_out_valid,
+    input logic [           1:0] vn_out_edge,
+    input logic                  vn_out_group,
+    input logic                  vn_dec_valid,
+    input logic                  vn_dec_group,
+    input logic [LANE_CNT_W-1:0] vn_active_count,
+    input logic                  busy,
+    // internal
+    input logic                  step_zero,
+    input logic                  depart_active,
+    input logic                  held
+);
+
+  localparam [LANE_CNT_W-1:0] ALL_LANES = LANE_CNT_W'(LANES);
+
+  // input bookkeeping
+  logic open_reg;
+  logic [1:0] edge_reg;
+  logic [1:0] degree_reg;
+  logic group_reg;
+  logic seen_group_reg;
+  logic seen_end_reg;
+  logic [1:0] end_degree_reg;
+  logic [2:0] since_end_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 1'b0;
+      seen_group_reg <= 1'b0;
+      seen_end_reg <= 1'b0;
+      since_end_reg <= '0;
+    end else begin
+      if (since_end_reg != 3'd7) since_end_reg <= since_end_reg + 3'd1;
+      if (vn_in_valid) begin
+        open_reg   <= !vn_in_node_end;
+        edge_reg   <= vn_in_edge;
+        degree_reg <= vn_in_degree;
+        group_reg  <= vn_in_group;
+        if (vn_in_node_start) seen_group_reg <= 1'b1;
+        if (vn_in_node_end) begin
+          seen_end_reg   <= 1'b1;
+          end_degree_reg <= vn_in_degree;
+          since_end_reg  <= 3'd1;
+        end
+      end
+    end
+  end
+
+  // column group protocol on the inputs
+  a_degree_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vn_in_valid |-> vn_in_degree == 2'd2 || vn_in_degree == 2'd3)
+  else $error("kl_vnp: degree %0d", vn_in_degree);
+
+  a_start_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vn_in_valid |-> vn_in_node_start == (vn_in_edge == 2'd0))
+  else $error("kl_vnp: node_start does not mark edge 0");
+
+  a_end_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vn_in_valid |-> vn_in_node_end == (vn_in_edge == vn_in_degree - 2'd1))
+  else $error("kl_vnp: node_end does not mark edge d - 1");
+
+  a_column_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vn_in_valid && open_reg |-> !vn_in_node_start && vn_in_edge == edge_reg + 2'd1
+      && vn_in_degree == degree_reg && vn_in_group == group_reg)
+  else
+    $error("kl_vnp: edge %0d does not follow edge %0d of its column group", vn_in_edge, edge_reg);
+
+  a_group_toggles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vn_in_valid && vn_in_node_start && seen_group_reg |-> vn_in_group != group_reg)
+  else $error("kl_vnp: group bit did not toggle");
+
+  // a bubble where the degree drops from 3 to 2
+  a_degree_drop_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vn_in_valid && vn_in_node_end && seen_end_reg |-> since_end_reg >= {1'b0, end_degree_reg})
+  else
+    $error(
+        "kl_vnp: column group ends %0d cycles after one of degree %0d",
+        since_end_reg,
+        end_degree_reg
+    );
+
+  // At most two nodes in a lane: a node starts to leave only after the one before
+  // it has left.
+  a_two_nodes :
+  assert property (@(posedge clk) disable iff (!rst_n) step_zero |-> !depart_active)
+  else $error("kl_vnp: node starts to leave while the one before is still leaving");
+
+  // outputs in edge order, one decision per node after its output 0
+  logic out_seen_reg;
+  logic [1:0] out_edge_reg;
+  logic out_group_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_seen_reg <= 1'b0;
+    end else if (vn_out_valid) begin
+      out_seen_reg  <= 1'b1;
+      out_edge_reg  <= vn_out_edge;
+      out_group_reg <= vn_out_group;
+    end
+  end
+
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vn_out_valid && out_seen_reg && vn_out_edge != 2'd0
+      |-> vn_out_edge == out_edge_reg + 2'd1 && vn_out_group == out_group_reg)
+  else $error("kl_vnp: output edge %0d follows edge %0d", vn_out_edge, out_edge_reg);
+
+  a_out_edge_range :
+  assert property (@(posedge clk) disable iff (!rst_n) vn_out_valid |-> vn_out_edge != 2'd3)
+  else $error("kl_vnp: output edge 3");
+
+  a_dec_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vn_out_valid && vn_out_edge == 2'd0 |=> vn_dec_valid && vn_dec_group == $past(
+      vn_out_group
+  ))
+  else $error("kl_vnp: no decision after output 0");
+
+  a_dec_only_after_out0 :
+  assert property (@(posedge clk) disable iff (!rst_n) vn_dec_valid |-> $past(
+      vn_out_valid && vn_out_edge == 2'd0
+  ))
+  else $error("kl_vnp: decision without output 0");
+
+  // activity
+  a_active_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vn_active_count == '0 || vn_active_count == ALL_LANES)
+  else $error("kl_vnp: vn_active_count %0d", vn_active_count);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy |-> vn_active_count == '0 && !vn_out_valid && !vn_dec_valid)
+  else $error("kl_vnp: activity while not busy");
+
+  a_reset_state :
+  assert property (@(posedge clk) !rst_n |=> !vn_out_valid && !vn_dec_valid && !held)
+  else $error("kl_vnp: output or held node after reset");
+
+endmodule
+
+bind kl_vnp kl_vnp_chk #(
+    .LANES     (LANES),
+    .LANE_CNT_W(LANE_CNT_W)
+) u_kl_vnp_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .vn_in_valid     (vn_in_valid),
+    .vn_in_node_start(vn_in_node_start),
+    .vn_in_node_end  (vn_in_node_end),
+    .vn_in_edge      (vn_in_edge),
+    .vn_in_degree    (vn_in_degree),
+    .vn_in_group     (vn_in_group),
+    .vn_out_valid    (vn_out_valid),
+    .vn_out_edge     (vn_out_edge),
+    .vn_out_group    (vn_out_group),
+    .vn_dec_valid    (vn_dec_valid),
+    .vn_dec_group    (vn_dec_group),
+    .vn_active_count (vn_active_count),
+    .busy            (busy),
+    .step_zero       (step_zero),
+    .depart_active   (depart_active_reg),
+    .held            (held)
+);

@@ -1,0 +1,180 @@
+`include "kl_defs.vh"
+
+// Datapath of one check-node lane, driven by the shared control in kl_cnp.
+// Arriving edges go through CH2MSG and CN_MUL into the backward chain, and t and b
+// are kept per edge for two row groups. The departing group runs the forward
+// chain and the combine from those stores, then CN_INV. The GF syndrome of the
+// decisions is accumulated beside it with its own enable.
+module kl_cnp_lane #(
+    parameter integer MSG_W = 5
+) (
+    input wire clk,
+
+    // lane inputs
+    input wire [ `KL_CH_W-1:0] in_msg,
+    input wire [`KL_SYM_W-1:0] in_dec,
+    input wire                 in_msg_en,
+    input wire                 in_dec_en,
+
+    // arrival
+    input wire                   first_pass,
+    input wire                   y_en,
+    input wire [`KL_LABEL_W-1:0] mul_label,
+    input wire                   t_en,
+    input wire                   chain_en,
+    input wire                   chain_start,
+    input wire                   store_en,
+    input wire                   store_slot,
+    input wire [  `KL_DEG_W-1:0] store_edge,
+
+    // departure
+    input wire                   read_en,
+    input wire                   read_slot,
+    input wire [  `KL_DEG_W-1:0] read_edge,
+    input wire                   forward_en,
+    input wire                   combine_en,
+    input wire                   depart_first,
+    input wire                   depart_last,
+    input wire                   out_en,
+    input wire [`KL_LABEL_W-1:0] inv_label,
+
+    // syndrome
+    input  wire [ `KL_GF_M_W-1:0] field_m,
+    input  wire [`KL_LABEL_W-1:0] syn_label,
+    input  wire                   syn_en,
+    input  wire                   syn_start,
+    input  wire                   syn_report,
+    output wire                   syn_nonzero,
+
+    output wire [MSG_W-1:0] out_msg,
+
+    // table ports
+    output wire [`KL_LABEL_W+MSG_W-1:0] mul_addr,
+    input  wire [            MSG_W-1:0] mul_data,
+    output wire [          6*MSG_W-1:0] conv_addr,
+    input  wire [          3*MSG_W-1:0] conv_data,
+    output wire [`KL_LABEL_W+MSG_W-1:0] inv_addr,
+    input  wire [            MSG_W-1:0] inv_data,
+    output wire [         `KL_CH_W-1:0] ch2msg_addr,
+    input  wire [            MSG_W-1:0] ch2msg_data
+);
+
+  `include "kl_gf.vh"
+
+  localparam integer EDGE_SLOTS = `KL_DEG_MAX;
+  localparam integer STORE_DEPTH = 2 * EDGE_SLOTS;
+
+  reg [`KL_CH_W-1:0] in_msg_reg;
+  reg [`KL_SYM_W-1:0] in_dec_reg;
+  reg [MSG_W-1:0] y_reg;
+  reg [MSG_W-1:0] t_reg;
+  reg [MSG_W-1:0] backward_reg;
+  reg [MSG_W-1:0] t_store[0:STORE_DEPTH-1];
+  reg [MSG_W-1:0] b_store[0:STORE_DEPTH-1];
+  reg [MSG_W-1:0] read_t_reg;
+  reg [MSG_W-1:0] read_b_reg;
+  reg [MSG_W-1:0] forward_reg;
+  reg [MSG_W-1:0] combine_reg;
+  reg [MSG_W-1:0] out_reg;
+  reg [`KL_SYM_W-1:0] syn_reg;
+  reg syn_nonzero_reg;
+
+  wire [MSG_W-1:0] backward_data = conv_data[0*MSG_W+:MSG_W];
+  wire [MSG_W-1:0] forward_data = conv_data[1*MSG_W+:MSG_W];
+  wire [MSG_W-1:0] combine_data = conv_data[2*MSG_W+:MSG_W];
+
+  // input registers
+  always @(posedge clk) begin
+    if (in_msg_en) in_msg_reg <= in_msg;
+  end
+
+  always @(posedge clk) begin
+    if (in_dec_en) in_dec_reg <= in_dec;
+  end
+
+  // channel index to message
+  always @(posedge clk) begin
+    if (y_en) y_reg <= first_pass ? ch2msg_data : in_msg_reg[MSG_W-1:0];
+  end
+
+  // label product
+  always @(posedge clk) begin
+    if (t_en) t_reg <= mul_data;
+  end
+
+  // Backward chain. The start select sits after the lookup, so the loop is one
+  // CN_CONV read and a 2:1 mux.
+  wire [MSG_W-1:0] backward_next = chain_start ? t_reg : backward_data;
+
+  always @(posedge clk) begin
+    if (chain_en) backward_reg <= backward_next;
+  end
+
+  // Per-edge stores. b_k goes to entry k - 1 because b_0 is never used.
+  wire [4:0] store_base = store_slot ? EDGE_SLOTS[4:0] : 5'd0;
+  wire [4:0] t_write_index = store_base + {1'b0, store_edge};
+  wire [4:0] b_write_index = t_write_index - 5'd1;
+
+  always @(posedge clk) begin
+    if (store_en) t_store[t_write_index] <= t_reg;
+  end
+
+  always @(posedge clk) begin
+    if (chain_en) b_store[b_write_index] <= backward_next;
+  end
+
+  // departure reads, t_k and b_(k+1)
+  wire [4:0] read_base = read_slot ? EDGE_SLOTS[4:0] : 5'd0;
+  wire [4:0] read_index = read_base + {1'b0, read_edge};
+
+  always @(posedge clk) begin
+    if (read_en) begin
+      read_t_reg <= t_store[read_index];
+      read_b_reg <= b_store[read_index];
+    end
+  end
+
+  // forward chain, loop operand in the high address bits
+  always @(posedge clk) begin
+    if (forward_en) forward_reg <= depart_first ? read_t_reg : forward_data;
+  end
+
+  // combine
+  reg [MSG_W-1:0] combine_next;
+  always @(*) begin
+    if (depart_first) combine_next = read_b_reg;
+    else if (depart_last) combine_next = forward_reg;
+    else combine_next = combine_data;
+  end
+
+  always @(posedge clk) begin
+    if (combine_en) combine_reg <= combine_next;
+  end
+
+  // inverse label product
+  always @(posedge clk) begin
+    if (out_en) out_reg <= inv_data;
+  end
+
+  // syndrome
+  wire [`KL_SYM_W-1:0] syn_term = kl_gf_mul(field_m, syn_label, in_dec_reg);
+  wire [`KL_SYM_W-1:0] syn_next = (syn_start ? {`KL_SYM_W{1'b0}} : syn_reg) ^ syn_term;
+
+  always @(posedge clk) begin
+    if (syn_en) syn_reg <= syn_next;
+  end
+
+  always @(posedge clk) begin
+    if (syn_report) syn_nonzero_reg <= |syn_next;
+  end
+
+  // table addresses, first argument in the high bits
+  assign ch2msg_addr = in_msg_reg;
+  assign mul_addr = {mul_label, y_reg};
+  assign conv_addr = {forward_reg, read_b_reg, forward_reg, read_t_reg, t_reg, backward_reg};
+  assign inv_addr = {inv_label, combine_reg};
+
+  assign out_msg = out_reg;
+  assign syn_nonzero = syn_nonzero_reg;
+
+endmodule
