@@ -813,7 +813,9 @@ whatever its unit reports. The units stop such jobs early where they can,
 letting issued bursts finish. ``ABORT`` reads 1 until the last of them has
 completed. Jobs of other rings are not affected. An abort of a LOAD_PROFILE
 that has started leaves its slot invalid and its held jobs complete with
-``PROFILE_INVALID``.
+``PROFILE_INVALID``. A LOAD_PROFILE aborted before it has started leaves the
+slot as it was, and its held jobs then run on the slot's current profile, or
+complete with ``PROFILE_INVALID`` if the slot is invalid.
 
 HALT and reset
 --------------

@@ -1,5 +1,10 @@
 `include "kl_defs.vh"
 
+// Register file, descriptor rings and job queue. Descriptors are fetched from
+// four rings by strict priority into four in-flight entries, whose index is
+// the job tag. Each entry is checked against its profile slot, dispatched to
+// its unit in acceptance order, and completed by a 16-byte record written in
+// ring order. Profile loads hold later jobs of their slot until they end.
 module kl_regs_jobq #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -10,26 +15,26 @@ module kl_regs_jobq #(
     input wire rst_n,
 
     // register port
-    input  wire [   `KL_AXIL_AW-1:0] s_axil_awaddr,
-    input  wire [               2:0] s_axil_awprot,
-    input  wire                      s_axil_awvalid,
-    output wire                      s_axil_awready,
-    input  wire [   `KL_AXIL_DW-1:0] s_axil_wdata,
-    input  wire [ `KL_AXIL_DW/8-1:0] s_axil_wstrb,
-    input  wire                      s_axil_wvalid,
-    output wire                      s_axil_wready,
-    output wire [               1:0] s_axil_bresp,
-    output wire                      s_axil_bvalid,
-    input  wire                      s_axil_bready,
-    input  wire [   `KL_AXIL_AW-1:0] s_axil_araddr,
-    input  wire [               2:0] s_axil_arprot,
-    input  wire                      s_axil_arvalid,
-    output wire                      s_axil_arready,
-    output wire [   `KL_AXIL_DW-1:0] s_axil_rdata,
-    output wire [               1:0] s_axil_rresp,
-    output wire                      s_axil_rvalid,
-    input  wire                      s_axil_rready,
-    output wire                      irq,
+    input  wire [  `KL_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire [              2:0] s_axil_awprot,
+    input  wire                     s_axil_awvalid,
+    output wire                     s_axil_awready,
+    input  wire [  `KL_AXIL_DW-1:0] s_axil_wdata,
+    input  wire [`KL_AXIL_DW/8-1:0] s_axil_wstrb,
+    input  wire                     s_axil_wvalid,
+    output wire                     s_axil_wready,
+    output wire [              1:0] s_axil_bresp,
+    output wire                     s_axil_bvalid,
+    input  wire                     s_axil_bready,
+    input  wire [  `KL_AXIL_AW-1:0] s_axil_araddr,
+    input  wire [              2:0] s_axil_arprot,
+    input  wire                     s_axil_arvalid,
+    output wire                     s_axil_arready,
+    output wire [  `KL_AXIL_DW-1:0] s_axil_rdata,
+    output wire [              1:0] s_axil_rresp,
+    output wire                     s_axil_rvalid,
+    input  wire                     s_axil_rready,
+    output wire                     irq,
 
     // descriptor fetch
     output wire                  m_desc_rreq_valid,
@@ -55,17 +60,17 @@ module kl_regs_jobq #(
     input  wire                  m_cpl_wdone_err,
 
     // dispatch, the fields are shared by the three job ports
-    output wire                   job_load_valid,
-    input  wire                   job_load_ready,
-    output wire                   job_enc_valid,
-    input  wire                   job_enc_ready,
-    output wire                   job_dec_valid,
-    input  wire                   job_dec_ready,
+    output wire                  job_load_valid,
+    input  wire                  job_load_ready,
+    output wire                  job_enc_valid,
+    input  wire                  job_enc_ready,
+    output wire                  job_dec_valid,
+    input  wire                  job_dec_ready,
     output wire [ `KL_TAG_W-1:0] job_tag,
     output wire [`KL_RING_W-1:0] job_ring,
     output wire [`KL_SLOT_W-1:0] job_slot,
-    output wire                   job_harq_in,
-    output wire                   job_harq_out,
+    output wire                  job_harq_in,
+    output wire                  job_harq_out,
     output wire [`KL_ITER_W-1:0] job_max_iter,
     output wire [ `KL_LEN_W-1:0] job_e,
     output wire [ `KL_LEN_W-1:0] job_k0,
@@ -77,33 +82,33 @@ module kl_regs_jobq #(
     output wire [`KL_ADDR_W-1:0] job_harq_addr,
 
     // completions from the units
-    input  wire                     load_done_valid,
-    output wire                     load_done_ready,
-    input  wire [    `KL_TAG_W-1:0] load_done_tag,
-    input  wire [ `KL_STATUS_W-1:0] load_done_status,
-    input  wire                     enc_done_valid,
-    output wire                     enc_done_ready,
-    input  wire [    `KL_TAG_W-1:0] enc_done_tag,
-    input  wire [ `KL_STATUS_W-1:0] enc_done_status,
-    input  wire                     dec_done_valid,
-    output wire                     dec_done_ready,
-    input  wire [    `KL_TAG_W-1:0] dec_done_tag,
-    input  wire [ `KL_STATUS_W-1:0] dec_done_status,
-    input  wire [   `KL_ITER_W-1:0] dec_done_iterations,
-    input  wire [ `KL_WEIGHT_W-1:0] dec_done_weight,
-    input  wire [    `KL_CRC_W-1:0] dec_done_crc,
-    input  wire                     dec_done_crc_checked,
-    input  wire                     dec_done_crc_ok,
+    input  wire                    load_done_valid,
+    output wire                    load_done_ready,
+    input  wire [   `KL_TAG_W-1:0] load_done_tag,
+    input  wire [`KL_STATUS_W-1:0] load_done_status,
+    input  wire                    enc_done_valid,
+    output wire                    enc_done_ready,
+    input  wire [   `KL_TAG_W-1:0] enc_done_tag,
+    input  wire [`KL_STATUS_W-1:0] enc_done_status,
+    input  wire                    dec_done_valid,
+    output wire                    dec_done_ready,
+    input  wire [   `KL_TAG_W-1:0] dec_done_tag,
+    input  wire [`KL_STATUS_W-1:0] dec_done_status,
+    input  wire [  `KL_ITER_W-1:0] dec_done_iterations,
+    input  wire [`KL_WEIGHT_W-1:0] dec_done_weight,
+    input  wire [   `KL_CRC_W-1:0] dec_done_crc,
+    input  wire                    dec_done_crc_checked,
+    input  wire                    dec_done_crc_ok,
 
     // profile slots
-    input wire [             `KL_SLOTS-1:0] prof_valid,
-    input wire [  `KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
-    input wire [ `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
-    input wire [    `KL_SLOTS*`KL_Z_W-1:0] prof_z,
-    input wire [   `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
-    input wire [   `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
+    input wire [               `KL_SLOTS-1:0] prof_valid,
+    input wire [     `KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
+    input wire [    `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
+    input wire [       `KL_SLOTS*`KL_Z_W-1:0] prof_z,
+    input wire [      `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    input wire [      `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
     input wire [`KL_SLOTS*`KL_CRC_TYPE_W-1:0] prof_crc,
-    input wire [ `KL_SLOTS*`KL_NB_MAX-1:0] prof_punct,
+    input wire [    `KL_SLOTS*`KL_NB_MAX-1:0] prof_punct,
 
     // control and status
     output wire [`KL_RINGS-1:0] abort_ring,
@@ -119,5 +124,975 @@ module kl_regs_jobq #(
 );
 
   `include "kl_params.vh"
+
+  localparam integer JOBS = `KL_JOBS_MAX;
+  localparam integer RINGS = `KL_RINGS;
+  localparam integer SLOTS = `KL_SLOTS;
+  localparam integer LW = `KL_LEN_W;
+  localparam integer AW = `KL_ADDR_W;
+  localparam integer DW = `KL_AXIL_DW;
+  localparam integer CNT_W = 32;
+  localparam [31:0] BLOCK_ID = 32'h4B4C4450;
+  localparam [3:0] VERSION = 4'd1;
+
+  // units
+  localparam [1:0] U_NONE = 2'd0;
+  localparam [1:0] U_LOAD = 2'd1;
+  localparam [1:0] U_ENC = 2'd2;
+  localparam [1:0] U_DEC = 2'd3;
+
+  // descriptor fetch
+  localparam [2:0] F_IDLE = 3'd0;
+  localparam [2:0] F_REQ = 3'd1;
+  localparam [2:0] F_DATA = 3'd2;
+  localparam [2:0] F_ACCEPT = 3'd3;
+  localparam [2:0] F_SETTLE = 3'd4;
+  localparam [1:0] SETTLE_CYCLES = 2'd3;
+  localparam [`KL_LEN_W-1:0] DESC_BEATS = 2;
+
+  // completion records
+  localparam [2:0] C_IDLE = 3'd0;
+  localparam [2:0] C_BUILD = 3'd1;
+  localparam [2:0] C_SEND = 3'd2;
+  localparam [2:0] C_WAIT = 3'd3;
+  localparam [2:0] C_DROP = 3'd4;
+
+  // global register words
+  localparam [5:0] G_ID = 6'h00;
+  localparam [5:0] G_BUILD = 6'h01;
+  localparam [5:0] G_CTRL = 6'h02;
+  localparam [5:0] G_STATUS = 6'h03;
+  localparam [5:0] G_IRQ_STATUS = 6'h04;
+  localparam [5:0] G_IRQ_ENABLE = 6'h05;
+  localparam [5:0] G_PROFILE_STATUS = 6'h06;
+  localparam [5:0] G_CN_ACTIVE = 6'h08;
+  localparam [5:0] G_VN_ACTIVE = 6'h09;
+  localparam [5:0] G_SYN_ACTIVE = 6'h0A;
+  localparam [5:0] G_TABLE_LOADS = 6'h0B;
+  localparam [5:0] G_COUNTER_CLEAR = 6'h0C;
+  localparam [3:0] PAGE_GLOBAL = 4'h0;
+  localparam [3:0] PAGE_RINGS = 4'h1;
+
+  localparam integer IRQ_W = 9;
+  localparam integer IRQ_IDLE = 8;
+
+  genvar g;
+  integer i;
+  integer j;
+
+  // completion ports are always open once out of reset
+  reg run_reg;
+  always @(posedge clk) begin
+    if (!rst_n) run_reg <= 1'b0;
+    else run_reg <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register port
+
+  wire                   reg_write;
+  wire [`KL_AXIL_AW-1:2] reg_write_addr;
+  wire [         DW-1:0] reg_write_data;
+  wire [       DW/8-1:0] reg_write_strb;
+  wire [`KL_AXIL_AW-1:2] reg_read_addr;
+  reg  [         DW-1:0] reg_read_data;
+
+  kl_regs_jobq_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr[`KL_AXIL_AW-1:2]),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr[`KL_AXIL_AW-1:2]),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .reg_write     (reg_write),
+      .reg_write_addr(reg_write_addr),
+      .reg_write_data(reg_write_data),
+      .reg_write_strb(reg_write_strb),
+      .reg_read_addr (reg_read_addr),
+      .reg_read_data (reg_read_data)
+  );
+
+  wire [             3:0] write_page = reg_write_addr[11:8];
+  wire [             5:0] write_word = reg_write_addr[7:2];
+  wire                    global_write = reg_write && (write_page == PAGE_GLOBAL);
+
+  // ---------------------------------------------------------------------------
+  // Entry fields, one array per field
+
+  wire [             1:0] e_unit                                                  [0:JOBS-1];
+  wire [  `KL_RING_W-1:0] e_ring                                                  [0:JOBS-1];
+  wire [  `KL_SLOT_W-1:0] e_slot                                                  [0:JOBS-1];
+  wire [`KL_OPCODE_W-1:0] e_opcode                                                [0:JOBS-1];
+  wire [        JOBS-1:0] e_harq_in;
+  wire [        JOBS-1:0] e_harq_out;
+  wire [  `KL_ITER_W-1:0] e_max_iter                                              [0:JOBS-1];
+  wire [            31:0] e_cookie                                                [0:JOBS-1];
+  wire [          LW-1:0] e_e                                                     [0:JOBS-1];
+  wire [          LW-1:0] e_k0                                                    [0:JOBS-1];
+  wire [          LW-1:0] e_s                                                     [0:JOBS-1];
+  wire [          LW-1:0] e_p                                                     [0:JOBS-1];
+  wire [          LW-1:0] e_t                                                     [0:JOBS-1];
+  wire [          LW-1:0] e_index                                                 [0:JOBS-1];
+  wire [          AW-1:0] e_src                                                   [0:JOBS-1];
+  wire [          AW-1:0] e_dst                                                   [0:JOBS-1];
+  wire [          AW-1:0] e_harq                                                  [0:JOBS-1];
+  wire [`KL_STATUS_W-1:0] e_status                                                [0:JOBS-1];
+  wire [  `KL_ITER_W-1:0] e_iterations                                            [0:JOBS-1];
+  wire [`KL_WEIGHT_W-1:0] e_weight                                                [0:JOBS-1];
+  wire [   `KL_CRC_W-1:0] e_crc                                                   [0:JOBS-1];
+  wire [        JOBS-1:0] e_crc_checked;
+  wire [        JOBS-1:0] e_crc_ok;
+  wire [        JOBS-1:0] e_aborted;
+  wire [        JOBS-1:0] e_drop;
+  wire [   JOBS*JOBS-1:0] e_older;
+
+  // per-entry flags
+  wire [        JOBS-1:0] busy;
+  wire [        JOBS-1:0] in_held;
+  wire [        JOBS-1:0] in_check;
+  wire [        JOBS-1:0] in_ready;
+  wire [        JOBS-1:0] in_run;
+  wire [        JOBS-1:0] in_done;
+  reg  [        JOBS-1:0] is_load;
+  reg  [        JOBS-1:0] is_coded;
+  always @(*) begin
+    for (i = 0; i < JOBS; i = i + 1) begin
+      is_load[i]  = (e_unit[i] == U_LOAD);
+      is_coded[i] = (e_unit[i] == U_ENC) || (e_unit[i] == U_DEC);
+    end
+  end
+
+  // oldest entry of a set, from the age matrix
+  function [JOBS-1:0] oldest;
+    input [JOBS-1:0] members;
+    input [JOBS*JOBS-1:0] older;
+    integer entry;
+    begin
+      oldest = {JOBS{1'b0}};
+      for (entry = 0; entry < JOBS; entry = entry + 1) begin
+        oldest[entry] = members[entry] && ((older[entry*JOBS+:JOBS] & members) == {JOBS{1'b0}});
+      end
+    end
+  endfunction
+
+  function [`KL_TAG_W-1:0] index_of;
+    input [JOBS-1:0] one_hot;
+    integer entry;
+    begin
+      index_of = {`KL_TAG_W{1'b0}};
+      for (entry = 0; entry < JOBS; entry = entry + 1) begin
+        if (one_hot[entry]) index_of = entry[`KL_TAG_W-1:0];
+      end
+    end
+  endfunction
+
+  // slot state: a load is pending from its acceptance until it is done
+  wire [SLOTS-1:0] load_pending;
+  wire [SLOTS-1:0] held_job;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      localparam [`KL_SLOT_W-1:0] SLOT = g;
+      reg [JOBS-1:0] on_slot;
+      always @(*) begin
+        for (i = 0; i < JOBS; i = i + 1) on_slot[i] = (e_slot[i] == SLOT);
+      end
+      assign load_pending[g] = ((on_slot & is_load & (in_ready | in_run)) != {JOBS{1'b0}});
+      assign held_job[g] = ((on_slot & in_held) != {JOBS{1'b0}});
+    end
+  endgenerate
+
+  // jobs in flight per ring, and the oldest of each ring
+  wire [          2:0] ring_jobs      [0:RINGS-1];
+  wire [    RINGS-1:0] ring_head_done;
+  wire [`KL_TAG_W-1:0] ring_head_tag  [0:RINGS-1];
+  generate
+    for (g = 0; g < RINGS; g = g + 1) begin : g_ring_jobs
+      localparam [`KL_RING_W-1:0] RING = g;
+      reg [JOBS-1:0] members;
+      always @(*) begin
+        for (i = 0; i < JOBS; i = i + 1) members[i] = busy[i] && (e_ring[i] == RING);
+      end
+      wire [JOBS-1:0] head = oldest(members, e_older);
+      kl_popcount #(
+          .N(JOBS)
+      ) u_count (
+          .in   (members),
+          .count(ring_jobs[g])
+      );
+      assign ring_head_done[g] = ((head & in_done) != {JOBS{1'b0}});
+      assign ring_head_tag[g]  = index_of(head);
+    end
+  endgenerate
+
+  wire [2:0] total_jobs;
+  kl_popcount #(
+      .N(JOBS)
+  ) u_total_count (
+      .in   (busy),
+      .count(total_jobs)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Rings
+
+  reg                     ctrl_halt_reg;
+  wire [       RINGS-1:0] ring_enable;
+  wire [       RINGS-1:0] ring_aborting;
+  wire [       RINGS-1:0] ring_halted;
+  wire [       RINGS-1:0] ring_abort_start;
+  wire [       RINGS-1:0] ring_halt_event;
+  wire [       RINGS-1:0] ring_fetch_ok;
+  wire [          AW-1:0] ring_desc_addr   [0:RINGS-1];
+  wire [          AW-1:0] ring_cpl_addr    [0:RINGS-1];
+  wire [          LW-1:0] ring_desc_index  [0:RINGS-1];
+  wire [          DW-1:0] ring_read_data   [0:RINGS-1];
+  reg  [       RINGS-1:0] ring_fetching;
+  reg  [       RINGS-1:0] ring_desc_accept;
+  reg  [       RINGS-1:0] ring_cpl_written;
+  reg  [       RINGS-1:0] ring_halt_set;
+  reg  [`KL_STATUS_W-1:0] ring_halt_cause;
+  reg  [       RINGS-1:0] ring_drop;
+  reg  [          DW-1:0] ring_drop_cookie;
+
+  generate
+    for (g = 0; g < RINGS; g = g + 1) begin : g_ring
+      localparam [`KL_RING_W-1:0] RING = g;
+      kl_regs_jobq_ring u_ring (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .write      (reg_write && (write_page == PAGE_RINGS) && (reg_write_addr[7:6] == RING)),
+          .write_word (reg_write_addr[5:2]),
+          .write_data (reg_write_data),
+          .write_strb (reg_write_strb),
+          .read_word  (reg_read_addr[5:2]),
+          .read_data  (ring_read_data[g]),
+          .jobs       (ring_jobs[g]),
+          .fetching   (ring_fetching[g]),
+          .desc_accept(ring_desc_accept[g]),
+          .cpl_written(ring_cpl_written[g]),
+          .halt_set   (ring_halt_set[g]),
+          .halt_cause (ring_halt_cause),
+          .drop       (ring_drop[g]),
+          .drop_cookie(ring_drop_cookie),
+          .enable     (ring_enable[g]),
+          .aborting   (ring_aborting[g]),
+          .halted     (ring_halted[g]),
+          .abort_start(ring_abort_start[g]),
+          .halt_event (ring_halt_event[g]),
+          .fetch_ok   (ring_fetch_ok[g]),
+          .desc_addr  (ring_desc_addr[g]),
+          .cpl_addr   (ring_cpl_addr[g]),
+          .desc_index (ring_desc_index[g])
+      );
+    end
+  endgenerate
+
+  assign abort_ring = ring_aborting;
+  assign halt = ctrl_halt_reg;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor fetch
+
+  reg [2:0] fetch_state_reg;
+  reg [`KL_RING_W-1:0] fetch_ring_reg;
+  reg [1:0] settle_reg;
+  reg rreq_valid_reg;
+  reg [AW-1:0] rreq_addr_reg;
+  reg [LW-1:0] fetch_index_reg;
+  reg beat_reg;
+  reg fetch_err_reg;
+  reg [RINGS-1:0] blocked_reg;
+  reg [`KL_SLOT_W-1:0] blocked_slot_reg[0:RINGS-1];
+
+  // a ring whose head is a LOAD_PROFILE that cannot be accepted yet waits
+  wire fetch_busy = (fetch_state_reg == F_REQ) || (fetch_state_reg == F_DATA) ||
+      (fetch_state_reg == F_ACCEPT);
+  reg [RINGS-1:0] ring_blocked;
+  always @(*) begin
+    for (i = 0; i < RINGS; i = i + 1) begin
+      ring_blocked[i] = blocked_reg[i] &&
+          (load_pending[blocked_slot_reg[i]] || held_job[blocked_slot_reg[i]]);
+    end
+    ring_fetching = {RINGS{1'b0}};
+    ring_fetching[fetch_ring_reg] = fetch_busy;
+  end
+
+  wire [RINGS-1:0] ring_can_fetch = ring_enable & ~ring_halted & ~ring_aborting &
+      ring_fetch_ok & ~ring_blocked & {RINGS{!ctrl_halt_reg && (total_jobs < JOBS[2:0])}};
+
+  // strict priority, ring 0 first
+  reg [`KL_RING_W-1:0] fetch_pick;
+  always @(*) begin
+    fetch_pick = {`KL_RING_W{1'b0}};
+    for (i = RINGS - 1; i >= 0; i = i - 1) begin
+      if (ring_can_fetch[i]) fetch_pick = i[`KL_RING_W-1:0];
+    end
+  end
+
+  wire fetch_start = (fetch_state_reg == F_IDLE) && (ring_can_fetch != {RINGS{1'b0}});
+  wire desc_beat = m_desc_rdata_valid && m_desc_rdata_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_state_reg <= F_IDLE;
+      rreq_valid_reg  <= 1'b0;
+      settle_reg      <= 2'd0;
+    end else begin
+      case (fetch_state_reg)
+        F_IDLE: begin
+          if (fetch_start) begin
+            fetch_state_reg <= F_REQ;
+            rreq_valid_reg  <= 1'b1;
+          end
+        end
+        F_REQ: begin
+          if (m_desc_rreq_ready) begin
+            fetch_state_reg <= F_DATA;
+            rreq_valid_reg  <= 1'b0;
+          end
+        end
+        F_DATA: begin
+          if (desc_beat && m_desc_rdata_last) fetch_state_reg <= F_ACCEPT;
+        end
+        F_ACCEPT: begin
+          fetch_state_reg <= F_SETTLE;
+          settle_reg      <= SETTLE_CYCLES;
+        end
+        default: begin
+          settle_reg <= settle_reg - 2'd1;
+          if (settle_reg == 2'd1) fetch_state_reg <= F_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_start) begin
+      fetch_ring_reg  <= fetch_pick;
+      rreq_addr_reg   <= ring_desc_addr[fetch_pick];
+      fetch_index_reg <= ring_desc_index[fetch_pick];
+      beat_reg        <= 1'b0;
+      fetch_err_reg   <= 1'b0;
+    end else if (desc_beat) begin
+      beat_reg      <= 1'b1;
+      fetch_err_reg <= fetch_err_reg || m_desc_rdata_err;
+    end
+  end
+
+  // descriptor fields, words 0 to 3 in the first beat and 4 to 6 in the second
+  reg [`KL_OPCODE_W-1:0] d_opcode;
+  reg [  `KL_SLOT_W-1:0] d_slot;
+  reg                    d_harq_in;
+  reg                    d_harq_out;
+  reg [  `KL_ITER_W-1:0] d_max_iter;
+  reg [            31:0] d_cookie;
+  reg [          LW-1:0] d_e;
+  reg [          LW-1:0] d_k0;
+  reg [          LW-1:0] d_s;
+  reg [          LW-1:0] d_p;
+  reg [          AW-1:0] d_src;
+  reg [          AW-1:0] d_dst;
+  reg [          AW-1:0] d_harq;
+
+  always @(posedge clk) begin
+    if (desc_beat && !beat_reg) begin
+      d_opcode   <= m_desc_rdata[7:0];
+      d_slot     <= m_desc_rdata[9:8];
+      d_harq_in  <= m_desc_rdata[16];
+      d_harq_out <= m_desc_rdata[17];
+      d_max_iter <= m_desc_rdata[29:24];
+      d_cookie   <= m_desc_rdata[63:32];
+      d_e        <= m_desc_rdata[79:64];
+      d_k0       <= m_desc_rdata[95:80];
+      d_s        <= m_desc_rdata[111:96];
+      d_p        <= m_desc_rdata[127:112];
+    end
+    if (desc_beat && beat_reg) begin
+      d_src  <= {m_desc_rdata[31:4], 4'd0};
+      d_dst  <= {m_desc_rdata[63:36], 4'd0};
+      d_harq <= {m_desc_rdata[95:68], 4'd0};
+    end
+  end
+
+  assign m_desc_rreq_valid  = rreq_valid_reg;
+  assign m_desc_rreq_addr   = rreq_addr_reg;
+  assign m_desc_rreq_beats  = DESC_BEATS;
+  assign m_desc_rdata_ready = (fetch_state_reg == F_DATA);
+
+  // acceptance
+  wire accept_cycle = (fetch_state_reg == F_ACCEPT);
+  wire accept_aborting = ring_aborting[fetch_ring_reg];
+  wire d_is_load = (d_opcode == `KL_OP_LOAD_PROFILE);
+  wire d_is_coded = (d_opcode == `KL_OP_DECODE) || (d_opcode == `KL_OP_ENCODE);
+  wire load_blocked = !fetch_err_reg && d_is_load && (load_pending[d_slot] || held_job[d_slot]);
+  wire accept = accept_cycle && !load_blocked;
+
+  reg [JOBS-1:0] free_pick;
+  always @(*) begin
+    free_pick = {JOBS{1'b0}};
+    for (i = JOBS - 1; i >= 0; i = i - 1) begin
+      if (!busy[i]) begin
+        free_pick = {JOBS{1'b0}};
+        free_pick[i] = 1'b1;
+      end
+    end
+  end
+
+  reg accept_held;
+  reg accept_check;
+  reg accept_ready;
+  reg [1:0] accept_unit;
+  reg [`KL_STATUS_W-1:0] accept_status;
+  always @(*) begin
+    accept_unit   = U_NONE;
+    accept_status = `KL_ST_OK;
+    accept_held   = 1'b0;
+    accept_check  = 1'b0;
+    accept_ready  = 1'b0;
+    if (fetch_err_reg) begin
+      accept_status = `KL_ST_DESC_FETCH_ERR;
+    end else if (d_is_load) begin
+      accept_unit  = U_LOAD;
+      accept_ready = !accept_aborting;
+    end else if (d_is_coded) begin
+      accept_unit  = (d_opcode == `KL_OP_DECODE) ? U_DEC : U_ENC;
+      accept_held  = !accept_aborting && load_pending[d_slot];
+      accept_check = !accept_aborting && !load_pending[d_slot];
+    end else begin
+      accept_status = `KL_ST_DESC_INVALID;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_reg <= {RINGS{1'b0}};
+    end else begin
+      if (fetch_start) blocked_reg[fetch_pick] <= 1'b0;
+      if (accept_cycle && load_blocked) begin
+        blocked_reg[fetch_ring_reg] <= 1'b1;
+        blocked_slot_reg[fetch_ring_reg] <= d_slot;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Field checks
+
+  wire [JOBS-1:0] check_pick = oldest(in_check & ~e_aborted, e_older);
+  wire [`KL_TAG_W-1:0] check_tag = index_of(check_pick);
+  wire check_busy;
+  wire check_start = !check_busy && (check_pick != {JOBS{1'b0}});
+  wire check_done;
+  wire [`KL_TAG_W-1:0] check_done_tag;
+  wire [`KL_STATUS_W-1:0] check_status;
+  wire [LW-1:0] check_t;
+
+  kl_regs_jobq_check u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (check_start),
+      .start_tag  (check_tag),
+      .opcode     (e_opcode[check_tag]),
+      .slot       (e_slot[check_tag]),
+      .max_iter   (e_max_iter[check_tag]),
+      .e          (e_e[check_tag]),
+      .k0         (e_k0[check_tag]),
+      .s          (e_s[check_tag]),
+      .p          (e_p[check_tag]),
+      .prof_valid (prof_valid),
+      .prof_gf_m  (prof_gf_m),
+      .prof_z     (prof_z),
+      .prof_mb    (prof_mb),
+      .prof_nb    (prof_nb),
+      .prof_crc   (prof_crc),
+      .prof_punct (prof_punct),
+      .busy       (check_busy),
+      .done       (check_done),
+      .done_tag   (check_done_tag),
+      .done_status(check_status),
+      .done_t     (check_t)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Dispatch, the oldest job of each unit first
+
+  // a load waits for every earlier job on its slot
+  reg [JOBS-1:0] slot_users_before;
+  always @(*) begin
+    for (i = 0; i < JOBS; i = i + 1) begin
+      slot_users_before[i] = 1'b0;
+      for (j = 0; j < JOBS; j = j + 1) begin
+        if (e_older[i*JOBS+j] && busy[j] && is_coded[j] && (e_slot[j] == e_slot[i]))
+          slot_users_before[i] = 1'b1;
+      end
+    end
+  end
+
+  reg [JOBS-1:0] load_waiting;
+  reg [JOBS-1:0] enc_waiting;
+  reg [JOBS-1:0] dec_waiting;
+  always @(*) begin
+    for (i = 0; i < JOBS; i = i + 1) begin
+      load_waiting[i] = (in_check[i] || in_ready[i]) && !e_aborted[i] && (e_unit[i] == U_LOAD);
+      enc_waiting[i]  = (in_check[i] || in_ready[i]) && !e_aborted[i] && (e_unit[i] == U_ENC);
+      dec_waiting[i]  = (in_check[i] || in_ready[i]) && !e_aborted[i] && (e_unit[i] == U_DEC);
+    end
+  end
+
+  wire [JOBS-1:0] load_head = oldest(load_waiting, e_older);
+  wire [JOBS-1:0] enc_head = oldest(enc_waiting, e_older);
+  wire [JOBS-1:0] dec_head = oldest(dec_waiting, e_older);
+
+  // dispatchable per unit: bit 0 load, 1 encoder, 2 decoder
+  wire [2:0] unit_go = {
+    (dec_head & in_ready) != {JOBS{1'b0}},
+    (enc_head & in_ready) != {JOBS{1'b0}},
+    (load_head & in_ready & ~slot_users_before) != {JOBS{1'b0}}
+  };
+  wire [2:0] unit_ready_now = {job_dec_ready, job_enc_ready, job_load_ready};
+
+  reg disp_valid_reg;
+  reg [2:0] disp_unit_reg;
+  wire disp_take = disp_valid_reg && ((disp_unit_reg & unit_ready_now) != 3'd0);
+  wire disp_launch = !disp_valid_reg && !ctrl_halt_reg && (unit_go != 3'd0);
+
+  // Units ready this cycle go first, so a busy unit does not stall the others
+  // while its job waits on the shared dispatch fields.
+  wire [2:0] unit_choice_set = ((unit_go & unit_ready_now) != 3'd0) ? (unit_go & unit_ready_now) :
+      unit_go;
+  wire [2:0] unit_choice = {
+    unit_choice_set[2],
+    unit_choice_set[1] && !unit_choice_set[2],
+    unit_choice_set[1:0] == 2'b01 && !unit_choice_set[2]
+  };
+  wire [JOBS-1:0] launch_entry = unit_choice[2] ? dec_head : unit_choice[1] ? enc_head : load_head;
+  wire [`KL_TAG_W-1:0] launch_tag = index_of(launch_entry);
+
+  reg [`KL_TAG_W-1:0] job_tag_reg;
+  reg [`KL_RING_W-1:0] job_ring_reg;
+  reg [`KL_SLOT_W-1:0] job_slot_reg;
+  reg job_harq_in_reg;
+  reg job_harq_out_reg;
+  reg [`KL_ITER_W-1:0] job_max_iter_reg;
+  reg [LW-1:0] job_e_reg;
+  reg [LW-1:0] job_k0_reg;
+  reg [LW-1:0] job_s_reg;
+  reg [LW-1:0] job_p_reg;
+  reg [LW-1:0] job_t_reg;
+  reg [AW-1:0] job_src_reg;
+  reg [AW-1:0] job_dst_reg;
+  reg [AW-1:0] job_harq_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disp_valid_reg <= 1'b0;
+      disp_unit_reg  <= 3'd0;
+    end else if (disp_launch) begin
+      disp_valid_reg <= 1'b1;
+      disp_unit_reg  <= unit_choice;
+    end else if (disp_take) begin
+      disp_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (disp_launch) begin
+      job_tag_reg       <= launch_tag;
+      job_ring_reg      <= e_ring[launch_tag];
+      job_slot_reg      <= e_slot[launch_tag];
+      job_harq_in_reg   <= e_harq_in[launch_tag];
+      job_harq_out_reg  <= e_harq_out[launch_tag];
+      job_max_iter_reg  <= e_max_iter[launch_tag];
+      job_e_reg         <= e_e[launch_tag];
+      job_k0_reg        <= e_k0[launch_tag];
+      job_s_reg         <= e_s[launch_tag];
+      job_p_reg         <= e_p[launch_tag];
+      job_t_reg         <= e_t[launch_tag];
+      job_src_reg       <= e_src[launch_tag];
+      job_dst_reg       <= e_dst[launch_tag];
+      job_harq_addr_reg <= e_harq[launch_tag];
+    end
+  end
+
+  assign job_load_valid  = disp_valid_reg && disp_unit_reg[0];
+  assign job_enc_valid   = disp_valid_reg && disp_unit_reg[1];
+  assign job_dec_valid   = disp_valid_reg && disp_unit_reg[2];
+  assign job_tag         = job_tag_reg;
+  assign job_ring        = job_ring_reg;
+  assign job_slot        = job_slot_reg;
+  assign job_harq_in     = job_harq_in_reg;
+  assign job_harq_out    = job_harq_out_reg;
+  assign job_max_iter    = job_max_iter_reg;
+  assign job_e           = job_e_reg;
+  assign job_k0          = job_k0_reg;
+  assign job_s           = job_s_reg;
+  assign job_p           = job_p_reg;
+  assign job_t           = job_t_reg;
+  assign job_src         = job_src_reg;
+  assign job_dst         = job_dst_reg;
+  assign job_harq_addr   = job_harq_addr_reg;
+
+  // unit completions
+  assign load_done_ready = run_reg;
+  assign enc_done_ready  = run_reg;
+  assign dec_done_ready  = run_reg;
+  wire                  load_done = load_done_valid && load_done_ready;
+  wire                  enc_done = enc_done_valid && enc_done_ready;
+  wire                  dec_done = dec_done_valid && dec_done_ready;
+
+  // ---------------------------------------------------------------------------
+  // Completion records, in acceptance order within each ring
+
+  reg  [           2:0] cpl_state_reg;
+  reg  [`KL_RING_W-1:0] cpl_ring_reg;
+  reg  [ `KL_TAG_W-1:0] cpl_tag_reg;
+  reg                   cpl_wreq_valid_reg;
+  reg                   cpl_wdata_valid_reg;
+  reg  [        AW-1:0] cpl_addr_reg;
+  reg  [`KL_AXI_DW-1:0] cpl_record_reg;
+
+  // round robin over rings with a record ready
+  wire [     RINGS-1:0] cpl_grant;
+  wire [`KL_RING_W-1:0] cpl_pick;
+  wire                  cpl_start = (cpl_state_reg == C_IDLE) && (ring_head_done != {RINGS{1'b0}});
+
+  kl_rr_arb #(
+      .N      (RINGS),
+      .INDEX_W(`KL_RING_W)
+  ) u_cpl_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (ring_head_done),
+      .advance    (cpl_start),
+      .grant      (cpl_grant),
+      .grant_index(cpl_pick)
+  );
+
+  wire cpl_sent_req = cpl_wreq_valid_reg && m_cpl_wreq_ready;
+  wire cpl_sent_data = cpl_wdata_valid_reg && m_cpl_wdata_ready;
+  wire cpl_wdone = (cpl_state_reg == C_WAIT) && m_cpl_wdone_valid;
+  wire cpl_ok = cpl_wdone && !m_cpl_wdone_err;
+  wire cpl_fail = cpl_wdone && m_cpl_wdone_err;
+  wire cpl_dropped = (cpl_state_reg == C_DROP);
+  wire cpl_free = cpl_ok || cpl_fail || cpl_dropped;
+  wire cpl_holds_entry = (cpl_state_reg != C_IDLE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_state_reg       <= C_IDLE;
+      cpl_wreq_valid_reg  <= 1'b0;
+      cpl_wdata_valid_reg <= 1'b0;
+    end else begin
+      case (cpl_state_reg)
+        C_IDLE: begin
+          if (cpl_start) cpl_state_reg <= C_BUILD;
+        end
+        C_BUILD: begin
+          if (e_drop[cpl_tag_reg]) begin
+            cpl_state_reg <= C_DROP;
+          end else begin
+            cpl_state_reg       <= C_SEND;
+            cpl_wreq_valid_reg  <= 1'b1;
+            cpl_wdata_valid_reg <= 1'b1;
+          end
+        end
+        C_SEND: begin
+          if (cpl_sent_req) cpl_wreq_valid_reg <= 1'b0;
+          if (cpl_sent_data) cpl_wdata_valid_reg <= 1'b0;
+          if ((cpl_sent_req || !cpl_wreq_valid_reg) && (cpl_sent_data || !cpl_wdata_valid_reg))
+            cpl_state_reg <= C_WAIT;
+        end
+        C_WAIT: begin
+          if (m_cpl_wdone_valid) cpl_state_reg <= C_IDLE;
+        end
+        default: cpl_state_reg <= C_IDLE;
+      endcase
+    end
+  end
+
+  // record fields, the decode results only where they apply
+  wire [`KL_STATUS_W-1:0] r_status = e_aborted[cpl_tag_reg] ? `KL_ST_ABORTED :
+      e_status[cpl_tag_reg];
+  wire r_results = !e_aborted[cpl_tag_reg] && (e_unit[cpl_tag_reg] == U_DEC);
+  wire [`KL_ITER_W-1:0] r_iterations = r_results ? e_iterations[cpl_tag_reg] : {`KL_ITER_W{1'b0}};
+  wire [`KL_WEIGHT_W-1:0] r_weight = r_results ? e_weight[cpl_tag_reg] : {`KL_WEIGHT_W{1'b0}};
+  wire [`KL_CRC_W-1:0] r_crc = r_results ? e_crc[cpl_tag_reg] : {`KL_CRC_W{1'b0}};
+  wire r_crc_checked = r_results && e_crc_checked[cpl_tag_reg];
+  wire r_crc_ok = r_results && e_crc_ok[cpl_tag_reg];
+
+  always @(posedge clk) begin
+    if (cpl_start) begin
+      cpl_ring_reg <= cpl_pick;
+      cpl_tag_reg  <= ring_head_tag[cpl_pick];
+    end
+    if (cpl_state_reg == C_BUILD) begin
+      cpl_addr_reg <= ring_cpl_addr[cpl_ring_reg];
+      cpl_record_reg <= {
+        6'd0,
+        r_crc_ok,
+        r_crc_checked,
+        r_crc,
+        e_index[cpl_tag_reg],
+        r_weight,
+        8'd0,
+        e_opcode[cpl_tag_reg],
+        {(8 - `KL_ITER_W) {1'b0}},
+        r_iterations,
+        r_status,
+        e_cookie[cpl_tag_reg]
+      };
+    end
+  end
+
+  assign m_cpl_wreq_valid  = cpl_wreq_valid_reg;
+  assign m_cpl_wreq_addr   = cpl_addr_reg;
+  assign m_cpl_wreq_beats  = {{(`KL_LEN_W - 1) {1'b0}}, 1'b1};
+  assign m_cpl_wdata_valid = cpl_wdata_valid_reg;
+  assign m_cpl_wdata       = cpl_record_reg;
+  assign m_cpl_wstrb       = {`KL_AXI_SW{1'b1}};
+
+  // ring events
+  always @(*) begin
+    ring_desc_accept = {RINGS{1'b0}};
+    ring_cpl_written = {RINGS{1'b0}};
+    ring_halt_set    = {RINGS{1'b0}};
+    ring_drop        = {RINGS{1'b0}};
+    ring_halt_cause  = `KL_ST_DMA_WRITE_ERR;
+    ring_drop_cookie = e_cookie[cpl_tag_reg];
+    if (accept) ring_desc_accept[fetch_ring_reg] = 1'b1;
+    if (accept && fetch_err_reg) begin
+      ring_halt_set[fetch_ring_reg] = 1'b1;
+      ring_halt_cause = `KL_ST_DESC_FETCH_ERR;
+    end
+    if (cpl_ok) ring_cpl_written[cpl_ring_reg] = 1'b1;
+    if (cpl_fail) ring_halt_set[cpl_ring_reg] = 1'b1;
+    if (cpl_fail || cpl_dropped) ring_drop[cpl_ring_reg] = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entries
+
+  generate
+    for (g = 0; g < JOBS; g = g + 1) begin : g_entry
+      kl_regs_jobq_entry #(
+          .TAG(g)
+      ) u_entry (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .allocate            (accept && free_pick[g]),
+          .accept              (accept),
+          .free_pick           (free_pick),
+          .busy_now            (busy),
+          .start_held          (accept_held),
+          .start_check         (accept_check),
+          .start_ready         (accept_ready),
+          .start_aborted       (accept_aborting),
+          .start_unit          (accept_unit),
+          .start_status        (accept_status),
+          .d_ring              (fetch_ring_reg),
+          .d_opcode            (fetch_err_reg ? {`KL_OPCODE_W{1'b0}} : d_opcode),
+          .d_slot              (d_slot),
+          .d_harq_in           (d_harq_in),
+          .d_harq_out          (d_harq_out),
+          .d_max_iter          (d_max_iter),
+          .d_cookie            (fetch_err_reg ? 32'd0 : d_cookie),
+          .d_e                 (d_e),
+          .d_k0                (d_k0),
+          .d_s                 (d_s),
+          .d_p                 (d_p),
+          .d_src               (d_src),
+          .d_dst               (d_dst),
+          .d_harq              (d_harq),
+          .d_index             (fetch_index_reg),
+          .check_done          (check_done),
+          .check_tag           (check_done_tag),
+          .check_status        (check_status),
+          .check_t             (check_t),
+          .launch              (disp_launch),
+          .launch_tag          (launch_tag),
+          .load_done           (load_done),
+          .load_done_tag       (load_done_tag),
+          .load_done_status    (load_done_status),
+          .enc_done            (enc_done),
+          .enc_done_tag        (enc_done_tag),
+          .enc_done_status     (enc_done_status),
+          .dec_done            (dec_done),
+          .dec_done_tag        (dec_done_tag),
+          .dec_done_status     (dec_done_status),
+          .dec_done_iterations (dec_done_iterations),
+          .dec_done_weight     (dec_done_weight),
+          .dec_done_crc        (dec_done_crc),
+          .dec_done_crc_checked(dec_done_crc_checked),
+          .dec_done_crc_ok     (dec_done_crc_ok),
+          .record_held         (cpl_holds_entry),
+          .record_free         (cpl_free),
+          .record_fail         (cpl_fail),
+          .record_tag          (cpl_tag_reg),
+          .record_ring         (cpl_ring_reg),
+          .ring_abort_start    (ring_abort_start),
+          .load_pending        (load_pending),
+          .busy                (busy[g]),
+          .held                (in_held[g]),
+          .checking            (in_check[g]),
+          .ready               (in_ready[g]),
+          .running             (in_run[g]),
+          .done                (in_done[g]),
+          .aborted             (e_aborted[g]),
+          .drop                (e_drop[g]),
+          .older               (e_older[g*JOBS+:JOBS]),
+          .unit                (e_unit[g]),
+          .ring                (e_ring[g]),
+          .slot                (e_slot[g]),
+          .opcode              (e_opcode[g]),
+          .harq_in             (e_harq_in[g]),
+          .harq_out            (e_harq_out[g]),
+          .max_iter            (e_max_iter[g]),
+          .cookie              (e_cookie[g]),
+          .e                   (e_e[g]),
+          .k0                  (e_k0[g]),
+          .s                   (e_s[g]),
+          .p                   (e_p[g]),
+          .t                   (e_t[g]),
+          .index               (e_index[g]),
+          .src                 (e_src[g]),
+          .dst                 (e_dst[g]),
+          .harq                (e_harq[g]),
+          .status              (e_status[g]),
+          .iterations          (e_iterations[g]),
+          .weight              (e_weight[g]),
+          .crc                 (e_crc[g]),
+          .crc_checked         (e_crc_checked[g]),
+          .crc_ok              (e_crc_ok[g])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Global control, status and interrupts
+
+  reg [IRQ_W-1:0] irq_status_reg;
+  reg [IRQ_W-1:0] irq_enable_reg;
+  reg halt_idle_reg;
+  reg irq_reg;
+
+  wire fetch_active = (fetch_state_reg != F_IDLE) && (fetch_state_reg != F_SETTLE);
+  wire any_job = (busy != {JOBS{1'b0}});
+  wire status_idle = dma_idle && (ctrl_halt_reg || (!any_job && !fetch_active));
+  wire status_busy = any_job;
+  wire status_quiet = !any_job && core_quiet;
+  wire halt_idle = ctrl_halt_reg && status_idle;
+
+  wire [IRQ_W-1:0] irq_set = {halt_idle && !halt_idle_reg, ring_halt_event, ring_cpl_written};
+  wire [IRQ_W-1:0] irq_clear = (global_write && write_word == G_IRQ_STATUS) ?
+      (reg_write_data[IRQ_W-1:0] & {reg_write_strb[1], {8{reg_write_strb[0]}}}) : {IRQ_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_halt_reg  <= 1'b0;
+      irq_status_reg <= {IRQ_W{1'b0}};
+      irq_enable_reg <= {IRQ_W{1'b0}};
+      halt_idle_reg  <= 1'b0;
+      irq_reg        <= 1'b0;
+    end else begin
+      if (global_write && write_word == G_CTRL && reg_write_strb[0])
+        ctrl_halt_reg <= reg_write_data[0];
+      if (global_write && write_word == G_IRQ_ENABLE) begin
+        if (reg_write_strb[0]) irq_enable_reg[7:0] <= reg_write_data[7:0];
+        if (reg_write_strb[1]) irq_enable_reg[IRQ_IDLE] <= reg_write_data[IRQ_IDLE];
+      end
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+      halt_idle_reg  <= halt_idle;
+      irq_reg        <= ((irq_status_reg & irq_enable_reg) != {IRQ_W{1'b0}});
+    end
+  end
+
+  assign irq = irq_reg;
+
+  // ---------------------------------------------------------------------------
+  // Activity counters, with the inputs registered first
+
+  reg [LANE_CNT_W-1:0] cn_count_reg;
+  reg [LANE_CNT_W-1:0] vn_count_reg;
+  reg [LANE_CNT_W-1:0] syn_count_reg;
+  reg table_load_reg;
+  reg [CNT_W-1:0] cn_active_reg;
+  reg [CNT_W-1:0] vn_active_reg;
+  reg [CNT_W-1:0] syn_active_reg;
+  reg [CNT_W-1:0] table_loads_reg;
+
+  wire counter_clear = global_write && write_word == G_COUNTER_CLEAR && reg_write_strb[0] &&
+      reg_write_data[0];
+
+  always @(posedge clk) begin
+    if (!rst_n || counter_clear) begin
+      cn_count_reg    <= {LANE_CNT_W{1'b0}};
+      vn_count_reg    <= {LANE_CNT_W{1'b0}};
+      syn_count_reg   <= {LANE_CNT_W{1'b0}};
+      table_load_reg  <= 1'b0;
+      cn_active_reg   <= {CNT_W{1'b0}};
+      vn_active_reg   <= {CNT_W{1'b0}};
+      syn_active_reg  <= {CNT_W{1'b0}};
+      table_loads_reg <= {CNT_W{1'b0}};
+    end else begin
+      cn_count_reg    <= cn_active_count;
+      vn_count_reg    <= vn_active_count;
+      syn_count_reg   <= syn_active_count;
+      table_load_reg  <= table_load_pulse;
+      cn_active_reg   <= cn_active_reg + {{(CNT_W - LANE_CNT_W) {1'b0}}, cn_count_reg};
+      vn_active_reg   <= vn_active_reg + {{(CNT_W - LANE_CNT_W) {1'b0}}, vn_count_reg};
+      syn_active_reg  <= syn_active_reg + {{(CNT_W - LANE_CNT_W) {1'b0}}, syn_count_reg};
+      table_loads_reg <= table_loads_reg + {{(CNT_W - 1) {1'b0}}, table_load_reg};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read mux
+
+  wire [3:0] read_page = reg_read_addr[11:8];
+  wire [5:0] read_word = reg_read_addr[7:2];
+  wire [`KL_RING_W-1:0] read_ring = reg_read_addr[7:6];
+  wire [DW-1:0] profile_status;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_profile_status
+      assign profile_status[g*8+:8] = {
+        prof_gen[g*`KL_GEN_W+:`KL_GEN_W], 1'b0, held_job[g], load_pending[g], prof_valid[g]
+      };
+    end
+  endgenerate
+
+  always @(*) begin
+    reg_read_data = {DW{1'b0}};
+    if (read_page == PAGE_RINGS) begin
+      reg_read_data = ring_read_data[read_ring];
+    end else if (read_page == PAGE_GLOBAL) begin
+      case (read_word)
+        G_ID: reg_read_data = BLOCK_ID;
+        G_BUILD: reg_read_data = {VERSION, MSG_W[3:0], LANES[7:0], EDGES[15:0]};
+        G_CTRL: reg_read_data = {31'd0, ctrl_halt_reg};
+        G_STATUS: reg_read_data = {29'd0, status_quiet, status_busy, status_idle};
+        G_IRQ_STATUS: reg_read_data = {{(DW - IRQ_W) {1'b0}}, irq_status_reg};
+        G_IRQ_ENABLE: reg_read_data = {{(DW - IRQ_W) {1'b0}}, irq_enable_reg};
+        G_PROFILE_STATUS: reg_read_data = profile_status;
+        G_CN_ACTIVE: reg_read_data = cn_active_reg;
+        G_VN_ACTIVE: reg_read_data = vn_active_reg;
+        G_SYN_ACTIVE: reg_read_data = syn_active_reg;
+        G_TABLE_LOADS: reg_read_data = table_loads_reg;
+        default: reg_read_data = {DW{1'b0}};
+      endcase
+    end
+  end
 
 endmodule

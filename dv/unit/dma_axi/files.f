@@ -1,0 +1,8 @@
++incdir+../../../rtl
++incdir+../../../rtl/common
+../../../rtl/common/kl_fifo.v
+../../../rtl/kl_dma_split.v
+../../../rtl/common/kl_rr_arb.v
+../../../rtl/kl_dma.v
+../../../rtl/checkers/kl_dma_chk.sv
+tb.sv

@@ -1,0 +1,11 @@
++incdir+../../../rtl
++incdir+../../../rtl/common
+../../../rtl/common/kl_popcount.v
+../../../rtl/common/kl_rr_arb.v
+../../../rtl/kl_regs_jobq_axil.v
+../../../rtl/kl_regs_jobq_ring.v
+../../../rtl/kl_regs_jobq_check.v
+../../../rtl/kl_regs_jobq_entry.v
+../../../rtl/kl_regs_jobq.v
+../../../rtl/checkers/kl_regs_jobq_chk.sv
+tb.sv

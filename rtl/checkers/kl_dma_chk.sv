@@ -1,0 +1,210 @@
+// Assertions bound into kl_dma
+`include "kl_defs.vh"
+
+module kl_dma_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [`KL_AXI_IDW-1:0] m_axi_awid,
+    input logic [ `KL_ADDR_W-1:0] m_axi_awaddr,
+    input logic [            7:0] m_axi_awlen,
+    input logic [            2:0] m_axi_awsize,
+    input logic [            1:0] m_axi_awburst,
+    input logic                   m_axi_awvalid,
+    input logic                   m_axi_awready,
+    input logic [ `KL_AXI_DW-1:0] m_axi_wdata,
+    input logic [ `KL_AXI_SW-1:0] m_axi_wstrb,
+    input logic                   m_axi_wlast,
+    input logic                   m_axi_wvalid,
+    input logic                   m_axi_wready,
+    input logic [`KL_AXI_IDW-1:0] m_axi_bid,
+    input logic [            1:0] m_axi_bresp,
+    input logic                   m_axi_bvalid,
+    input logic                   m_axi_bready,
+    input logic [`KL_AXI_IDW-1:0] m_axi_arid,
+    input logic [ `KL_ADDR_W-1:0] m_axi_araddr,
+    input logic [            7:0] m_axi_arlen,
+    input logic [            2:0] m_axi_arsize,
+    input logic [            1:0] m_axi_arburst,
+    input logic                   m_axi_arvalid,
+    input logic                   m_axi_arready,
+    input logic [`KL_AXI_IDW-1:0] m_axi_rid,
+    input logic [            1:0] m_axi_rresp,
+    input logic                   m_axi_rlast,
+    input logic                   m_axi_rvalid,
+    input logic                   m_axi_rready,
+
+    input logic [           `KL_RD_CLIENTS-1:0] s_rreq_valid,
+    input logic [           `KL_RD_CLIENTS-1:0] s_rreq_ready,
+    input logic [`KL_RD_CLIENTS*`KL_ADDR_W-1:0] s_rreq_addr,
+    input logic [ `KL_RD_CLIENTS*`KL_LEN_W-1:0] s_rreq_beats,
+    input logic [           `KL_RD_CLIENTS-1:0] s_rdata_valid,
+    input logic [           `KL_RD_CLIENTS-1:0] s_rdata_ready,
+    input logic [               `KL_AXI_DW-1:0] s_rdata,
+    input logic                                 s_rdata_last,
+    input logic                                 s_rdata_err,
+    input logic [           `KL_WR_CLIENTS-1:0] s_wreq_valid,
+    input logic [           `KL_WR_CLIENTS-1:0] s_wreq_ready,
+    input logic [`KL_WR_CLIENTS*`KL_ADDR_W-1:0] s_wreq_addr,
+    input logic [ `KL_WR_CLIENTS*`KL_LEN_W-1:0] s_wreq_beats,
+    input logic [           `KL_WR_CLIENTS-1:0] s_wdone_valid,
+    input logic                                 halt,
+    input logic                                 idle,
+
+    // internal state
+    input logic [                 3:0] rd_out_reg,
+    input logic [                 3:0] wr_out_reg,
+    input logic                        r_buf_ready,
+    input logic                        r_buf_valid,
+    input logic [                 1:0] r_buf_count,
+    input logic [     `KL_AXI_IDW-1:0] r_buf_id,
+    input logic [  `KL_RD_CLIENTS-1:0] rd_queue_valid,
+    input logic [`KL_RD_CLIENTS*3-1:0] rd_queue_count,
+    input logic [  `KL_RD_CLIENTS-1:0] rd_burst_valid,
+    input logic [  `KL_RD_CLIENTS-1:0] rd_burst_take,
+    input logic [  `KL_RD_CLIENTS-1:0] rd_burst_last,
+    input logic [  `KL_WR_CLIENTS-1:0] wr_burst_take,
+    input logic [  `KL_WR_CLIENTS-1:0] b_queue_ready,
+    input logic [  `KL_WR_CLIENTS-1:0] b_queue_valid,
+    input logic [`KL_WR_CLIENTS*4-1:0] b_queue_count,
+    input logic                        w_queue_ready,
+    input logic [                 3:0] w_queue_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam int RD = `KL_RD_CLIENTS;
+  localparam int WR = `KL_WR_CLIENTS;
+
+  // AXI address channels: held until taken, legal bursts only
+  a_ar_hold :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ));
+  a_aw_hold :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
+  a_w_hold :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+  a_ar_shape :
+  assert property (@(posedge clk) !rst_n || !m_axi_arvalid ||
+      (m_axi_arlen <= 8'd15 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'd1 &&
+       m_axi_araddr[3:0] == 4'd0 &&
+       {1'b0, m_axi_araddr[11:0]} + {1'b0, m_axi_arlen, 4'd0} + 13'd16 <= 13'd4096));
+  a_aw_shape :
+  assert property (@(posedge clk) !rst_n || !m_axi_awvalid ||
+      (m_axi_awlen <= 8'd15 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'd1 &&
+       m_axi_awaddr[3:0] == 4'd0 &&
+       {1'b0, m_axi_awaddr[11:0]} + {1'b0, m_axi_awlen, 4'd0} + 13'd16 <= 13'd4096));
+  a_ar_id :
+  assert property (@(posedge clk) !rst_n || !m_axi_arvalid || m_axi_arid < 4'd5);
+  a_aw_id :
+  assert property (@(posedge clk) !rst_n || !m_axi_awvalid || m_axi_awid < 4'd4);
+
+  // outstanding bursts
+  a_rd_out :
+  assert property (@(posedge clk) !rst_n || rd_out_reg <= 4'd8);
+  a_wr_out :
+  assert property (@(posedge clk) !rst_n || wr_out_reg <= 4'd8);
+  a_r_known_id :
+  assert property (m_axi_rvalid |-> m_axi_rid < 4'd5 && !$isunknown(m_axi_rresp));
+  a_b_known_id :
+  assert property (m_axi_bvalid |-> m_axi_bid < 4'd4 && !$isunknown(m_axi_bresp));
+
+  // no new burst while halted, and idle means nothing in flight
+  a_halt_ar :
+  assert property ($rose(m_axi_arvalid) |-> !$past(halt));
+  a_halt_aw :
+  assert property ($rose(m_axi_awvalid) |-> !$past(halt));
+  a_idle :
+  assert property (@(posedge clk) !rst_n || !idle ||
+      (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && rd_out_reg == 4'd0 &&
+       wr_out_reg == 4'd0));
+
+  // nothing moves while reset is asserted
+  a_reset_quiet :
+  assert property (@(posedge clk) rst_n || (s_rreq_ready == '0 && s_wreq_ready == '0));
+  a_reset_bus :
+  assert property (@(posedge clk) !$past(
+      !rst_n
+  ) || (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready));
+
+  // client side
+  a_rdata_one :
+  assert property (@(posedge clk) !rst_n || $onehot0(s_rdata_valid));
+  a_wdone_one :
+  assert property (@(posedge clk) !rst_n || $onehot0(s_wdone_valid));
+  a_rdata_hold :
+  assert property ((s_rdata_valid & ~s_rdata_ready) != '0 |=> $stable(
+      s_rdata_valid
+  ) && $stable(
+      {s_rdata, s_rdata_last, s_rdata_err}
+  ));
+
+  generate
+    for (genvar c = 0; c < RD; c++) begin : g_rd
+      a_req_hold :
+      assert property (s_rreq_valid[c] && !s_rreq_ready[c] |=> s_rreq_valid[c] && $stable(
+          s_rreq_addr[c*`KL_ADDR_W+:`KL_ADDR_W]
+      ) && $stable(
+          s_rreq_beats[c*`KL_LEN_W+:`KL_LEN_W]
+      ));
+      a_req_shape :
+      assert property (s_rreq_valid[c] |->
+          s_rreq_addr[c*`KL_ADDR_W+:4] == 4'd0 && s_rreq_beats[c*`KL_LEN_W+:`KL_LEN_W] != '0);
+      a_data_owned :
+      assert property (s_rdata_valid[c] |-> rd_queue_valid[c]);
+      a_queue_depth :
+      assert property (@(posedge clk) !rst_n || rd_queue_count[c*3+:3] <= 3'd4);
+      a_last_ends :
+      assert property (rd_burst_take[c] && rd_burst_last[c] |=> !rd_burst_valid[c]);
+    end
+    for (genvar c = 0; c < WR; c++) begin : g_wr
+      a_req_hold :
+      assert property (s_wreq_valid[c] && !s_wreq_ready[c] |=> s_wreq_valid[c] && $stable(
+          s_wreq_addr[c*`KL_ADDR_W+:`KL_ADDR_W]
+      ) && $stable(
+          s_wreq_beats[c*`KL_LEN_W+:`KL_LEN_W]
+      ));
+      a_req_shape :
+      assert property (s_wreq_valid[c] |->
+          s_wreq_addr[c*`KL_ADDR_W+:4] == 4'd0 && s_wreq_beats[c*`KL_LEN_W+:`KL_LEN_W] != '0);
+      a_b_queue_room :
+      assert property (@(posedge clk) !rst_n || !wr_burst_take[c] || b_queue_ready[c]);
+      a_b_queue_depth :
+      assert property (@(posedge clk) !rst_n || b_queue_count[c*4+:4] <= 4'd8);
+      a_b_expected :
+      assert property (m_axi_bvalid && m_axi_bready && m_axi_bid == c |-> b_queue_valid[c]);
+    end
+  endgenerate
+
+  // internal queues never overflow
+  a_r_buf_room :
+  assert property (@(posedge clk) !rst_n || !(m_axi_rvalid && m_axi_rready) || r_buf_ready);
+  a_r_buf_depth :
+  assert property (@(posedge clk) !rst_n || r_buf_count <= 2'd2);
+  a_r_buf_id :
+  assert property (@(posedge clk) !rst_n || !r_buf_valid || r_buf_id < 4'd5);
+  a_w_queue_room :
+  assert property (@(posedge clk) !rst_n || !(m_axi_awvalid && m_axi_awready) || w_queue_ready);
+  a_w_queue_depth :
+  assert property (@(posedge clk) !rst_n || w_queue_count <= 4'd8);
+
+  // a full burst of reads carries RLAST on its last beat only once per burst
+  c_full_burst :
+  cover property (m_axi_arvalid && m_axi_arready && m_axi_arlen == 8'd15);
+  c_eight_out :
+  cover property (rd_out_reg == 4'd8);
+
+  // response low bits are read only here
+  a_resp_known :
+  assert property (m_axi_rvalid |-> !$isunknown(m_axi_rlast));
+
+endmodule
+
+bind kl_dma kl_dma_chk u_kl_dma_chk (.*);
