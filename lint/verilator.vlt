@@ -21,3 +21,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_frontend.v" -match "*m_hrd_rdata*"
 // hold every legal size.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_output.v" -match "*_calc*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_output.v" -match "*fill_wrap*"
+
+// The encoder walks only the row-order list, so it uses no column-order entry
+// and neither the row degree nor the first flag of a row-order entry.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_encoder.v" -match "*list_b_*_entry*"

@@ -1,5 +1,12 @@
 `include "kl_defs.vh"
 
+// Profile slots and their table stores. A LOAD_PROFILE job reads the whole
+// image in one request. Header beats are range-checked and stored as they
+// arrive, then three passes over the lists check the list rules one entry a
+// cycle and fill in the precomputed flags and degrees, while the table words
+// stream into the phase and frontend stores. Broadcasts read a store one word
+// a cycle and win its port over the load, whose words wait in a small FIFO
+// that back-pressures the image read.
 module kl_profile_tbl #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -9,17 +16,17 @@ module kl_profile_tbl #(
     input wire rst_n,
 
     // LOAD_PROFILE jobs
-    input  wire                     job_valid,
-    output wire                     job_ready,
-    input  wire [    `KL_TAG_W-1:0] job_tag,
-    input  wire [   `KL_RING_W-1:0] job_ring,
-    input  wire [   `KL_SLOT_W-1:0] job_slot,
-    input  wire [   `KL_ADDR_W-1:0] job_src,
-    output wire                     done_valid,
-    input  wire                     done_ready,
-    output wire [    `KL_TAG_W-1:0] done_tag,
-    output wire [ `KL_STATUS_W-1:0] done_status,
-    input  wire [    `KL_RINGS-1:0] abort_ring,
+    input  wire                    job_valid,
+    output wire                    job_ready,
+    input  wire [   `KL_TAG_W-1:0] job_tag,
+    input  wire [  `KL_RING_W-1:0] job_ring,
+    input  wire [  `KL_SLOT_W-1:0] job_slot,
+    input  wire [  `KL_ADDR_W-1:0] job_src,
+    output wire                    done_valid,
+    input  wire                    done_ready,
+    output wire [   `KL_TAG_W-1:0] done_tag,
+    output wire [`KL_STATUS_W-1:0] done_status,
+    input  wire [   `KL_RINGS-1:0] abort_ring,
 
     // profile image read
     output wire                  m_prof_rreq_valid,
@@ -33,19 +40,19 @@ module kl_profile_tbl #(
     input  wire                  m_prof_rdata_err,
 
     // profile records, slot s in field s
-    output wire [                `KL_SLOTS-1:0] prof_valid,
-    output wire [                `KL_SLOTS-1:0] prof_busy,
-    output wire [      `KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
-    output wire [     `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
-    output wire [        `KL_SLOTS*`KL_Z_W-1:0] prof_z,
-    output wire [       `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
-    output wire [       `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
-    output wire [     `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc,
-    output wire [ `KL_SLOTS*`KL_CRC_TYPE_W-1:0] prof_crc,
-    output wire [     `KL_SLOTS*`KL_NB_MAX-1:0] prof_punct,
-    output wire [       `KL_SLOTS*`KL_CH_W-1:0] prof_erase_idx,
-    output wire [       `KL_SLOTS*`KL_CH_W-1:0] prof_zero_idx,
-    output wire [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
+    output wire [               `KL_SLOTS-1:0] prof_valid,
+    output wire [               `KL_SLOTS-1:0] prof_busy,
+    output wire [     `KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
+    output wire [    `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
+    output wire [       `KL_SLOTS*`KL_Z_W-1:0] prof_z,
+    output wire [      `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    output wire [      `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
+    output wire [    `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc,
+    output wire [`KL_SLOTS*`KL_CRC_TYPE_W-1:0] prof_crc,
+    output wire [    `KL_SLOTS*`KL_NB_MAX-1:0] prof_punct,
+    output wire [      `KL_SLOTS*`KL_CH_W-1:0] prof_erase_idx,
+    output wire [      `KL_SLOTS*`KL_CH_W-1:0] prof_zero_idx,
+    output wire [  `KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
 
     // list port A (decoder), combinational
     input  wire [     `KL_SLOT_W-1:0] list_a_slot,
@@ -67,7 +74,7 @@ module kl_profile_tbl #(
     input  wire                    tl_cancel,
     output wire                    tl_word_valid,
     output wire [`KL_PH_IDX_W-1:0] tl_word_index,
-    output wire [ `KL_TBL_DW-1:0] tl_word_data,
+    output wire [  `KL_TBL_DW-1:0] tl_word_data,
     output wire                    tl_done,
 
     // frontend image to the frontend working tables
@@ -76,12 +83,619 @@ module kl_profile_tbl #(
     input  wire [  `KL_SLOT_W-1:0] ft_req_slot,
     output wire                    ft_word_valid,
     output wire [`KL_FE_IDX_W-1:0] ft_word_index,
-    output wire [ `KL_TBL_DW-1:0] ft_word_data,
+    output wire [  `KL_TBL_DW-1:0] ft_word_data,
     output wire                    ft_done,
 
     output wire busy
 );
 
   `include "kl_params.vh"
+
+  localparam integer SLOTS = `KL_SLOTS;
+  localparam integer CIRC = `KL_CIRC_MAX;
+  localparam integer PH_AW = $clog2(PH_SLOT_WORDS);
+  localparam integer PH_STORE_AW = `KL_SLOT_W + `KL_PHASE_W + PH_AW;
+  localparam integer PH_STORE_DEPTH = 1 << PH_STORE_AW;
+  localparam integer FE_STORE_DEPTH = SLOTS * FE_WORDS;
+  localparam integer FE_STORE_AW = $clog2(FE_STORE_DEPTH);
+  localparam integer STORE_AW = (PH_STORE_AW > FE_STORE_AW) ? PH_STORE_AW : FE_STORE_AW;
+  localparam integer LOAD_W = 1 + STORE_AW + `KL_TBL_DW;
+  localparam integer ROW_FIELD_W = `KL_ROW_W + `KL_COL_W + `KL_SHIFT_W + `KL_LABEL_W;
+  localparam integer BEAT_BYTES = `KL_AXI_DW / 8;
+  localparam integer ORDER_SPAN = 1 << `KL_CIRC_W;
+
+  localparam integer PH_LAST = PH_WORDS - 1;
+  localparam integer EDGE_GROUPS_I = EDGES / 16;
+  localparam integer PHASE_LAST_I = `KL_PHASES - 1;
+  localparam [PH_AW-1:0] PH_LAST_WORD = PH_LAST[PH_AW-1:0];
+  localparam [9:0] EDGE_GROUPS = EDGE_GROUPS_I[9:0];
+  localparam [`KL_PHASE_W-1:0] PHASE_LAST = PHASE_LAST_I[`KL_PHASE_W-1:0];
+
+  // load states
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_REQ = 3'd1;
+  localparam [2:0] ST_DATA = 3'd2;
+  localparam [2:0] ST_FINISH = 3'd3;
+  localparam [2:0] ST_DONE = 3'd4;
+
+  // header beat layout
+  localparam [3:0] HDR_SCALARS = 4'd0;
+  localparam [3:0] HDR_ROW_FIRST = 4'd1;
+  localparam [3:0] HDR_ROW_LAST = 4'd12;
+  localparam integer HDR_COL_FIRST_I = 13;
+  localparam [3:0] HDR_COL_FIRST = HDR_COL_FIRST_I[3:0];
+  localparam [3:0] HDR_LAST = 4'd15;
+
+  // frontend store base of a slot
+  localparam integer FE_BASE_1_I = FE_WORDS;
+  localparam integer FE_BASE_2_I = 2 * FE_WORDS;
+  localparam integer FE_BASE_3_I = 3 * FE_WORDS;
+  localparam [FE_STORE_AW-1:0] FE_BASE_1 = FE_BASE_1_I[FE_STORE_AW-1:0];
+  localparam [FE_STORE_AW-1:0] FE_BASE_2 = FE_BASE_2_I[FE_STORE_AW-1:0];
+  localparam [FE_STORE_AW-1:0] FE_BASE_3 = FE_BASE_3_I[FE_STORE_AW-1:0];
+
+  function [FE_STORE_AW-1:0] fe_base(input [`KL_SLOT_W-1:0] slot);
+    case (slot)
+      2'd0: fe_base = {FE_STORE_AW{1'b0}};
+      2'd1: fe_base = FE_BASE_1;
+      2'd2: fe_base = FE_BASE_2;
+      default: fe_base = FE_BASE_3;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Load job
+
+  reg [2:0] state_reg;
+  reg [`KL_TAG_W-1:0] tag_reg;
+  reg [`KL_RING_W-1:0] ring_reg;
+  reg [`KL_SLOT_W-1:0] slot_reg;
+  reg [`KL_ADDR_W-1:0] src_reg;
+  reg abort_reg;
+  reg error_reg;
+  reg refuse_reg;
+  reg [`KL_STATUS_W-1:0] status_reg;
+
+  reg [4:0] header_count_reg;
+  reg header_valid_reg;
+  reg [3:0] header_index_reg;
+  reg [`KL_AXI_DW-1:0] header_data_reg;
+
+  reg half_reg;
+  reg [`KL_AXI_DW-1:0] low_beat_reg;
+  reg [`KL_PHASE_W-1:0] load_phase_reg;
+  reg [PH_AW-1:0] load_word_reg;
+  reg load_fe_reg;
+  reg [FE_STORE_AW-1:0] load_fe_addr_reg;
+
+  // header fields of the image being loaded, as full bytes for the range checks
+  reg [7:0] image_m_reg;
+  reg [7:0] image_z_reg;
+  reg [7:0] image_mb_reg;
+  reg [7:0] image_nb_reg;
+  reg [7:0] image_c_reg;
+  reg [`KL_COL_W:0] info_cols_reg;
+
+  // slot records
+  reg [SLOTS-1:0] valid_reg;
+  reg [SLOTS-1:0] busy_reg;
+  reg [`KL_GEN_W-1:0] gen_reg[0:SLOTS-1];
+  reg [`KL_GF_M_W-1:0] gf_m_reg[0:SLOTS-1];
+  reg [`KL_Z_W-1:0] z_reg[0:SLOTS-1];
+  reg [`KL_MB_W-1:0] mb_reg[0:SLOTS-1];
+  reg [`KL_NB_W-1:0] nb_reg[0:SLOTS-1];
+  reg [`KL_CIRC_W-1:0] ncirc_reg[0:SLOTS-1];
+  reg [`KL_CRC_TYPE_W-1:0] crc_reg[0:SLOTS-1];
+  reg [`KL_NB_MAX-1:0] punct_reg[0:SLOTS-1];
+  reg [`KL_CH_W-1:0] erase_reg[0:SLOTS-1];
+  reg [`KL_CH_W-1:0] zero_reg[0:SLOTS-1];
+  reg [`KL_PHASES*8-1:0] phase_start_reg[0:SLOTS-1];
+
+  wire [7:0] col_order[0:ORDER_SPAN-1];
+  wire [ROW_FIELD_W-1:0] check_row_fields;
+  wire [ROW_FIELD_W-1:0] check_circ_fields;
+  wire [`KL_COL_W-1:0] check_col;
+
+  wire job_accept = job_valid && job_ready;
+  wire done_accept = done_valid && done_ready;
+  wire rreq_accept = m_prof_rreq_valid && m_prof_rreq_ready;
+  wire beat_accept = m_prof_rdata_valid && m_prof_rdata_ready;
+  wire in_header = !header_count_reg[4];
+  wire header_beat = beat_accept && in_header;
+  wire table_beat = beat_accept && !in_header;
+  wire drop = error_reg || abort_reg;
+
+  wire check_done;
+  wire fifo_s_ready;
+  wire fifo_m_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE: if (job_accept) state_reg <= ST_REQ;
+        ST_REQ: if (rreq_accept) state_reg <= ST_DATA;
+        ST_DATA: if (beat_accept && m_prof_rdata_last) state_reg <= ST_FINISH;
+        ST_FINISH: if (check_done && !fifo_m_valid && !half_reg) state_reg <= ST_DONE;
+        ST_DONE: if (done_accept) state_reg <= ST_IDLE;
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_accept) begin
+      tag_reg  <= job_tag;
+      ring_reg <= job_ring;
+      slot_reg <= job_slot;
+      src_reg  <= job_src;
+    end
+  end
+
+  // outcome flags
+  wire refuse_set;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_accept) begin
+      abort_reg  <= 1'b0;
+      error_reg  <= 1'b0;
+      refuse_reg <= 1'b0;
+    end else begin
+      if (state_reg != ST_IDLE && abort_ring[ring_reg]) abort_reg <= 1'b1;
+      if (beat_accept && m_prof_rdata_err) error_reg <= 1'b1;
+      if (refuse_set) refuse_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_FINISH) begin
+      if (abort_reg) status_reg <= `KL_ST_ABORTED;
+      else if (error_reg) status_reg <= `KL_ST_DMA_READ_ERR;
+      else if (refuse_reg) status_reg <= `KL_ST_PROFILE_REFUSED;
+      else status_reg <= `KL_ST_OK;
+    end
+  end
+
+  // slot state. An abort that comes while the done waits still leaves the
+  // slot invalid, because the completion will then say ABORTED.
+  wire load_ok = (status_reg == `KL_ST_OK) && !abort_reg && !abort_ring[ring_reg];
+
+  integer slot_index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {SLOTS{1'b0}};
+      busy_reg  <= {SLOTS{1'b0}};
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        gen_reg[slot_index] <= {`KL_GEN_W{1'b0}};
+      end
+    end else if (job_accept) begin
+      valid_reg[job_slot] <= 1'b0;
+      busy_reg[job_slot]  <= 1'b1;
+    end else if (done_accept) begin
+      valid_reg[slot_reg] <= load_ok;
+      busy_reg[slot_reg]  <= 1'b0;
+      if (load_ok) gen_reg[slot_reg] <= gen_reg[slot_reg] + 1'b1;
+    end
+  end
+
+  // header beats, registered before they are checked and stored
+  always @(posedge clk) begin
+    if (!rst_n || job_accept) begin
+      header_count_reg <= 5'd0;
+      header_valid_reg <= 1'b0;
+    end else begin
+      header_valid_reg <= header_beat;
+      if (header_beat) header_count_reg <= header_count_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (header_beat) begin
+      header_index_reg <= header_count_reg[3:0];
+      header_data_reg  <= m_prof_rdata;
+    end
+  end
+
+  // header bytes
+  wire [7:0] header_byte[0:BEAT_BYTES-1];
+
+  genvar byte_index;
+  generate
+    for (byte_index = 0; byte_index < BEAT_BYTES; byte_index = byte_index + 1) begin : g_byte
+      assign header_byte[byte_index] = header_data_reg[byte_index*8+:8];
+    end
+  endgenerate
+
+  // scalar rules
+  wire [7:0] head_m = header_byte[2];
+  wire [7:0] head_z = header_byte[3];
+  wire [7:0] head_mb = header_byte[4];
+  wire [7:0] head_nb = header_byte[5];
+  wire [7:0] head_c = header_byte[6];
+  wire [15:0] head_punct = {header_byte[15], header_byte[14]};
+  wire [15:0] punct_allowed = ~(16'hFFFF << head_nb[4:0]);
+  wire [9:0] head_c_wide = {4'd0, head_c[5:0]};
+  wire [9:0] head_z_groups = {6'd0, head_z[7:4]};
+  wire [9:0] head_edge_groups = head_c_wide * head_z_groups;
+  wire lanes_aligned = (head_z & (LANES[7:0] - 8'd1)) == 8'd0;
+
+  wire scalar_bad = (header_byte[0] != `KL_PROF_MAGIC) || (header_byte[1] != `KL_PROF_VERSION)
+      || (head_m < 8'd2) || (head_m > 8'd4)
+      || (head_z < 8'd16) || (head_z > 8'd128) || (head_z[3:0] != 4'd0) || !lanes_aligned
+      || (head_mb < 8'd2) || (head_mb > 8'd8)
+      || (head_nb <= head_mb) || (head_nb > 8'd16)
+      || (head_c < 8'd1) || (head_c > 8'd48) || (head_edge_groups > EDGE_GROUPS)
+      || (header_byte[7] > 8'd2)
+      || (header_byte[8] != 8'd1) || (header_byte[9] < header_byte[8])
+      || (header_byte[10] < header_byte[9]) || (header_byte[11] < header_byte[10])
+      || (header_byte[12] > 8'd63) || (header_byte[13] > 8'd63)
+      || ((head_punct & ~punct_allowed) != 16'd0);
+
+  wire scalar_beat = header_valid_reg && (header_index_reg == HDR_SCALARS);
+  wire row_beat = header_valid_reg && (header_index_reg >= HDR_ROW_FIRST)
+      && (header_index_reg <= HDR_ROW_LAST);
+  wire col_beat = header_valid_reg && (header_index_reg >= HDR_COL_FIRST);
+  wire header_done = header_valid_reg && (header_index_reg == HDR_LAST);
+
+  always @(posedge clk) begin
+    if (scalar_beat) begin
+      image_m_reg <= head_m;
+      image_z_reg <= head_z;
+      image_mb_reg <= head_mb;
+      image_nb_reg <= head_nb;
+      image_c_reg <= head_c;
+      info_cols_reg <= head_nb[`KL_COL_W:0] - head_mb[`KL_COL_W:0];
+      gf_m_reg[slot_reg] <= head_m[`KL_GF_M_W-1:0];
+      z_reg[slot_reg] <= head_z[`KL_Z_W-1:0];
+      mb_reg[slot_reg] <= head_mb[`KL_MB_W-1:0];
+      nb_reg[slot_reg] <= head_nb[`KL_NB_W-1:0];
+      ncirc_reg[slot_reg] <= head_c[`KL_CIRC_W-1:0];
+      crc_reg[slot_reg] <= header_byte[7][`KL_CRC_TYPE_W-1:0];
+      phase_start_reg[slot_reg] <= {
+        header_byte[11], header_byte[10], header_byte[9], header_byte[8]
+      };
+      erase_reg[slot_reg] <= header_byte[12][`KL_CH_W-1:0];
+      zero_reg[slot_reg] <= header_byte[13][`KL_CH_W-1:0];
+      punct_reg[slot_reg] <= head_punct;
+    end
+  end
+
+  // row-order entries, four a beat, with their range rules
+  wire [`KL_CIRC_W-1:0] row_beat_base = {header_index_reg - 4'd1, 2'b00};
+  wire [7:0] label_limit = (image_m_reg == 8'd4) ? 8'd16 : (image_m_reg == 8'd3) ? 8'd8 : 8'd4;
+  wire [3:0] entry_bad;
+  wire [4*ROW_FIELD_W-1:0] beat_fields;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 4; lane = lane + 1) begin : g_row_entry
+      wire [7:0] entry_row = header_byte[4*lane];
+      wire [7:0] entry_col = header_byte[4*lane+1];
+      wire [7:0] entry_shift = header_byte[4*lane+2];
+      wire [7:0] entry_label = header_byte[4*lane+3];
+      wire [`KL_CIRC_W-1:0] entry_index = row_beat_base + lane;
+      wire entry_used = {2'b00, entry_index} < image_c_reg;
+
+      assign entry_bad[lane] = row_beat && entry_used && ((entry_row >= image_mb_reg)
+          || (entry_col >= image_nb_reg) || (entry_shift >= image_z_reg)
+          || (entry_label == 8'd0) || (entry_label >= label_limit));
+
+      assign beat_fields[lane*ROW_FIELD_W+:ROW_FIELD_W] = {
+        entry_label[`KL_LABEL_W-1:0],
+        entry_shift[`KL_SHIFT_W-1:0],
+        entry_col[`KL_COL_W-1:0],
+        entry_row[`KL_ROW_W-1:0]
+      };
+    end
+
+    // column-order list, sixteen entries a beat
+    for (lane = 0; lane < ORDER_SPAN; lane = lane + 1) begin : g_col_order
+      localparam integer BEAT_I = HDR_COL_FIRST_I + lane / BEAT_BYTES;
+      localparam [3:0] BEAT_ID = BEAT_I[3:0];
+
+      if (lane < CIRC) begin : g_used
+        reg [7:0] entry_reg;
+
+        always @(posedge clk) begin
+          if (col_beat && header_index_reg == BEAT_ID) entry_reg <= header_byte[lane%BEAT_BYTES];
+        end
+
+        assign col_order[lane] = entry_reg;
+      end else begin : g_unused
+        assign col_order[lane] = 8'd0;
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // List checks and the list store
+
+  wire check_bad;
+  wire [`KL_CIRC_W-1:0] order_index;
+  wire [`KL_CIRC_W-1:0] check_row_index;
+  wire [`KL_CIRC_W-1:0] check_circ_index;
+  wire [`KL_CIRC_W-1:0] check_col_index;
+  wire row_flags_we;
+  wire [`KL_CIRC_W-1:0] row_flags_index;
+  wire row_first;
+  wire row_last;
+  wire col_we;
+  wire [`KL_CIRC_W-1:0] col_write_index;
+  wire [ROW_FIELD_W+`KL_CIRC_W-1:0] col_data;
+  wire col_first;
+  wire col_last;
+  wire degree_we;
+  wire [`KL_CIRC_W-1:0] degree_index;
+  wire [`KL_DEG_W-1:0] row_degree;
+  wire [`KL_VDEG_W-1:0] col_degree;
+
+  kl_profile_tbl_check u_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (job_accept),
+      .start          (header_done),
+      .skip           (refuse_reg || drop),
+      .image_m        (image_m_reg[`KL_GF_M_W-1:0]),
+      .image_mb       (image_mb_reg),
+      .image_nb       (image_nb_reg),
+      .image_c        (image_c_reg),
+      .info_cols      (info_cols_reg),
+      .order_index    (order_index),
+      .order_entry    (col_order[order_index]),
+      .row_index      (check_row_index),
+      .row_fields     (check_row_fields),
+      .circ_index     (check_circ_index),
+      .circ_fields    (check_circ_fields),
+      .col_index      (check_col_index),
+      .col_column     (check_col),
+      .row_flags_we   (row_flags_we),
+      .row_flags_index(row_flags_index),
+      .row_first      (row_first),
+      .row_last       (row_last),
+      .col_we         (col_we),
+      .col_write_index(col_write_index),
+      .col_data       (col_data),
+      .col_first      (col_first),
+      .col_last       (col_last),
+      .degree_we      (degree_we),
+      .degree_index   (degree_index),
+      .row_degree     (row_degree),
+      .col_degree     (col_degree),
+      .bad            (check_bad),
+      .done           (check_done)
+  );
+
+  assign refuse_set = (scalar_beat && scalar_bad) || (entry_bad != 4'd0) || check_bad;
+
+  // list store
+
+  kl_profile_tbl_lists u_lists (
+      .clk              (clk),
+      .load_slot        (slot_reg),
+      .fields_we        (row_beat),
+      .fields_base      (row_beat_base),
+      .fields_data      (beat_fields),
+      .row_flags_we     (row_flags_we),
+      .row_flags_index  (row_flags_index),
+      .row_first        (row_first),
+      .row_last         (row_last),
+      .row_prev_last    (row_first),
+      .col_we           (col_we),
+      .col_index        (col_write_index),
+      .col_data         (col_data),
+      .col_first        (col_first),
+      .col_last         (col_last),
+      .col_prev_last    (col_first),
+      .degree_we        (degree_we),
+      .degree_index     (degree_index),
+      .row_degree       (row_degree),
+      .col_degree       (col_degree),
+      .check_row_index  (check_row_index),
+      .check_row_fields (check_row_fields),
+      .check_circ_index (check_circ_index),
+      .check_circ_fields(check_circ_fields),
+      .check_col_index  (check_col_index),
+      .check_col        (check_col),
+      .a_slot           (list_a_slot),
+      .a_index          (list_a_index),
+      .a_row_entry      (list_a_row_entry),
+      .a_col_entry      (list_a_col_entry),
+      .b_slot           (list_b_slot),
+      .b_index          (list_b_index),
+      .b_row_entry      (list_b_row_entry),
+      .b_col_entry      (list_b_col_entry)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Table words into the stores
+
+  wire load_push = table_beat && half_reg && !drop;
+  wire [STORE_AW-1:0] load_ph_addr = {
+    {(STORE_AW - PH_STORE_AW) {1'b0}}, slot_reg, load_phase_reg, load_word_reg
+  };
+  wire [STORE_AW-1:0] load_fe_addr = {{(STORE_AW - FE_STORE_AW) {1'b0}}, load_fe_addr_reg};
+  wire [LOAD_W-1:0] load_entry = {
+    load_fe_reg, load_fe_reg ? load_fe_addr : load_ph_addr, m_prof_rdata, low_beat_reg
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n || job_accept) begin
+      half_reg <= 1'b0;
+      load_phase_reg <= {`KL_PHASE_W{1'b0}};
+      load_word_reg <= {PH_AW{1'b0}};
+      load_fe_reg <= 1'b0;
+    end else if (table_beat) begin
+      half_reg <= !half_reg;
+      if (half_reg && !load_fe_reg) begin
+        if (load_word_reg == PH_LAST_WORD) begin
+          load_word_reg  <= {PH_AW{1'b0}};
+          load_phase_reg <= load_phase_reg + 1'b1;
+          if (load_phase_reg == PHASE_LAST) load_fe_reg <= 1'b1;
+        end else begin
+          load_word_reg <= load_word_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_accept) load_fe_addr_reg <= fe_base(job_slot);
+    else if (table_beat && half_reg && load_fe_reg) load_fe_addr_reg <= load_fe_addr_reg + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (table_beat && !half_reg) low_beat_reg <= m_prof_rdata;
+  end
+
+  wire fifo_m_ready;
+  wire [LOAD_W-1:0] fifo_m_data;
+  wire [1:0] fifo_count;
+
+  kl_fifo #(
+      .WIDTH(LOAD_W),
+      .DEPTH(2)
+  ) u_load_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(load_push),
+      .s_ready(fifo_s_ready),
+      .s_data (load_entry),
+      .m_valid(fifo_m_valid),
+      .m_ready(fifo_m_ready),
+      .m_data (fifo_m_data),
+      .count  (fifo_count)
+  );
+
+  wire head_fe = fifo_m_data[LOAD_W-1];
+  wire [STORE_AW-1:0] head_addr = fifo_m_data[`KL_TBL_DW+:STORE_AW];
+  wire [`KL_TBL_DW-1:0] head_data = fifo_m_data[`KL_TBL_DW-1:0];
+
+  // broadcasts win the store port, and a blocked word waits in the FIFO
+  wire tl_rd_en;
+  wire [PH_STORE_AW-1:0] tl_rd_addr;
+  wire ft_rd_en;
+  wire [FE_STORE_AW-1:0] ft_rd_addr;
+  wire ph_write = fifo_m_valid && !head_fe && !tl_rd_en;
+  wire fe_write = fifo_m_valid && head_fe && !ft_rd_en;
+  assign fifo_m_ready = ph_write || fe_write;
+
+  wire [`KL_TBL_DW-1:0] ph_rdata;
+  wire [`KL_TBL_DW-1:0] fe_rdata;
+
+  kl_ram_1p #(
+      .WIDTH(`KL_TBL_DW),
+      .DEPTH(PH_STORE_DEPTH)
+  ) u_phase_store (
+      .clk  (clk),
+      .en   (tl_rd_en || ph_write),
+      .we   (ph_write),
+      .addr (tl_rd_en ? tl_rd_addr : head_addr[PH_STORE_AW-1:0]),
+      .wdata(head_data),
+      .rdata(ph_rdata)
+  );
+
+  kl_ram_1p #(
+      .WIDTH(`KL_TBL_DW),
+      .DEPTH(FE_STORE_DEPTH)
+  ) u_frontend_store (
+      .clk  (clk),
+      .en   (ft_rd_en || fe_write),
+      .we   (fe_write),
+      .addr (ft_rd_en ? ft_rd_addr : head_addr[FE_STORE_AW-1:0]),
+      .wdata(head_data),
+      .rdata(fe_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Broadcasts
+
+  wire tl_active;
+  wire ft_active;
+  wire tl_start = tl_req_valid && tl_req_ready;
+  wire ft_start = ft_req_valid && ft_req_ready;
+
+  assign tl_req_ready = !tl_active && !tl_cancel;
+  assign ft_req_ready = !ft_active;
+
+  kl_profile_tbl_bcast #(
+      .WORDS(PH_WORDS),
+      .AW   (PH_STORE_AW),
+      .IDX_W(`KL_PH_IDX_W),
+      .DW   (`KL_TBL_DW)
+  ) u_phase_bcast (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (tl_start),
+      .base_addr ({tl_req_slot, tl_req_phase, {PH_AW{1'b0}}}),
+      .cancel    (tl_cancel),
+      .active    (tl_active),
+      .rd_en     (tl_rd_en),
+      .rd_addr   (tl_rd_addr),
+      .rd_data   (ph_rdata),
+      .word_valid(tl_word_valid),
+      .word_index(tl_word_index),
+      .word_data (tl_word_data),
+      .done      (tl_done)
+  );
+
+  kl_profile_tbl_bcast #(
+      .WORDS(FE_WORDS),
+      .AW   (FE_STORE_AW),
+      .IDX_W(`KL_FE_IDX_W),
+      .DW   (`KL_TBL_DW)
+  ) u_frontend_bcast (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (ft_start),
+      .base_addr (fe_base(ft_req_slot)),
+      .cancel    (1'b0),
+      .active    (ft_active),
+      .rd_en     (ft_rd_en),
+      .rd_addr   (ft_rd_addr),
+      .rd_data   (fe_rdata),
+      .word_valid(ft_word_valid),
+      .word_index(ft_word_index),
+      .word_data (ft_word_data),
+      .done      (ft_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+
+  assign job_ready = (state_reg == ST_IDLE);
+  assign done_valid = (state_reg == ST_DONE);
+  assign done_tag = tag_reg;
+  assign done_status = status_reg;
+
+  assign m_prof_rreq_valid = (state_reg == ST_REQ);
+  assign m_prof_rreq_addr = src_reg;
+  assign m_prof_rreq_beats = PROF_BEATS[`KL_LEN_W-1:0];
+  // Room is judged from the FIFO count alone, not from its ready, so that the
+  // store arbitration and its macro enables stay off the read data ready path.
+  assign m_prof_rdata_ready = (state_reg == ST_DATA) && (in_header || drop || !half_reg
+      || (fifo_count != 2'd2));
+
+  assign prof_valid = valid_reg;
+  assign prof_busy = busy_reg;
+
+  genvar slot_id;
+  generate
+    for (slot_id = 0; slot_id < SLOTS; slot_id = slot_id + 1) begin : g_slot
+      assign prof_gen[slot_id*`KL_GEN_W+:`KL_GEN_W] = gen_reg[slot_id];
+      assign prof_gf_m[slot_id*`KL_GF_M_W+:`KL_GF_M_W] = gf_m_reg[slot_id];
+      assign prof_z[slot_id*`KL_Z_W+:`KL_Z_W] = z_reg[slot_id];
+      assign prof_mb[slot_id*`KL_MB_W+:`KL_MB_W] = mb_reg[slot_id];
+      assign prof_nb[slot_id*`KL_NB_W+:`KL_NB_W] = nb_reg[slot_id];
+      assign prof_ncirc[slot_id*`KL_CIRC_W+:`KL_CIRC_W] = ncirc_reg[slot_id];
+      assign prof_crc[slot_id*`KL_CRC_TYPE_W+:`KL_CRC_TYPE_W] = crc_reg[slot_id];
+      assign prof_punct[slot_id*`KL_NB_MAX+:`KL_NB_MAX] = punct_reg[slot_id];
+      assign prof_erase_idx[slot_id*`KL_CH_W+:`KL_CH_W] = erase_reg[slot_id];
+      assign prof_zero_idx[slot_id*`KL_CH_W+:`KL_CH_W] = zero_reg[slot_id];
+      assign prof_phase_start[slot_id*`KL_PHASES*8+:`KL_PHASES*8] = phase_start_reg[slot_id];
+    end
+  endgenerate
+
+  assign busy = (state_reg != ST_IDLE) || tl_active || ft_active || (fifo_count != 2'd0);
 
 endmodule

@@ -1,0 +1,13 @@
++incdir+../../../rtl
++incdir+../../../rtl/common
++incdir+.
+-F ../../../rtl/models.f
+../../../rtl/common/kl_fifo.v
+../../../rtl/common/kl_ram_1p.v
+../../../rtl/kl_profile_tbl_bcast.v
+../../../rtl/kl_profile_tbl_lists.v
+../../../rtl/kl_profile_tbl_check.v
+../../../rtl/kl_profile_tbl.v
+../../../rtl/checkers/kl_fifo_chk.sv
+../../../rtl/checkers/kl_profile_tbl_chk.sv
+tb.sv

@@ -1,0 +1,4 @@
+-F files.f
+-GLANES=32
+-GEDGES=12288
+-GMSG_W=6

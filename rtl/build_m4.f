@@ -1,0 +1,4 @@
+-F files.f
+-GLANES=16
+-GEDGES=2048
+-GMSG_W=4

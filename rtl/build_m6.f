@@ -1,0 +1,4 @@
+-F files.f
+-GLANES=16
+-GEDGES=6144
+-GMSG_W=6

@@ -1,0 +1,13 @@
+checkers/kl_fifo_chk.sv
+checkers/kl_frontend_chk.sv
+checkers/kl_msgmem_perm_chk.sv
+checkers/kl_output_chk.sv
+checkers/kl_profile_tbl_chk.sv
+checkers/kl_ram_dp_chk.sv
+checkers/kl_iter_ctl_chk.sv
+checkers/kl_lane_tbl_chk.sv
+checkers/kl_cnp_chk.sv
+checkers/kl_vnp_chk.sv
+checkers/kl_dma_chk.sv
+checkers/kl_regs_jobq_chk.sv
+checkers/kl_encoder_chk.sv

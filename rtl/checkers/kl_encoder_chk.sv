@@ -1,0 +1,151 @@
+// Assertions for kl_encoder
+`include "kl_defs.vh"
+
+module kl_encoder_chk #(
+    parameter integer LANES = 16,
+    parameter [3:0] ST_IDLE = 4'd0,
+    parameter [3:0] ST_UNPACK = 4'd6,
+    parameter [3:0] ST_OUT = 4'd10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                    job_valid,
+    input wire                    job_ready,
+    input wire [   `KL_TAG_W-1:0] job_tag,
+    input wire [  `KL_RING_W-1:0] job_ring,
+    input wire [  `KL_SLOT_W-1:0] job_slot,
+    input wire [   `KL_LEN_W-1:0] job_e,
+    input wire [   `KL_LEN_W-1:0] job_k0,
+    input wire [   `KL_LEN_W-1:0] job_s,
+    input wire [   `KL_LEN_W-1:0] job_p,
+    input wire [   `KL_LEN_W-1:0] job_t,
+    input wire [  `KL_ADDR_W-1:0] job_src,
+    input wire [  `KL_ADDR_W-1:0] job_dst,
+    input wire                    done_valid,
+    input wire                    done_ready,
+    input wire [   `KL_TAG_W-1:0] done_tag,
+    input wire [`KL_STATUS_W-1:0] done_status,
+
+    input wire                  m_enci_rreq_valid,
+    input wire                  m_enci_rreq_ready,
+    input wire [`KL_ADDR_W-1:0] m_enci_rreq_addr,
+    input wire [ `KL_LEN_W-1:0] m_enci_rreq_beats,
+    input wire                  m_enci_rdata_valid,
+    input wire                  m_enci_rdata_ready,
+    input wire [`KL_AXI_DW-1:0] m_enci_rdata,
+    input wire                  m_enci_rdata_last,
+    input wire                  m_enci_rdata_err,
+    input wire                  m_enco_wreq_valid,
+    input wire                  m_enco_wreq_ready,
+    input wire [`KL_ADDR_W-1:0] m_enco_wreq_addr,
+    input wire [ `KL_LEN_W-1:0] m_enco_wreq_beats,
+    input wire                  m_enco_wdata_valid,
+    input wire                  m_enco_wdata_ready,
+    input wire [`KL_AXI_DW-1:0] m_enco_wdata,
+    input wire [`KL_AXI_SW-1:0] m_enco_wstrb,
+
+    // internal
+    input wire [3:0] state_reg,
+    input wire group_write,
+    input wire parity_write,
+    input wire unpack_done_reg,
+    input wire synd_read,
+    input wire seg_valid,
+    input wire seg_accept,
+    input wire [`KL_SHIFT_W-1:0] seg_offset,
+    input wire [$clog2(LANES + 1)-1:0] seg_count,
+    input wire [`KL_Z_W-1:0] z_reg,
+    input wire pack_out_valid,
+    input wire out_s_ready
+);
+
+  localparam integer LANE_CNT_W = $clog2(LANES + 1);
+  localparam [LANE_CNT_W-1:0] ALL_LANES = LANES[LANE_CNT_W-1:0];
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // handshakes hold until taken
+  assert_job_hold :
+  assert property (job_valid && !job_ready |=> job_valid && $stable(
+      {job_tag, job_ring, job_slot, job_e, job_k0, job_s, job_p, job_t, job_src, job_dst}
+  ));
+  assert_done_hold :
+  assert property (done_valid && !done_ready |=> done_valid && $stable({done_tag, done_status}));
+  assert_rreq_hold :
+  assert property (m_enci_rreq_valid && !m_enci_rreq_ready |=> m_enci_rreq_valid && $stable(
+      {m_enci_rreq_addr, m_enci_rreq_beats}
+  ));
+  assert_rdata_hold :
+  assert property (m_enci_rdata_valid && !m_enci_rdata_ready |=> m_enci_rdata_valid && $stable(
+      {m_enci_rdata, m_enci_rdata_last, m_enci_rdata_err}
+  ));
+  assert_wreq_hold :
+  assert property (m_enco_wreq_valid && !m_enco_wreq_ready |=> m_enco_wreq_valid && $stable(
+      {m_enco_wreq_addr, m_enco_wreq_beats}
+  ));
+  assert_wdata_hold :
+  assert property (m_enco_wdata_valid && !m_enco_wdata_ready |=> m_enco_wdata_valid && $stable(
+      {m_enco_wdata, m_enco_wstrb}
+  ));
+
+  // requests carry at least one beat
+  assert_rreq_beats :
+  assert property (m_enci_rreq_valid |-> m_enci_rreq_beats != '0);
+  assert_wreq_beats :
+  assert property (m_enco_wreq_valid |-> m_enco_wreq_beats != '0);
+
+  // write beats never outnumber the request
+  reg [`KL_LEN_W:0] beats_left;
+
+  always @(posedge clk) begin
+    if (!rst_n) beats_left <= '0;
+    else if (m_enco_wreq_valid && m_enco_wreq_ready) beats_left <= {1'b0, m_enco_wreq_beats};
+    else if (m_enco_wdata_valid && m_enco_wdata_ready) beats_left <= beats_left - 1'b1;
+  end
+
+  assert_wdata_counted :
+  assert property (m_enco_wdata_valid |-> beats_left != '0);
+  assert_wdata_strobes :
+  assert property (m_enco_wdata_valid && beats_left > 1 |-> &m_enco_wstrb);
+  assert_wdata_strobe_shape :
+  assert property (m_enco_wdata_valid |-> ((m_enco_wstrb + 1'b1) & m_enco_wstrb) == '0);
+
+  // buffer ports and pipeline
+  assert_one_writer :
+  assert property (!(group_write && parity_write));
+  assert_one_reader :
+  assert property (!(synd_read && seg_accept));
+  assert_groups_bounded :
+  assert property (group_write |-> state_reg == ST_UNPACK && !unpack_done_reg);
+  assert_reads_in_unpack :
+  assert property (m_enci_rdata_ready |-> state_reg == ST_UNPACK);
+  assert_segment_size :
+  assert property (seg_valid |-> seg_count != '0 && seg_count <= ALL_LANES);
+  assert_segment_in_column :
+  assert property (seg_valid |-> {1'b0, seg_offset} + {{(`KL_Z_W - LANE_CNT_W) {1'b0}}, seg_count} <= z_reg);
+  assert_segments_in_out :
+  assert property (seg_accept |-> state_reg == ST_OUT);
+  assert_beat_room :
+  assert property (pack_out_valid |-> out_s_ready);
+
+  // single-expression forms for the formal flow
+  formal_one_writer :
+  assert property (@(posedge clk) !rst_n || !(group_write && parity_write));
+  formal_one_reader :
+  assert property (@(posedge clk) !rst_n || !(synd_read && seg_accept));
+  formal_beat_room :
+  assert property (@(posedge clk) !rst_n || !pack_out_valid || out_s_ready);
+  formal_idle_quiet :
+  assert property (@(posedge clk) !rst_n || state_reg != ST_IDLE || !m_enco_wdata_valid);
+
+endmodule
+
+bind kl_encoder kl_encoder_chk #(
+    .LANES    (LANES),
+    .ST_IDLE  (ST_IDLE),
+    .ST_UNPACK(ST_UNPACK),
+    .ST_OUT   (ST_OUT)
+) u_kl_encoder_chk (.*);

@@ -1,0 +1,180 @@
+// Assertions for kl_profile_tbl
+`include "kl_defs.vh"
+
+module kl_profile_tbl_chk #(
+    parameter integer LANES = 16,
+    parameter integer EDGES = 6144,
+    parameter integer MSG_W = 5,
+    parameter [2:0] ST_IDLE = 3'd0,
+    parameter [2:0] ST_DATA = 3'd2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                    job_valid,
+    input wire                    job_ready,
+    input wire [   `KL_TAG_W-1:0] job_tag,
+    input wire [  `KL_RING_W-1:0] job_ring,
+    input wire [  `KL_SLOT_W-1:0] job_slot,
+    input wire [  `KL_ADDR_W-1:0] job_src,
+    input wire                    done_valid,
+    input wire                    done_ready,
+    input wire [   `KL_TAG_W-1:0] done_tag,
+    input wire [`KL_STATUS_W-1:0] done_status,
+
+    input wire                  m_prof_rreq_valid,
+    input wire                  m_prof_rreq_ready,
+    input wire [`KL_ADDR_W-1:0] m_prof_rreq_addr,
+    input wire [ `KL_LEN_W-1:0] m_prof_rreq_beats,
+    input wire                  m_prof_rdata_valid,
+    input wire                  m_prof_rdata_ready,
+    input wire [`KL_AXI_DW-1:0] m_prof_rdata,
+    input wire                  m_prof_rdata_last,
+    input wire                  m_prof_rdata_err,
+
+    input wire [`KL_SLOTS-1:0] prof_valid,
+    input wire [`KL_SLOTS-1:0] prof_busy,
+
+    input wire                    tl_req_valid,
+    input wire                    tl_req_ready,
+    input wire [  `KL_SLOT_W-1:0] tl_req_slot,
+    input wire [ `KL_PHASE_W-1:0] tl_req_phase,
+    input wire                    tl_cancel,
+    input wire                    tl_word_valid,
+    input wire [`KL_PH_IDX_W-1:0] tl_word_index,
+    input wire                    tl_done,
+    input wire                    ft_req_valid,
+    input wire                    ft_req_ready,
+    input wire [  `KL_SLOT_W-1:0] ft_req_slot,
+    input wire                    ft_word_valid,
+    input wire [`KL_FE_IDX_W-1:0] ft_word_index,
+    input wire                    ft_done,
+    input wire                    busy,
+
+    // internal
+    input wire [2:0] state_reg,
+    input wire [`KL_SLOT_W-1:0] slot_reg,
+    input wire load_push,
+    input wire fifo_s_ready,
+    input wire fifo_m_valid,
+    input wire [1:0] fifo_count,
+    input wire tl_rd_en,
+    input wire ft_rd_en,
+    input wire ph_write,
+    input wire fe_write,
+    input wire tl_active,
+    input wire ft_active
+);
+
+  `include "kl_params.vh"
+
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // handshakes hold until taken
+  assert_job_hold :
+  assert property (job_valid && !job_ready |=> job_valid && $stable(
+      {job_tag, job_ring, job_slot, job_src}
+  ));
+  assert_done_hold :
+  assert property (done_valid && !done_ready |=> done_valid && $stable({done_tag, done_status}));
+  assert_rreq_hold :
+  assert property (m_prof_rreq_valid && !m_prof_rreq_ready |=> m_prof_rreq_valid && $stable(
+      {m_prof_rreq_addr, m_prof_rreq_beats}
+  ));
+  assert_rdata_hold :
+  assert property (m_prof_rdata_valid && !m_prof_rdata_ready |=> m_prof_rdata_valid && $stable(
+      {m_prof_rdata, m_prof_rdata_last, m_prof_rdata_err}
+  ));
+  assert_tl_req_hold :
+  assert property (tl_req_valid && !tl_req_ready && !tl_cancel |=> tl_req_valid && $stable(
+      {tl_req_slot, tl_req_phase}
+  ));
+  assert_ft_req_hold :
+  assert property (ft_req_valid && !ft_req_ready |=> ft_req_valid && $stable(ft_req_slot));
+
+  // a whole image in one request
+  assert_rreq_beats :
+  assert property (m_prof_rreq_valid |-> m_prof_rreq_beats == PROF_BEATS[`KL_LEN_W-1:0]);
+
+  // no broadcast starts from a slot being loaded
+  assert_tl_not_busy :
+  assert property (tl_req_valid && tl_req_ready |-> !prof_busy[tl_req_slot]);
+  assert_ft_not_busy :
+  assert property (ft_req_valid && ft_req_ready |-> !prof_busy[ft_req_slot]);
+
+  // slot state
+  assert_valid_or_busy :
+  assert property (!(|(prof_valid & prof_busy)));
+  assert_one_busy :
+  assert property ($onehot0(prof_busy));
+  assert_busy_while_loading :
+  assert property (state_reg != ST_IDLE |-> prof_busy[slot_reg]);
+  assert_job_only_idle :
+  assert property (job_ready |-> state_reg == ST_IDLE);
+  assert_rdata_only_loading :
+  assert property (m_prof_rdata_ready |-> state_reg == ST_DATA);
+
+  // load FIFO and store ports
+  assert_fifo_push :
+  assert property (load_push |-> fifo_s_ready);
+  assert_fifo_count :
+  assert property (fifo_count <= 2'd2);
+  assert_fifo_empty_idle :
+  assert property (state_reg == ST_IDLE |-> !fifo_m_valid);
+  assert_phase_port :
+  assert property (!(ph_write && tl_rd_en));
+  assert_frontend_port :
+  assert property (!(fe_write && ft_rd_en));
+  assert_busy_output :
+  assert property ((tl_active || ft_active || state_reg != ST_IDLE) |-> busy);
+
+  // broadcasts: words in index order, done right after the last one
+  reg [`KL_PH_IDX_W:0] tl_count;
+  reg [`KL_FE_IDX_W:0] ft_count;
+
+  always @(posedge clk) begin
+    if (!rst_n || tl_cancel || (tl_req_valid && tl_req_ready)) tl_count <= '0;
+    else if (tl_word_valid) tl_count <= tl_count + 1'b1;
+    if (!rst_n || (ft_req_valid && ft_req_ready)) ft_count <= '0;
+    else if (ft_word_valid) ft_count <= ft_count + 1'b1;
+  end
+
+  assert_tl_index :
+  assert property (tl_word_valid |-> tl_word_index == tl_count[`KL_PH_IDX_W-1:0]);
+  assert_tl_done_count :
+  assert property (tl_done |-> tl_count == PH_WORDS[`KL_PH_IDX_W:0]);
+  assert_tl_done_alone :
+  assert property (tl_done |-> !tl_word_valid);
+  assert_ft_index :
+  assert property (ft_word_valid |-> ft_word_index == ft_count[`KL_FE_IDX_W-1:0]);
+  assert_ft_done_count :
+  assert property (ft_done |-> ft_count == FE_WORDS[`KL_FE_IDX_W:0]);
+  assert_tl_words_active :
+  assert property (tl_word_valid |-> tl_active);
+  assert_ft_words_active :
+  assert property (ft_word_valid |-> ft_active);
+  assert_tl_after_cancel :
+  assert property (tl_cancel |=> !tl_word_valid && !tl_done && !tl_active);
+
+  // single-expression forms for the formal flow
+  formal_valid_or_busy :
+  assert property (@(posedge clk) !rst_n || !(|(prof_valid & prof_busy)));
+  formal_phase_port :
+  assert property (@(posedge clk) !rst_n || !(ph_write && tl_rd_en));
+  formal_frontend_port :
+  assert property (@(posedge clk) !rst_n || !(fe_write && ft_rd_en));
+  formal_one_busy :
+  assert property (@(posedge clk) !rst_n || $onehot0(prof_busy));
+
+endmodule
+
+bind kl_profile_tbl kl_profile_tbl_chk #(
+    .LANES  (LANES),
+    .EDGES  (EDGES),
+    .MSG_W  (MSG_W),
+    .ST_IDLE(ST_IDLE),
+    .ST_DATA(ST_DATA)
+) u_kl_profile_tbl_chk (.*);
