@@ -94,9 +94,10 @@ Profiles and tables
 
 ``kl_profile_tbl`` exposes every slot's scalar fields as flat buses, and
 two combinational list ports. A list port takes a slot and an index and
-returns the row-order entry at that index and the column-order entry at
-that index, each with first, last and degree flags precomputed at load time
-(field positions in ``kl_defs.vh``). ``prof_busy`` is high for a slot while
+returns the row-order entry at that index, with first, last and degree
+flags precomputed at load time (field positions in ``kl_defs.vh``). Port A,
+used by the decoder, also returns the column-order entry at that index.
+Port B serves the encoder, which walks the row-order list only. ``prof_busy`` is high for a slot while
 a load is overwriting it. Every copy of a slot's tables (lane banks and the
 frontend's working tables) is tagged with slot and generation, and a copy
 is dropped when its slot becomes busy.

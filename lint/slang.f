@@ -11,3 +11,7 @@
 // Field selects such as prof_z[slot*`KL_Z_W +: `KL_Z_W] multiply a small
 // unsigned index by an integer width, which is the intended arithmetic.
 -Wno-arith-op-mismatch
+
+// kl_gf.vh gives every including module both GF functions, and most units
+// call only one of them.
+--suppress-warnings ../rtl/common/kl_gf.vh

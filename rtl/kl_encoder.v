@@ -42,7 +42,6 @@ module kl_encoder #(
     output wire [          `KL_SLOT_W-1:0] list_b_slot,
     output wire [          `KL_CIRC_W-1:0] list_b_index,
     input  wire [     `KL_ROW_ENTRY_W-1:0] list_b_row_entry,
-    input  wire [     `KL_COL_ENTRY_W-1:0] list_b_col_entry,
 
     // information read
     output wire                  m_enci_rreq_valid,

@@ -239,26 +239,39 @@ module kl_iter_ctl #(
   reg [`KL_PHASE_W-1:0] load_phase_reg;
   reg                   cancel_reg;
 
-  function [1:0] banks_holding(input [`KL_SLOT_W-1:0] slot, input [`KL_GEN_W-1:0] gen,
-                               input [`KL_PHASE_W-1:0] phase);
+  // the bank tags packed as {phase, gen, slot, valid} per bank
+  localparam integer TAG_W = 1 + `KL_SLOT_W + `KL_GEN_W + `KL_PHASE_W;
+
+  function [1:0] banks_holding(input [2*TAG_W-1:0] tags, input [`KL_SLOT_W-1:0] slot,
+                               input [`KL_GEN_W-1:0] gen, input [`KL_PHASE_W-1:0] phase);
     integer bank;
-    banks_holding = 2'b00;
-    for (bank = 0; bank < 2; bank = bank + 1) begin
-      banks_holding[bank] = tbl_tag_valid[bank] &&
-          (tbl_tag_slot[bank*`KL_SLOT_W+:`KL_SLOT_W] == slot) &&
-          (tbl_tag_gen[bank*`KL_GEN_W+:`KL_GEN_W] == gen) &&
-          (tbl_tag_phase[bank*`KL_PHASE_W+:`KL_PHASE_W] == phase);
+    begin
+      banks_holding = 2'b00;
+      for (bank = 0; bank < 2; bank = bank + 1) begin
+        banks_holding[bank] = (tags[bank*TAG_W+:TAG_W] == {phase, gen, slot, 1'b1});
+      end
     end
   endfunction
 
-  function slot_usable(input [`KL_SLOT_W-1:0] slot);
-    slot_usable = prof_valid[slot] && !prof_busy[slot];
+  function slot_usable(input [`KL_SLOTS-1:0] slot_valid, input [`KL_SLOTS-1:0] slot_busy,
+                       input [`KL_SLOT_W-1:0] slot);
+    slot_usable = slot_valid[slot] && !slot_busy[slot];
   endfunction
 
-  wire [1:0] need_banks = banks_holding(job_slot_reg, job_gen_reg, phase_reg);
-  wire [1:0] next_banks = banks_holding(job_slot_reg, job_gen_reg, next_phase_reg);
+  wire [2*TAG_W-1:0] bank_tags = {
+    tbl_tag_phase[`KL_PHASE_W+:`KL_PHASE_W],
+    tbl_tag_gen[`KL_GEN_W+:`KL_GEN_W],
+    tbl_tag_slot[`KL_SLOT_W+:`KL_SLOT_W],
+    tbl_tag_valid[1],
+    tbl_tag_phase[0+:`KL_PHASE_W],
+    tbl_tag_gen[0+:`KL_GEN_W],
+    tbl_tag_slot[0+:`KL_SLOT_W],
+    tbl_tag_valid[0]
+  };
+  wire [1:0] need_banks = banks_holding(bank_tags, job_slot_reg, job_gen_reg, phase_reg);
+  wire [1:0] next_banks = banks_holding(bank_tags, job_slot_reg, job_gen_reg, next_phase_reg);
   wire [`KL_PHASE_W-1:0] fe_first_phase = phase_of(fe_starts[`KL_PHASES*8-1:8], 8'd1);
-  wire [1:0] fe_banks = banks_holding(fe_job_slot, fe_gen, fe_first_phase);
+  wire [1:0] fe_banks = banks_holding(bank_tags, fe_job_slot, fe_gen, fe_first_phase);
 
   // a bank that is the target of a load cannot be selected
   wire load_open = load_valid_reg || load_busy_reg;
@@ -290,11 +303,13 @@ module kl_iter_ctl #(
       (job_selected_reg && !need_next_reg && (state_reg == ST_RUN || state_reg == ST_SETTLE));
   wire want_prefetch = job_done_with_tables && fe_job_valid && (fe_job_status == STATUS_OK) &&
       (fe_banks == 2'b00) && slot_usable(
-      fe_job_slot
+      prof_valid, prof_busy, fe_job_slot
   );
   wire load_idle = !load_open && !selecting;
-  wire start_need = load_idle && setup_missing && slot_usable(job_slot_reg);
-  wire start_next = load_idle && !setup_missing && want_next && slot_usable(job_slot_reg);
+  wire start_need = load_idle && setup_missing && slot_usable(prof_valid, prof_busy, job_slot_reg);
+  wire start_next = load_idle && !setup_missing && want_next && slot_usable(
+      prof_valid, prof_busy, job_slot_reg
+  );
   wire start_prefetch = load_idle && !setup_missing && !want_next && want_prefetch;
   wire load_start = start_need || start_next || start_prefetch;
 

@@ -167,20 +167,20 @@ module kl_iter_ctl_steps #(
   wire walk_boundary = walk_gap || walk_node_start;
   wire walk_emit = walk_active_reg && !walk_gap && !(walk_stopping && walk_node_start);
 
-  // first edge of a node from the tables
-  function [`KL_CIRC_W+`KL_DEG_W-1:0] node_entry(input vn, input [`KL_COL_W-1:0] node);
-    if (vn) begin
-      node_entry = {col_first_mem[node[`KL_COL_W-1:0]], 2'b00, col_degree_mem[node[`KL_COL_W-1:0]]};
-    end else begin
-      node_entry = {row_last_mem[node[`KL_ROW_W-1:0]], row_degree_mem[node[`KL_ROW_W-1:0]]};
-    end
-  endfunction
+  // first edge of a node from the tables: {circulant, degree}
+  wire [`KL_COL_W-1:0] this_index = walk_node_reg[`KL_COL_W-1:0];
+  wire [`KL_COL_W-1:0] next_index = walk_node_next[`KL_COL_W-1:0];
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`KL_CIRC_W+`KL_DEG_W-1:0] this_node = node_entry(walk_vn, walk_node_reg[`KL_COL_W-1:0]);
+  wire [`KL_CIRC_W+`KL_DEG_W-1:0] this_node = walk_vn ?
+      {col_first_mem[this_index], 2'b00, col_degree_mem[this_index]} :
+      {row_last_mem[this_index[`KL_ROW_W-1:0]], row_degree_mem[this_index[`KL_ROW_W-1:0]]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`KL_CIRC_W+`KL_DEG_W-1:0] next_node = node_entry(walk_vn, walk_node_next[`KL_COL_W-1:0]);
-  wire [`KL_CIRC_W+`KL_DEG_W-1:0] first_node = node_entry(pass_vn, {`KL_COL_W{1'b0}});
+  wire [`KL_CIRC_W+`KL_DEG_W-1:0] next_node = walk_vn ?
+      {col_first_mem[next_index], 2'b00, col_degree_mem[next_index]} :
+      {row_last_mem[next_index[`KL_ROW_W-1:0]], row_degree_mem[next_index[`KL_ROW_W-1:0]]};
+  wire [`KL_CIRC_W+`KL_DEG_W-1:0] first_node = pass_vn ?
+      {col_first_mem[0], 2'b00, col_degree_mem[0]} : {row_last_mem[0], row_degree_mem[0]};
   wire [`KL_DEG_W-1:0] next_degree = next_node[`KL_DEG_W-1:0];
   wire [`KL_DEG_W-1:0] first_degree = first_node[`KL_DEG_W-1:0];
 

@@ -108,16 +108,14 @@ module kl_msgmem_perm #(
   // node record ring, deep enough to cover the lane latency at degree 2
   localparam integer NODE_SLOTS = 8;
   localparam integer NODE_W = 3;
-  localparam integer REC_ENTRIES = NODE_SLOTS * `KL_DEG_MAX;
-  localparam integer REC_AW = $clog2(REC_ENTRIES);
+  // a node's records sit at {slot, edge}, so the ring has 2^n entries
+  localparam integer REC_AW = NODE_W + `KL_DEG_W;
+  localparam integer REC_ENTRIES = 1 << REC_AW;
   localparam integer REC_W = 2 * EDGE_AW + LANE_W;
   localparam integer LANE_BUS_W = `KL_CH_W + `KL_SYM_W;
 
-  localparam [REC_AW-1:0] DEG_MAX = `KL_DEG_MAX;
-
   function [REC_AW-1:0] record_index(input [NODE_W-1:0] slot, input [`KL_DEG_W-1:0] edge_number);
-    record_index = {{(REC_AW - NODE_W) {1'b0}}, slot} * DEG_MAX +
-        {{(REC_AW - `KL_DEG_W) {1'b0}}, edge_number};
+    record_index = {slot, edge_number};
   endfunction
 
   // ---------------------------------------------------------------------

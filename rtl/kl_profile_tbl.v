@@ -64,7 +64,6 @@ module kl_profile_tbl #(
     input  wire [     `KL_SLOT_W-1:0] list_b_slot,
     input  wire [     `KL_CIRC_W-1:0] list_b_index,
     output wire [`KL_ROW_ENTRY_W-1:0] list_b_row_entry,
-    output wire [`KL_COL_ENTRY_W-1:0] list_b_col_entry,
 
     // phase image broadcast to the lane tables
     input  wire                    tl_req_valid,
@@ -503,8 +502,7 @@ module kl_profile_tbl #(
       .a_col_entry      (list_a_col_entry),
       .b_slot           (list_b_slot),
       .b_index          (list_b_index),
-      .b_row_entry      (list_b_row_entry),
-      .b_col_entry      (list_b_col_entry)
+      .b_row_entry      (list_b_row_entry)
   );
 
   // ---------------------------------------------------------------------------

@@ -47,8 +47,7 @@ module kl_profile_tbl_lists (
     output wire [`KL_COL_ENTRY_W-1:0] a_col_entry,
     input  wire [     `KL_SLOT_W-1:0] b_slot,
     input  wire [     `KL_CIRC_W-1:0] b_index,
-    output wire [`KL_ROW_ENTRY_W-1:0] b_row_entry,
-    output wire [`KL_COL_ENTRY_W-1:0] b_col_entry
+    output wire [`KL_ROW_ENTRY_W-1:0] b_row_entry
 );
 
   localparam integer SLOTS = `KL_SLOTS;
@@ -133,6 +132,5 @@ module kl_profile_tbl_lists (
   assign a_row_entry = row_entry[{a_slot, a_index}];
   assign a_col_entry = col_entry[{a_slot, a_index}];
   assign b_row_entry = row_entry[{b_slot, b_index}];
-  assign b_col_entry = col_entry[{b_slot, b_index}];
 
 endmodule

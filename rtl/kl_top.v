@@ -163,7 +163,6 @@ module kl_top #(
   wire [            `KL_SLOT_W-1:0] list_b_slot;
   wire [            `KL_CIRC_W-1:0] list_b_index;
   wire [       `KL_ROW_ENTRY_W-1:0] list_b_row_entry;
-  wire [       `KL_COL_ENTRY_W-1:0] list_b_col_entry;
 
   // table broadcasts
   wire                    tl_req_valid;
@@ -534,7 +533,6 @@ module kl_top #(
       .list_b_slot       (list_b_slot),
       .list_b_index      (list_b_index),
       .list_b_row_entry  (list_b_row_entry),
-      .list_b_col_entry  (list_b_col_entry),
       .tl_req_valid      (tl_req_valid),
       .tl_req_ready      (tl_req_ready),
       .tl_req_slot       (tl_req_slot),
@@ -675,7 +673,6 @@ module kl_top #(
       .list_b_slot       (list_b_slot),
       .list_b_index      (list_b_index),
       .list_b_row_entry  (list_b_row_entry),
-      .list_b_col_entry  (list_b_col_entry),
       .m_enci_rreq_valid (rreq_valid[`KL_RD_ENC]),
       .m_enci_rreq_ready (rreq_ready[`KL_RD_ENC]),
       .m_enci_rreq_addr  (rreq_addr[`KL_RD_ENC*`KL_ADDR_W+:`KL_ADDR_W]),

@@ -43,7 +43,6 @@ module tb;
   wire [          `KL_SLOT_W-1:0] list_b_slot;
   wire [          `KL_CIRC_W-1:0] list_b_index;
   wire [     `KL_ROW_ENTRY_W-1:0] list_b_row_entry;
-  wire [     `KL_COL_ENTRY_W-1:0] list_b_col_entry;
   wire                            m_enci_rreq_valid;
   reg                             m_enci_rreq_ready = 1'b0;
   wire [          `KL_ADDR_W-1:0] m_enci_rreq_addr;
@@ -98,7 +97,6 @@ module tb;
       .list_b_slot       (list_b_slot),
       .list_b_index      (list_b_index),
       .list_b_row_entry  (list_b_row_entry),
-      .list_b_col_entry  (list_b_col_entry),
       .m_enci_rreq_valid (m_enci_rreq_valid),
       .m_enci_rreq_ready (m_enci_rreq_ready),
       .m_enci_rreq_addr  (m_enci_rreq_addr),
@@ -144,7 +142,6 @@ module tb;
   bit [27:0] col_table[4][64];
 
   assign list_b_row_entry = row_table[list_b_slot][list_b_index];
-  assign list_b_col_entry = col_table[list_b_slot][list_b_index];
 
   function automatic void install(int slot, kl_profile p, int punct);
     for (int i = 0; i < 64; i++) begin

@@ -59,7 +59,6 @@ module tb;
   reg  [              `KL_SLOT_W-1:0] list_b_slot = '0;
   reg  [              `KL_CIRC_W-1:0] list_b_index = '0;
   wire [         `KL_ROW_ENTRY_W-1:0] list_b_row_entry;
-  wire [         `KL_COL_ENTRY_W-1:0] list_b_col_entry;
   reg                                 tl_req_valid = 1'b0;
   wire                                tl_req_ready;
   reg  [              `KL_SLOT_W-1:0] tl_req_slot = '0;
@@ -125,7 +124,6 @@ module tb;
       .list_b_slot       (list_b_slot),
       .list_b_index      (list_b_index),
       .list_b_row_entry  (list_b_row_entry),
-      .list_b_col_entry  (list_b_col_entry),
       .tl_req_valid      (tl_req_valid),
       .tl_req_ready      (tl_req_ready),
       .tl_req_slot       (tl_req_slot),
@@ -473,7 +471,6 @@ module tb;
       expect_value("col entry A", list_a_col_entry, p.col_entry(i));
       if (model_valid[other] && other_index < model_profile[other].c) begin
         expect_value("row entry B", list_b_row_entry, model_profile[other].row_entry(other_index));
-        expect_value("col entry B", list_b_col_entry, model_profile[other].col_entry(other_index));
       end
     end
   endtask
