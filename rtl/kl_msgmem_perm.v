@@ -127,7 +127,8 @@ module kl_msgmem_perm #(
   reg [NODE_W:0] dec_issue_ptr_reg;
   reg [NODE_W:0] dec_wb_ptr_reg;
   reg [NODE_W - 1:0] node_slot_reg;
-  reg group_reg;
+  reg cn_parity_reg;
+  reg vn_parity_reg;
 
   wire [NODE_W:0] node_count = node_issue_ptr_reg - node_wb_ptr_reg;
   wire [NODE_W:0] dec_count = dec_issue_ptr_reg - dec_wb_ptr_reg;
@@ -145,7 +146,10 @@ module kl_msgmem_perm #(
   wire new_node = step_take && step_node_start && step_writes;
   wire new_dec = new_node && step_is_vn;
   wire [NODE_W-1:0] step_slot = step_node_start ? node_issue_ptr_reg[NODE_W-1:0] : node_slot_reg;
-  wire step_group = step_node_start ? !group_reg : group_reg;
+  // Each lane bus has its own group parity, so the bit toggles from one node
+  // to the next of that bus even when a pass is cut short by an abort.
+  wire step_parity = step_is_vn ? vn_parity_reg : cn_parity_reg;
+  wire step_group = step_node_start ? !step_parity : step_parity;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -153,7 +157,8 @@ module kl_msgmem_perm #(
       node_issue_ptr_reg <= {(NODE_W + 1) {1'b0}};
       dec_issue_ptr_reg  <= {(NODE_W + 1) {1'b0}};
       node_slot_reg      <= {NODE_W{1'b0}};
-      group_reg          <= 1'b0;
+      cn_parity_reg      <= 1'b0;
+      vn_parity_reg      <= 1'b0;
     end else begin
       ready_reg <= 1'b1;
       if (new_node) begin
@@ -161,7 +166,10 @@ module kl_msgmem_perm #(
         node_slot_reg      <= node_issue_ptr_reg[NODE_W-1:0];
       end
       if (new_dec) dec_issue_ptr_reg <= dec_issue_ptr_reg + 1'b1;
-      if (step_take && step_node_start) group_reg <= !group_reg;
+      if (step_take && step_node_start) begin
+        if (step_is_vn) vn_parity_reg <= !vn_parity_reg;
+        else cn_parity_reg <= !cn_parity_reg;
+      end
     end
   end
 

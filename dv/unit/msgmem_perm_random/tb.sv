@@ -353,7 +353,10 @@ module tb;
   node_t vn_dec_nodes[$];
   node_t cn_current;
   node_t vn_current;
-  bit expected_group = 1'b0;
+  // each lane bus toggles its own group bit from node to node
+  bit cn_expected_group = 1'b0;
+  bit vn_expected_group = 1'b0;
+  bit expected_group;
   int cn_out_next = 0;
   int vn_out_next = 0;
   int lane_inputs = 0;
@@ -368,7 +371,9 @@ module tb;
       if (sent_queue.size() != 0) begin
         s = sent_queue.pop_front();
         lane_inputs++;
-        if (s.node_start) expected_group = !expected_group;
+        if (s.node_start && s.kind == STEP_VN) vn_expected_group = !vn_expected_group;
+        else if (s.node_start) cn_expected_group = !cn_expected_group;
+        expected_group = (s.kind == STEP_VN) ? vn_expected_group : cn_expected_group;
         if (s.kind == STEP_VN) begin
           check(vn_in_valid, "variable-node step not on the variable-node bus");
           check(vn_in_node_start == s.node_start && vn_in_node_end == s.node_end, "vn node flags");
