@@ -16,7 +16,7 @@ SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all test lint elab synth versions clean $(LINT_VERILATOR) $(LINT_SLANG)
+.PHONY: all test lint elab synth versions clean accuracy mutants $(LINT_VERILATOR) $(LINT_SLANG)
 
 all: test lint elab
 
@@ -46,3 +46,12 @@ versions:
 
 clean:
 	rm -rf build/tests build/elab build/synth
+
+# model accuracy against sum-product decoding, outside CI (about 15 minutes)
+accuracy:
+	mkdir -p build/accuracy
+	cd dv && ../$(PYTHON) -m accuracy.measure --out ../build/accuracy/accuracy.rst
+
+# planted faults, each run against its test on a copy of the RTL
+mutants:
+	$(PYTHON) dv/mutants/run.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT)

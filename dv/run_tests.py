@@ -67,6 +67,8 @@ def parse_list(path):
             tests.append(
                 Test("cocotb", words[1], number, target=words[2], build=words[3], words=extra)
             )
+        elif kind == "py" and len(words) >= 3:
+            tests.append(Test("py", words[1], number, target=words[2], words=words[3:]))
         else:
             errors.append(f"{path.name}:{number}: cannot parse '{text}'")
     names = [t.name for t in tests]
@@ -102,6 +104,9 @@ def command_for(test, seed, out):
             return None, f"no {files.relative_to(ROOT)}"
         command = [str(SIM), "sv", "--dir", str(out), "--top", "tb", "--seed", str(seed)]
         return command + ["-F", str(files)] + test.words, None
+
+    if test.kind == "py":
+        return [sys.executable, "-m", test.target] + test.words, None
 
     build = ROOT / "rtl" / f"build_{test.build}.f"
     if not build.is_file():
@@ -164,6 +169,12 @@ def run_one(test, seed, timeout):
             return Result(test, False, f"timed out after {timeout} s",
                           time.monotonic() - start)
     seconds = time.monotonic() - start
+
+    if test.kind == "py":
+        where = (out / "run.log").relative_to(ROOT)
+        if status != 0:
+            return Result(test, False, f"exit {status}, see {where}", seconds)
+        return Result(test, True, "", seconds)
 
     log_path = out / "sim.log"
     log = log_path.read_text(errors="replace") if log_path.exists() else ""

@@ -1,0 +1,243 @@
+"""FER of the table decoder against sum-product: python3 -m accuracy.measure (from dv/)."""
+
+import argparse
+import math
+import multiprocessing
+import os
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+from klmodel import decoder, frontend, image
+
+from tabdesign import channel, codes
+from tabdesign.build_cases import CASES_DIR, file_name
+
+from .sumproduct import SumProduct
+
+TARGET_FER = 1e-2
+TARGET_GAP = {"default": 0.4, "gf16": 0.8}
+ITERATIONS = 20
+DEFAULT_MSG_W = 5
+
+
+class TableRun:
+    def __init__(self, profile_name, msg_w):
+        data = (CASES_DIR / file_name(profile_name, msg_w)).read_bytes()
+        self.profile, self.tables, self.frontend = image.read_profile_image(data, msg_w)
+        self.graph = decoder.Graph(self.profile)
+
+    def frames(self, information, codewords, sigma, rng):
+        samples, _ = channel.symbol_samples(codewords, self.profile.m, sigma, rng)
+        indices = frontend.channel_indices(samples, self.frontend, self.profile.m)
+        result = decoder.decode(self.profile, self.tables, indices, ITERATIONS, graph=self.graph)
+        errors = (result.decisions[:, : self.profile.k] != information).any(axis=1)
+        return errors, result.iterations
+
+
+class SumProductRun:
+    def __init__(self, profile):
+        self.profile = profile
+        self.decoder = SumProduct(profile)
+
+    def frames(self, information, codewords, sigma, rng):
+        _, received = channel.symbol_samples(codewords, self.profile.m, sigma, rng)
+        posterior = channel.symbol_posterior(received, self.profile.m, sigma)
+        decisions, iterations = self.decoder.decode(posterior, ITERATIONS)
+        errors = (decisions[:, : self.profile.k] != information).any(axis=1)
+        return errors, iterations
+
+
+def simulate(run, profile, ebn0_db, seed, min_errors, max_frames, batch):
+    rng = np.random.default_rng(seed)
+    sigma = channel.noise_sigma(ebn0_db, profile.k / profile.n)
+    errors = frames = 0
+    iterations = []
+    while errors < min_errors and frames < max_frames:
+        information = rng.integers(0, 1 << profile.m, size=(batch, profile.k))
+        codewords = codes.encode(profile, information)
+        frame_errors, frame_iterations = run.frames(information, codewords, sigma, rng)
+        errors += int(frame_errors.sum())
+        frames += batch
+        iterations.append(frame_iterations)
+    return {
+        "ebn0": ebn0_db,
+        "frames": frames,
+        "errors": errors,
+        "fer": errors / frames,
+        "iterations": float(np.concatenate(iterations).mean()),
+    }
+
+
+def curve(run, profile, start, step, args, label):
+    """Points from start upwards until the FER is below the target with enough errors."""
+    points = []
+    ebn0 = start
+    while ebn0 <= args.highest + 1e-9:
+        began = time.time()
+        point = simulate(run, profile, ebn0, args.seed + len(points), args.errors, args.max_frames, args.batch)
+        points.append(point)
+        print(
+            f"{label} {ebn0:5.2f} dB  FER {point['fer']:.3e}  ({point['errors']}/{point['frames']})"
+            f"  iterations {point['iterations']:.2f}  {time.time() - began:.0f} s",
+            flush=True,
+        )
+        if point["fer"] < TARGET_FER:
+            break
+        if point["fer"] >= 0.5:
+            ebn0 = round(ebn0 + 2 * step, 4)
+        elif point["fer"] >= 0.1:
+            ebn0 = round(ebn0 + step, 4)
+        else:
+            ebn0 = round(ebn0 + step / 2, 4)
+    return points
+
+
+def crossing(points):
+    """Eb/N0 at the target FER, linear in log FER between the two bracketing points."""
+    for low, high in zip(points, points[1:]):
+        if low["fer"] >= TARGET_FER > high["fer"] and high["errors"] > 0:
+            a, b = math.log10(low["fer"]), math.log10(high["fer"])
+            return low["ebn0"] + (math.log10(TARGET_FER) - a) / (b - a) * (high["ebn0"] - low["ebn0"])
+    return None
+
+
+def four_iterations(run, profile, start, args):
+    """Lowest Eb/N0 on a 0.25 dB grid where the mean ITERATIONS is at most 4."""
+    ebn0 = start
+    while ebn0 <= args.highest + 3:
+        point = simulate(run, profile, ebn0, args.seed + 1000, 10**9, args.iteration_frames, args.batch)
+        print(f"iterations {ebn0:5.2f} dB  mean {point['iterations']:.2f}  FER {point['fer']:.3e}", flush=True)
+        if point["iterations"] <= 4.0:
+            return point
+        ebn0 = round(ebn0 + 0.25, 4)
+    return None
+
+
+def table_rows(name, msg_w, sp_points, table_points):
+    lines = [f"{name} (MSG_W = {msg_w})", "-" * (len(name) + 12), ""]
+    lines += [".. list-table::", "   :header-rows: 1", ""]
+    lines += ["   * - decoder", "     - Eb/N0 (dB)", "     - frames", "     - frame errors", "     - FER", "     - mean iterations"]
+    for label, points in (("sum-product", sp_points), ("tables", table_points)):
+        for p in points:
+            lines += [
+                f"   * - {label}",
+                f"     - {p['ebn0']:.2f}",
+                f"     - {p['frames']}",
+                f"     - {p['errors']}",
+                f"     - {p['fer']:.3e}",
+                f"     - {p['iterations']:.2f}",
+            ]
+    return lines
+
+
+def _task(job):
+    kind, name, msg_w, args = job
+    table_run = TableRun(name, msg_w)
+    profile = table_run.profile
+    sp_start, table_start = STARTS.get(name, (1.0, 1.0))
+    if kind == "sum-product":
+        return curve(SumProductRun(profile), profile, sp_start, args.step, args, f"{name} sum-product")
+    if kind == "tables":
+        start = table_start + TABLE_OFFSET.get((name, msg_w), 0.0)
+        return curve(table_run, profile, start, args.step, args, f"{name} tables MSG_W={msg_w}")
+    return four_iterations(table_run, profile, table_start, args)
+
+
+# first Eb/N0 of each curve (sum-product, tables) and the extra start of some widths
+STARTS = {"default": (1.0, 2.0), "gf16": (1.5, 3.0)}
+TABLE_OFFSET = {("gf16", 5): 2.0, ("gf16", 4): 4.0}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--profiles", nargs="*", default=["default", "gf16"])
+    parser.add_argument("--msg-w", type=int, nargs="*", default=[5, 6])
+    parser.add_argument("--errors", type=int, default=50)
+    parser.add_argument("--max-frames", type=int, default=200000)
+    parser.add_argument("--iteration-frames", type=int, default=2000)
+    parser.add_argument("--batch", type=int, default=200)
+    parser.add_argument("--step", type=float, default=0.2)
+    parser.add_argument("--highest", type=float, default=9.0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--tables-only", action="store_true", help="skip the sum-product curves")
+    parser.add_argument("--out", type=Path, default=Path("../build/tables/accuracy.rst"))
+    args = parser.parse_args(argv)
+
+    began = time.time()
+    jobs = []
+    for name in args.profiles:
+        if not args.tables_only:
+            jobs.append(("sum-product", name, args.msg_w[0], args))
+        jobs += [("tables", name, msg_w, args) for msg_w in args.msg_w]
+        if name == "default":
+            jobs.append(("iterations", name, DEFAULT_MSG_W if DEFAULT_MSG_W in args.msg_w else args.msg_w[0], args))
+    with multiprocessing.Pool(max(1, min(args.jobs, len(jobs)))) as pool:
+        results = pool.map(_task, jobs, chunksize=1)
+    found = {(kind, name, msg_w): result for (kind, name, msg_w, _), result in zip(jobs, results)}
+
+    lines = ["Accuracy against sum-product", "============================", ""]
+    summary = []
+    failed = False
+    for name in args.profiles:
+        sp_points = found.get(("sum-product", name, args.msg_w[0]), [])
+        sp_at = crossing(sp_points)
+        for msg_w in args.msg_w:
+            table_points = found[("tables", name, msg_w)]
+            table_at = crossing(table_points)
+            gap = None if sp_at is None or table_at is None else table_at - sp_at
+            target = TARGET_GAP.get(name) if msg_w == DEFAULT_MSG_W else None
+            met = gap is not None and target is not None and gap <= target
+            failed |= target is not None and not met and not args.tables_only
+            summary.append((name, msg_w, sp_at, table_at, gap, target, met))
+            lines += table_rows(name, msg_w, sp_points, table_points) + [""]
+        if name == "default":
+            msg_w = DEFAULT_MSG_W if DEFAULT_MSG_W in args.msg_w else args.msg_w[0]
+            point = [v for (kind, n, _), v in found.items() if kind == "iterations" and n == name][0]
+            note = (
+                "not reached"
+                if point is None
+                else f"{point['ebn0']:.2f} dB (mean {point['iterations']:.2f}, FER {point['fer']:.2e})"
+            )
+            lines += [f"Lowest Eb/N0 on a 0.25 dB grid with mean ITERATIONS at most 4 (MSG_W = {msg_w}): {note}.", ""]
+
+    def fmt(value):
+        return "n/a" if value is None else f"{value:.2f}"
+
+    lines += ["Summary", "-------", "", ".. list-table::", "   :header-rows: 1", ""]
+    lines += [
+        "   * - profile",
+        "     - MSG_W",
+        "     - sum-product at FER 1e-2 (dB)",
+        "     - tables at FER 1e-2 (dB)",
+        "     - gap (dB)",
+        "     - target (dB)",
+        "     - met",
+    ]
+    for name, msg_w, sp_at, table_at, gap, target, met in summary:
+        lines += [
+            f"   * - {name}",
+            f"     - {msg_w}",
+            f"     - {fmt(sp_at)}",
+            f"     - {fmt(table_at)}",
+            f"     - {fmt(gap)}",
+            f"     - {fmt(target)}",
+            f"     - {'n/a' if target is None else ('yes' if met else 'no')}",
+        ]
+    lines += [
+        "",
+        f"{ITERATIONS} iterations, at least {args.errors} frame errors per point (or {args.max_frames} frames),"
+        f" seed {args.seed}, run time {time.time() - began:.0f} s.",
+        "",
+    ]
+    args.out.parent.mkdir(parents=True, exist_ok=True)
+    args.out.write_text("\n".join(lines))
+    print("\n".join(lines))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

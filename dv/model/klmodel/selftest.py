@@ -1,0 +1,362 @@
+"""Self-test of the model: python3 -m klmodel.selftest (exit 1 on any mismatch)."""
+
+import sys
+
+import galois
+import numpy as np
+
+from . import crc, decoder, encoder, formats, frontend, gf, image, ratematch
+from .job import Block, Memory
+
+failures = []
+
+
+def expect(condition, message):
+    if not condition:
+        failures.append(message)
+        print(f"FAIL {message}", flush=True)
+
+
+def galois_field(m):
+    return galois.GF(2**m, irreducible_poly=galois.Poly.Int(gf.POLYNOMIALS[m]))
+
+
+def parity_check_matrix(profile):
+    field = galois_field(profile.m)
+    z = profile.z
+    h = np.zeros((profile.mb * z, profile.n), dtype=np.int64)
+    for row, column, shift, label in profile.circulants:
+        for offset in range(z):
+            h[row * z + offset, column * z + (offset + shift) % z] = label
+    return field(h)
+
+
+def test_field():
+    for m in (2, 3, 4):
+        reference = galois_field(m)
+        ours = gf.field(m)
+        q = 1 << m
+        a, b = np.meshgrid(np.arange(q), np.arange(q), indexing="ij")
+        expect(
+            np.array_equal(ours.mul_table, np.array(reference(a) * reference(b))),
+            f"GF(2^{m}) multiplication",
+        )
+        nonzero = np.arange(1, q)
+        expect(
+            np.array_equal(ours.inv_table[1:], np.array(reference(nonzero) ** -1)),
+            f"GF(2^{m}) inverse",
+        )
+
+
+def test_image(rng):
+    for msg_w in (4, 5, 6):
+        for _ in range(3):
+            m = int(rng.choice([2, 3, 4]))
+            profile, phases, fe, data = image.random_image(rng, msg_w=msg_w, m=m, z=64, mb=4, nb=8)
+            expect(len(data) == image.image_size(msg_w), f"image size at MSG_W {msg_w}")
+            expect(not image.image_errors(data), f"random profile refused: {image.image_errors(data)}")
+            back, phases_back, fe_back = image.read_profile_image(data, msg_w)
+            expect(back == profile, "profile round trip")
+            for ours, theirs in zip(phases, phases_back):
+                for name in ours.__dict__:
+                    expect(np.array_equal(getattr(ours, name), getattr(theirs, name)), f"{name} round trip")
+            for name in fe.__dict__:
+                expect(np.array_equal(getattr(fe, name), getattr(fe_back, name)), f"{name} round trip")
+            # bit layout of the first entries
+            q = 1 << msg_w
+            first = int.from_bytes(data[256:264], "little")
+            expect(first & (q - 1) == phases[0].cn_mul[0, 0], "CN_MUL entry 0 at bit 0")
+            expect((first >> msg_w) & (q - 1) == phases[0].cn_mul[0, 1], "CN_MUL entry 1 at bit W")
+
+    # every rule refuses
+    profile, phases, fe, data = image.random_image(rng, msg_w=5, m=2, z=128, mb=8, nb=16, info_degrees=3)
+    broken = {
+        0: 0x4C,
+        1: 2,
+        2: 5,
+        3: 24,
+        4: 1,
+        5: 8,
+        6: 0,
+        7: 3,
+        8: 2,
+        12: 64,
+        13: 70,
+    }
+    for offset, value in broken.items():
+        bad = bytearray(data)
+        bad[offset] = value
+        expect(image.image_errors(bytes(bad)), f"header byte {offset} = {value} accepted")
+    bad = bytearray(data)
+    bad[15] = 0x80 if profile.nb < 16 else 0
+    if profile.nb < 16:
+        expect(image.image_errors(bytes(bad)), "puncture mask above Nb accepted")
+    bad = bytearray(data)
+    bad[16 + 3] = 0
+    expect(image.image_errors(bytes(bad)), "label 0 accepted")
+    bad = bytearray(data)
+    bad[208], bad[209] = bad[209], bad[209]
+    expect(image.image_errors(bytes(bad)), "column-order list with a repeat accepted")
+    expect(image.image_errors(data, lanes=16, edges=4096), "C Z above EDGES accepted")
+
+
+def test_crc():
+    message = np.array([[(byte >> (7 - i)) & 1 for byte in b"123456789" for i in range(8)]])
+    expect(int(crc.crc_bits(message, 16)[0]) == 0x31C3, "CRC-16 check value")
+    expect(int(crc.crc_bits(message, 24)[0]) == 0xCDE703, "CRC-24 check value")
+    stream = crc.append(np.concatenate([message, np.zeros((1, 24), dtype=np.int64)], axis=1), 24)
+    received, computed = crc.check(stream, 24)
+    expect(received[0] == computed[0] == 0xCDE703, "CRC-24 field round trip")
+
+
+def test_encoder(rng):
+    cases = [dict(m=2, z=128, mb=8, nb=16, info_degrees=3, balanced=True)]
+    cases += [dict(m=int(m), z=int(z), mb=int(mb), nb=int(nb)) for m, z, mb, nb in
+              [(3, 32, 4, 12), (4, 64, 4, 12), (2, 16, 3, 9), (4, 16, 8, 16), (3, 48, 2, 6)]]
+    for options in cases:
+        profile = image.random_profile(rng, lanes=16, edges=12288, **options)
+        h = parity_check_matrix(profile)
+        for s in (0, 1, profile.z + 3):
+            info = rng.integers(0, 1 << profile.m, size=(4, profile.k - s))
+            codeword = encoder.encode(profile, info, s)
+            field = galois_field(profile.m)
+            syndrome = h @ field(codeword.T)
+            expect(not np.any(syndrome), f"H c != 0 for {options} S {s}")
+            expect(not np.any(codeword[:, profile.k - s : profile.k]), "shortened symbols not zero")
+            expect(np.array_equal(codeword[:, : profile.k - s], info), "systematic part")
+            graph = decoder.Graph(profile)
+            expect(not graph.syndrome(codeword).any(), "model syndrome of a codeword")
+            noisy = codeword.copy()
+            noisy[:, rng.integers(profile.n, size=4)] ^= 1
+            ours = graph.syndrome(noisy)
+            theirs = np.array(h @ field(noisy.T)).T
+            expect(np.array_equal(ours, theirs), "model syndrome against galois")
+
+
+def test_ratematch(rng):
+    profile = image.random_profile(rng, m=2, z=128, mb=8, nb=16, info_degrees=3, balanced=True)
+    n, k = profile.n, profile.k
+    expect(ratematch.circular_buffer(profile, 0, 0).size == n, "T without rate matching")
+    t = ratematch.circular_buffer(profile, 1007, 1023).size
+    expect(t == n - 1007 - 1023 == 18, "T with S 1007 and P 1023")
+    masked = image.random_profile(rng, m=2, z=128, mb=8, nb=16, info_degrees=3, puncture_mask=0b11)
+    buffer = ratematch.circular_buffer(masked, 10, 5)
+    expect(buffer.size == n - 256 - 10 - 5 and buffer[0] == 256, "puncture mask")
+    sent = ratematch.transmission(profile, 0, 1023, 1020, 12)
+    expect(list(sent[:4]) == [1020, 1021, 1022, 1023] and sent[4] == 1024 and sent[5] == 0, "wrap")
+    expect(ratematch.field_errors(profile, 1024, 0, 0, 1) == ["S"], "S = K refused")
+    expect(ratematch.field_errors(profile, k - 1, n - k, 0, 1) == [], "T = 1 accepted")
+    expect(ratematch.field_errors(profile, k - 1, n - k, 1, 1) == ["K0"], "K0 = T refused")
+    expect(ratematch.field_errors(profile, 0, 0, 0, 8193) == ["E"], "E above 8192 refused")
+
+
+def reference_combine(profile, fe, x, s, p, k0, harq):
+    """Scalar frontend, one symbol at a time."""
+    y = [profile.erasure] * profile.n if harq is None else [int(b) & 0x3F for b in harq]
+    for v in range(profile.k - s, profile.k):
+        y[v] = profile.known_zero
+    symbols = ratematch.transmission(profile, s, p, k0, len(x))
+    seen = set()
+    for i, v in enumerate(symbols):
+        if harq is None and v not in seen:
+            y[v] = int(x[i])
+        else:
+            y[v] = int(fe.comb[y[v], x[i]])
+        seen.add(v)
+    return np.array(y)
+
+
+def test_frontend(rng):
+    profile = image.random_profile(rng, m=3, z=32, mb=4, nb=10)
+    fe = image.random_frontend_tables(rng)
+    samples = rng.integers(0, 16, size=(50, 3))
+    x = frontend.channel_indices(samples, fe, 3)
+    expect(
+        all(x[i] == fe.t2[fe.t1[samples[i, 0], samples[i, 1]], samples[i, 2]] for i in range(50)),
+        "channel index m = 3",
+    )
+    for s, p, k0, e, harq_in in [(0, 0, 0, 400, False), (5, 7, 100, 700, True), (20, 60, 3, 33, True)]:
+        x = rng.integers(0, 64, size=e)
+        harq = rng.integers(0, 256, size=profile.n) if harq_in else None
+        ours = frontend.combine(profile, fe, x[None, :], s, p, k0, harq)[0]
+        theirs = reference_combine(profile, fe, x, s, p, k0, harq)
+        expect(np.array_equal(ours, theirs), f"combining S {s} P {p} K0 {k0} E {e}")
+    packed = formats.pack_samples([1, 2, 3, 4, 5])
+    expect(packed == bytes([0x21, 0x43, 0x05]), "sample packing")
+    expect(formats.pack_symbols([1, 2, 3, 0, 1], 2) == bytes([0b00111001, 0b01]), "symbol packing")
+
+
+def reference_decode(profile, tables, channel, max_iter):
+    """Scalar decoder: one check and one symbol at a time, edges from the lists."""
+    field = gf.field(profile.m)
+    z = profile.z
+    circulants = profile.circulants
+    v2c = {}
+    c2v = {}
+    check_edges = {}
+    for index, (row, column, shift, _) in enumerate(circulants):
+        for offset in range(z):
+            check_edges.setdefault((row, offset), []).append(index)
+    symbol_edges = {}
+    for index in profile.col_order:
+        row, column, shift, _ = circulants[index]
+        for u in range(z):
+            symbol_edges.setdefault(column * z + u, []).append((index, (u - shift) % z))
+
+    def symbol_of(index, offset):
+        _, column, shift, _ = circulants[index]
+        return column * z + (offset + shift) % z
+
+    decisions = None
+    for iteration in range(1, max_iter + 1):
+        t = tables[profile.phase_of(iteration)]
+        for (row, offset), members in check_edges.items():
+            labels = [circulants[i][3] for i in members]
+            if iteration == 1:
+                y = [t.ch2msg[channel[symbol_of(i, offset)]] for i in members]
+            else:
+                y = [v2c[(i, offset)] for i in members]
+            d = len(members)
+            prod = [t.cn_mul[labels[k], y[k]] for k in range(d)]
+            fwd = [prod[0]]
+            for k in range(1, d):
+                fwd.append(t.cn_conv[fwd[-1], prod[k]])
+            bwd = [0] * d
+            bwd[d - 1] = prod[d - 1]
+            for k in range(d - 2, -1, -1):
+                bwd[k] = t.cn_conv[prod[k], bwd[k + 1]]
+            for k, i in enumerate(members):
+                if k == 0:
+                    comb = bwd[1]
+                elif k == d - 1:
+                    comb = fwd[d - 2]
+                else:
+                    comb = t.cn_conv[fwd[k - 1], bwd[k + 1]]
+                c2v[(i, offset)] = t.cn_inv[labels[k], comb]
+        if iteration >= 2:
+            weight = 0
+            for (row, offset), members in check_edges.items():
+                total = 0
+                for i in members:
+                    total ^= int(field.mul(circulants[i][3], decisions[symbol_of(i, offset)]))
+                weight += total != 0
+            if weight == 0:
+                return decisions, iteration, 0
+        decisions = [0] * profile.n
+        for v, members in symbol_edges.items():
+            x = channel[v]
+            y = [c2v[e] for e in members]
+            if len(y) == 2:
+                out = [t.vn_a[x, y[1]], t.vn_a[x, y[0]]]
+            else:
+                a0, a1 = t.vn_a[x, y[0]], t.vn_a[x, y[1]]
+                out = [t.vn_b[a1, y[2]], t.vn_b[a0, y[2]], t.vn_b[a0, y[1]]]
+            for e, value in zip(members, out):
+                v2c[e] = value
+            decisions[v] = int(t.vn_dec[out[0], y[0]]) & ((1 << profile.m) - 1)
+    weight = 0
+    for (row, offset), members in check_edges.items():
+        total = 0
+        for i in members:
+            total ^= int(field.mul(circulants[i][3], decisions[symbol_of(i, offset)]))
+        weight += total != 0
+    return decisions, max_iter, weight
+
+
+def test_decoder(rng):
+    # scalar against vectorized, random tables
+    for case in range(6):
+        m = int(rng.choice([2, 3, 4]))
+        msg_w = int(rng.choice([4, 5, 6]))
+        profile = image.random_profile(rng, m=m, z=16, mb=int(rng.integers(3, 6)), nb=12,
+                                       phase_start=(1, 2, 2, 4))
+        tables = [image.random_phase_tables(rng, msg_w, m) for _ in range(4)]
+        channel = rng.integers(0, 64, size=(3, profile.n))
+        max_iter = int(rng.integers(1, 6))
+        result = decoder.decode(profile, tables, channel, max_iter)
+        for f in range(3):
+            decisions, iterations, weight = reference_decode(profile, tables, channel[f], max_iter)
+            expect(np.array_equal(result.decisions[f], decisions), f"decisions, case {case} frame {f}")
+            expect(result.iterations[f] == iterations, f"iterations, case {case} frame {f}")
+            expect(result.syndrome_weight[f] == weight, f"syndrome weight, case {case} frame {f}")
+
+    # early stop on a clean codeword, and a mix of frames
+    profile = image.random_profile(rng, m=2, z=32, mb=4, nb=8, info_degrees=3, phase_start=(1, 2, 3, 4))
+    tables = [image.hard_phase_tables(2, 5)] * 4
+    codeword = encoder.encode(profile, rng.integers(0, 4, size=(2, profile.k)))
+    channel = codeword.copy()
+    channel[1, 3] ^= 1
+    result = decoder.decode(profile, tables, channel, 7)
+    expect(result.iterations[0] == 2 and result.syndrome_weight[0] == 0, "early stop at 2")
+    expect(np.array_equal(result.decisions[0], codeword[0]), "clean decisions")
+    expect(result.iterations[1] == 7 and result.syndrome_weight[1] > 0, "no stop on an error")
+    for f in range(2):
+        decisions, iterations, weight = reference_decode(profile, tables, channel[f], 7)
+        expect(np.array_equal(result.decisions[f], decisions) and result.iterations[f] == iterations
+               and result.syndrome_weight[f] == weight, f"hard tables frame {f}")
+    h = parity_check_matrix(profile)
+    field = galois_field(2)
+    theirs = int(np.count_nonzero(np.array(h @ field(result.decisions[1][:, None]))))
+    expect(theirs == result.syndrome_weight[1], "syndrome weight against galois")
+    single = decoder.decode(profile, tables, codeword[:1], 1)
+    expect(single.iterations[0] == 1 and single.syndrome_weight[0] == 0, "MAX_ITER 1 final check")
+
+
+def test_jobs(rng):
+    block = Block(lanes=16, edges=6144, msg_w=5)
+    memory = Memory()
+    profile, phases, fe, data = image.random_image(rng, msg_w=5, m=2, info_degrees=3, balanced=True)
+    phases = [image.hard_phase_tables(2, 5)] * 4
+    fe = image.hard_frontend_tables()
+    profile.crc_type = 1
+    data = image.write_profile_image(profile, phases, fe, 5)
+    memory.write(0x10000, data)
+    expected = block.run(formats.Descriptor(formats.OP_LOAD_PROFILE, slot=1, src=0x10000, cookie=7), memory.read)
+    expect(expected.record.status == formats.OK and block.slots[1].valid, "load")
+
+    bits = crc.append(rng.integers(0, 2, size=(1, profile.k * 2)), 16)
+    info = formats.bits_to_symbols(bits, 2)[0]
+    memory.write(0x20000, formats.pack_symbols(info, 2))
+    descriptor = formats.Descriptor(formats.OP_ENCODE, slot=1, e=profile.n, src=0x20000, dst=0x30000)
+    expected = block.run(descriptor, memory.read)
+    codeword = expected.codeword
+    expect(expected.record.status == formats.OK, "encode status")
+    memory.write(*expected.writes[0])
+    sent = formats.unpack_symbols(memory.read(0x30000, profile.n // 4), 2, profile.n)
+    expect(np.array_equal(sent, codeword), "transmission of E = N")
+
+    samples = np.where(formats.symbols_to_bits(codeword, 2) == 1, 3, 12)
+    memory.write(0x40000, formats.pack_samples(samples))
+    descriptor = formats.Descriptor(formats.OP_DECODE, slot=1, e=profile.n, max_iter=10,
+                                    src=0x40000, dst=0x50000)
+    expected = block.run(descriptor, memory.read)
+    record = expected.record
+    expect(record.status == formats.OK and record.iterations == 2, f"decode {record.describe()}")
+    expect(record.crc_checked and record.crc_ok, "CRC passes")
+    expect(expected.writes[0][1] == formats.pack_symbols(info, 2), "result bytes")
+
+    bad = formats.Descriptor(formats.OP_DECODE, slot=2, e=10, max_iter=10)
+    expect(block.run(bad, memory.read).record.status == formats.PROFILE_INVALID, "invalid slot")
+    bad = formats.Descriptor(formats.OP_DECODE, slot=1, e=10, max_iter=33)
+    expect(block.run(bad, memory.read).record.status == formats.DESC_INVALID, "MAX_ITER 33")
+    bad = formats.Descriptor(formats.OP_DECODE, slot=1, e=10, max_iter=5, s=profile.k - 4)
+    expect(block.run(bad, memory.read).record.status == formats.DESC_INVALID, "CRC longer than info")
+    expect(block.run(formats.Descriptor(0), memory.read).record.status == formats.DESC_INVALID, "opcode 0")
+
+
+def main():
+    rng = np.random.default_rng(20260101)
+    for test in (test_field, test_image, test_crc, test_encoder, test_ratematch, test_frontend,
+                 test_decoder, test_jobs):
+        before = len(failures)
+        test(rng) if test.__code__.co_argcount else test()
+        print(f"{'ok  ' if len(failures) == before else 'FAIL'} {test.__name__}", flush=True)
+    if failures:
+        print(f"klmodel self-test FAILED: {len(failures)} mismatches")
+        return 1
+    print("klmodel self-test passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

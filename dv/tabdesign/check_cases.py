@@ -1,0 +1,64 @@
+"""Sanity decode of every generated image in the model: python3 -m tabdesign.check_cases (from dv/)."""
+
+import sys
+
+import numpy as np
+
+from klmodel import decoder, frontend, image
+
+from . import channel, codes
+from .build_cases import CASES, CASES_DIR, file_name
+
+FRAMES = 40
+MARGIN_DB = 2.0
+
+
+def check(name, msg_w, ebn0_db, seed):
+    data = (CASES_DIR / file_name(name, msg_w)).read_bytes()
+    profile, tables, fe_tables = image.read_profile_image(data, msg_w)
+    built, _ = codes.PROFILES[name]()
+    problems = []
+    if profile.circulants != built.circulants or profile.col_order != built.col_order:
+        problems.append("profile differs from its generator")
+    if image.write_profile_image(profile, tables, fe_tables, msg_w) != data:
+        problems.append("image does not survive a read and write")
+
+    # random codewords well above the design point, half of them shortened
+    rng = np.random.default_rng(seed)
+    sigma = channel.noise_sigma(ebn0_db + MARGIN_DB, profile.k / profile.n)
+    information = rng.integers(0, 1 << profile.m, size=(FRAMES, profile.k))
+    shortened = profile.k // 4
+    information[FRAMES // 2 :, profile.k - shortened :] = 0
+    codewords = codes.encode(profile, information)
+    samples, _ = channel.symbol_samples(codewords, profile.m, sigma, rng)
+    indices = frontend.channel_indices(samples, fe_tables, profile.m)
+    indices[FRAMES // 2 :, profile.k - shortened : profile.k] = profile.known_zero
+    result = decoder.decode(profile, tables, indices, 20)
+    wrong = (result.decisions != codewords).any(axis=1)
+    if not result.converged.all() or wrong.any():
+        problems.append(
+            f"{int((~result.converged).sum())} of {FRAMES} frames not converged, {int(wrong.sum())} wrong"
+        )
+
+    # a frame of nothing but erasures except known zeros must not claim success wrongly
+    erased = np.full((1, profile.n), profile.erasure)
+    result = decoder.decode(profile, tables, erased, 3)
+    if result.converged[0] and result.decisions.any():
+        problems.append("all-erasure frame converged to a nonzero word")
+    return problems
+
+
+def main():
+    failures = 0
+    for number, (name, design_points, _) in enumerate(CASES):
+        for msg_w, ebn0_db in design_points.items():
+            problems = check(name, msg_w, ebn0_db, seed=number * 10 + msg_w)
+            status = "ok" if not problems else "FAIL " + "; ".join(problems)
+            print(f"{file_name(name, msg_w)}: {status}", flush=True)
+            failures += bool(problems)
+    print(f"{sum(len(c[1]) for c in CASES) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,290 @@
+"""Phase tables of a profile from IB design and discrete density evolution."""
+
+from dataclasses import dataclass, field as dataclass_field
+
+import numpy as np
+
+from . import channel as channel_module
+from . import density, gf, ib
+from .channel import CHANNEL_INDICES, KNOWN_ZERO_INDEX
+from .density import LABEL_ROWS
+
+DESIGN_ORDER = ("ch2msg", "cn_mul", "cn_conv", "cn_inv", "vn_a", "vn_b", "vn_dec")
+
+# variable-to-check message of a shortened symbol
+KNOWN_ZERO_MESSAGE = 0
+
+# tables grouped by the alphabet they write
+V2C = ("ch2msg", "vn_a", "vn_b")
+PRODUCT = ("cn_mul", "cn_conv")
+C2V = ("cn_inv",)
+DECISION = ("vn_dec",)
+
+
+@dataclass
+class Trace:
+    """Density evolution outcome per iteration with the final tables."""
+
+    decision_error: list = dataclass_field(default_factory=list)
+    information: list = dataclass_field(default_factory=list)
+
+
+def _normalize(rows):
+    total = rows.sum(axis=-1, keepdims=True)
+    out = np.full(rows.shape, 1.0 / rows.shape[-1])
+    np.divide(rows, total, out=out, where=total > 0)
+    return out
+
+
+class Designer:
+    def __init__(self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=3):
+        self.profile = profile
+        self.messages = 1 << msg_w
+        self.field = gf.field(profile.m)
+        self.graph = density.Graph(profile)
+        self.horizon = horizon
+        self.seed = seed
+        self.passes = passes
+        rate = profile.k / profile.n
+        self.sigma = channel_module.noise_sigma(ebn0_db, rate)
+        self.frontend = channel_module.design_frontend(profile.m, self.sigma)
+        self.channel = []
+        for column in range(profile.nb):
+            if profile.puncture_mask >> column & 1:
+                self.channel.append(self.frontend.erasure_joint())
+            else:
+                self.channel.append(self.frontend.channel_joint)
+
+    # meanings of alphabet symbols, used for table inputs that density evolution never reaches
+    def _alphabet_meanings(self, mixtures):
+        q, m_count = self.field.q, self.messages
+        joint = mixtures.joint
+
+        def from_labelled(name):
+            total = np.zeros((q, m_count))
+            blocks = joint[name].reshape(q, LABEL_ROWS, m_count)
+            for label in range(1, q):
+                total += blocks[:, label][self.field.mul[label]] if name == "cn_inv" else blocks[:, label][self.field.mul[self.field.inv[label]]]
+            return _normalize(total.T)
+
+        v2c = from_labelled("cn_mul")
+        v2c[KNOWN_ZERO_MESSAGE] = 0.0
+        v2c[KNOWN_ZERO_MESSAGE, 0] = 1.0
+        product = from_labelled("cn_inv")
+        dec = joint["vn_dec"].reshape(q, m_count, m_count)
+        c2v = _normalize(dec.sum(axis=1).T)
+        return {"v2c": v2c, "product": product, "c2v": c2v, "channel": self.frontend.centroids}
+
+    def _input_meaning(self, name, meanings):
+        field = self.field
+        q, m_count = field.q, self.messages
+        if name == "ch2msg":
+            return meanings["channel"]
+        if name in ("cn_mul", "cn_inv"):
+            rows = np.zeros((LABEL_ROWS, m_count, q))
+            for label in range(1, q):
+                if name == "cn_mul":
+                    rows[label] = meanings["v2c"][:, field.mul[field.inv[label]]]
+                else:
+                    rows[label] = meanings["product"][:, field.mul[label]]
+            rows[0] = 1.0 / q
+            rows[q:] = 1.0 / q
+            return rows.reshape(-1, q)
+        if name == "cn_conv":
+            first = meanings["product"]
+            second = meanings["product"][:, field.xor]
+            joint = np.einsum("ai,bxi->abx", first, second)
+            return _normalize(joint.reshape(-1, q))
+        first = meanings["channel"] if name == "vn_a" else meanings["v2c"]
+        joint = first[:, None, :] * meanings["c2v"][None, :, :]
+        return _normalize(joint.reshape(-1, q))
+
+    def _shape(self, name):
+        m_count = self.messages
+        return {
+            "cn_mul": (LABEL_ROWS, m_count),
+            "cn_conv": (m_count, m_count),
+            "cn_inv": (LABEL_ROWS, m_count),
+            "ch2msg": (CHANNEL_INDICES,),
+            "vn_a": (CHANNEL_INDICES, m_count),
+            "vn_b": (m_count, m_count),
+            "vn_dec": (m_count, m_count),
+        }[name]
+
+    def _design_group(self, names, mixtures, tables, fresh=False, use=None):
+        """One IB clustering over the inputs of every table that writes one alphabet.
+
+        The tables share the cluster centroids, so their outputs mean the same
+        thing to the table that reads them. Tables not in use keep out of the
+        clustering and only map their inputs onto the shared centroids.
+        """
+        use = names if use is None else use
+        meanings = self._alphabet_meanings(mixtures)
+        if names == ("vn_dec",):
+            joint = mixtures.joint["vn_dec"]
+            meaning = self._input_meaning("vn_dec", meanings)
+            mass = joint.sum(axis=0)
+            tables["vn_dec"] = np.where(mass > 0, np.argmax(joint, axis=0), np.argmax(meaning, axis=1)).reshape(self._shape("vn_dec"))
+            self._pin_known_zero(tables)
+            return
+
+        joints = [mixtures.joint[name] for name in use]
+        sizes = [j.shape[1] for j in joints]
+        init = None
+        if not fresh:
+            init = np.concatenate([np.asarray(tables[name]).reshape(-1) for name in use])
+            masked = []
+            for name in use:
+                part = np.asarray(tables[name]).reshape(-1).copy()
+                if name in ("cn_mul", "cn_inv"):
+                    part.reshape(LABEL_ROWS, -1)[0] = -1
+                masked.append(part)
+            init = np.concatenate(masked)
+        fixed = None
+        if names == V2C:
+            fixed = np.zeros((1, self.field.q))
+            fixed[0, 0] = 1.0
+        result = ib.cluster(
+            np.concatenate(joints, axis=1),
+            self.messages,
+            seed=self.seed,
+            restarts=4 if fresh else 0,
+            init=init,
+            fixed=fixed,
+        )
+        offset = 0
+        for name in names:
+            meaning = self._input_meaning(name, meanings)
+            if name in use:
+                size = sizes[use.index(name)]
+                table = result.assignment[offset : offset + size].copy()
+                offset += size
+            else:
+                table = np.full(meaning.shape[0], -1)
+            dead = table < 0
+            if dead.any():
+                table[dead] = ib.nearest(meaning[dead], result.centroids)
+            table = table.reshape(self._shape(name))
+            if name in ("cn_mul", "cn_inv"):
+                table[0] = 0
+                table[self.field.q :] = 0
+            tables[name] = table.astype(np.int64)
+        self._pin_known_zero(tables)
+
+    def _pin_known_zero(self, tables):
+        """Keep shortened symbols at a certain 0 through every variable-node table.
+
+        The decoder runs shortened symbols through the tables like any other,
+        so a decision other than 0 would leave a nonzero syndrome. Message
+        KNOWN_ZERO_MESSAGE is reserved for them.
+        """
+        tables["ch2msg"][KNOWN_ZERO_INDEX] = KNOWN_ZERO_MESSAGE
+        tables["vn_a"][KNOWN_ZERO_INDEX, :] = KNOWN_ZERO_MESSAGE
+        tables["vn_b"][KNOWN_ZERO_MESSAGE, :] = KNOWN_ZERO_MESSAGE
+        tables["vn_dec"][KNOWN_ZERO_MESSAGE, :] = 0
+
+    def _placeholder(self):
+        return {name: np.zeros(self._shape(name), dtype=np.int64) for name in DESIGN_ORDER}
+
+    def run(self, tables_by_iteration, start_state, iterations, collect=None):
+        """Density evolution over some iterations; start_state is v2c or None for iteration 1."""
+        mixtures = density.Mixtures(self.field.q, self.messages) if collect else None
+        state = start_state
+        steps = []
+        for k in iterations:
+            tables = tables_by_iteration(k)
+            if state is None:
+                state = density.channel_messages(self.graph, tables, self.channel, self.messages, mixtures)
+            step = density.iterate(self.field, self.graph, tables, state, self.channel, self.messages, mixtures)
+            steps.append(step)
+            state = step.v2c
+        return steps, mixtures
+
+    def _collect(self, tables, start_state, iterations):
+        return self.run(lambda k: tables, start_state, iterations, collect=True)[1]
+
+    def design_first(self, state=None, previous=None):
+        """Tables for one iteration alone, designed greedily in dataflow order."""
+        tables = self._placeholder()
+        if previous is not None:
+            tables["ch2msg"] = previous["ch2msg"].copy()
+        first = [1]
+        if state is None:
+            self._design_group(V2C, self._collect(tables, state, first), tables, fresh=True, use=("ch2msg",))
+        self._design_group(PRODUCT, self._collect(tables, state, first), tables, fresh=True, use=("cn_mul",))
+        for _ in range(4):
+            self._design_group(PRODUCT, self._collect(tables, state, first), tables)
+        self._design_group(C2V, self._collect(tables, state, first), tables, fresh=True)
+        vn_use = ("vn_a", "vn_b") if state is not None else V2C
+        self._design_group(V2C, self._collect(tables, state, first), tables, fresh=state is not None, use=vn_use)
+        for _ in range(2):
+            self._design_group(V2C, self._collect(tables, state, first), tables, use=vn_use)
+        self._design_group(DECISION, self._collect(tables, state, first), tables)
+        return tables
+
+    def refine_phase(self, tables, start_state, iterations):
+        """Gauss-Seidel passes over the alphabets of one phase on its mixture of iterations."""
+        best = (self._phase_score(tables, start_state, iterations), {k: v.copy() for k, v in tables.items()})
+        for _ in range(self.passes):
+            for group in (PRODUCT, C2V, V2C, DECISION):
+                self._design_group(group, self._collect(tables, start_state, iterations), tables)
+            score = self._phase_score(tables, start_state, iterations)
+            if score < best[0]:
+                best = (score, {k: v.copy() for k, v in tables.items()})
+        return best[1]
+
+    def _phase_score(self, tables, start_state, iterations):
+        steps, _ = self.run(lambda k: tables, start_state, iterations)
+        return float(np.mean([s.decision_error for s in steps]) + steps[-1].decision_error)
+
+    def design(self, phase_start):
+        phase_tables = []
+        state = None
+        spans = []
+        for p in range(4):
+            first = phase_start[p]
+            last = phase_start[p + 1] - 1 if p < 3 else self.horizon
+            spans.append(list(range(first, max(last, first) + 1)) if (p == 3 or phase_start[p + 1] > first) else [])
+
+        latest = None
+        for iterations in spans:
+            if not iterations:
+                phase_tables.append(None)
+                continue
+            if latest is None:
+                tables = self.design_first()
+            else:
+                tables = {k: v.copy() for k, v in latest.items()}
+            tables = self.refine_phase(tables, state, iterations)
+            phase_tables.append(tables)
+            latest = tables
+            steps, _ = self.run(lambda k: tables, state, iterations)
+            state = steps[-1].v2c
+
+        # A phase that starts with the next one is never used, but its image must still be valid.
+        designed = [t for t in phase_tables if t is not None]
+        phase_tables = [t if t is not None else {k: v.copy() for k, v in designed[0].items()} for t in phase_tables]
+        return phase_tables
+
+    def evaluate(self, phase_tables, phase_start, iterations=None, ebn0_db=None):
+        iterations = iterations or self.horizon
+        if ebn0_db is not None:
+            saved = self.channel
+            sigma = channel_module.noise_sigma(ebn0_db, self.profile.k / self.profile.n)
+            joint = self.frontend.joint_at(sigma)
+            self.channel = [self.frontend.erasure_joint() if self.profile.puncture_mask >> j & 1 else joint for j in range(self.profile.nb)]
+            try:
+                return self.evaluate(phase_tables, phase_start, iterations)
+            finally:
+                self.channel = saved
+
+        def tables_of(k):
+            phase = max(p for p in range(4) if phase_start[p] <= k)
+            return phase_tables[phase]
+
+        steps, _ = self.run(tables_of, None, range(1, iterations + 1))
+        trace = Trace()
+        for step in steps:
+            trace.decision_error.append(step.decision_error)
+            trace.information.append(step.information)
+        return trace

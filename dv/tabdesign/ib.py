@@ -1,0 +1,141 @@
+"""Deterministic information bottleneck: KL-means clustering of p(x, y)."""
+
+import numpy as np
+
+TINY = 1e-300
+
+
+def mutual_information(joint):
+    joint = np.asarray(joint, dtype=float)
+    total = joint.sum()
+    if total <= 0:
+        return 0.0
+    joint = joint / total
+    px = joint.sum(axis=1, keepdims=True)
+    py = joint.sum(axis=0, keepdims=True)
+    mask = joint > 0
+    ratio = joint[mask] / (px @ py)[mask]
+    return float((joint[mask] * np.log2(ratio)).sum())
+
+
+def log_safe(values):
+    return np.log(np.maximum(values, TINY))
+
+
+def nearest(posteriors, centroids):
+    """Index of the centroid with the least KL divergence from each posterior (rows)."""
+    return np.argmax(posteriors @ log_safe(centroids).T, axis=1)
+
+
+class Clustering:
+    """Result of one IB run: a map of every input to a cluster and the cluster statistics."""
+
+    def __init__(self, assignment, joint_xt, centroids):
+        self.assignment = assignment
+        self.joint_xt = joint_xt
+        self.centroids = centroids
+        self.information = mutual_information(joint_xt)
+
+
+def _statistics(post, weight, assignment, clusters, fixed):
+    q = post.shape[0]
+    joint_xt = np.zeros((q, clusters))
+    for x in range(q):
+        joint_xt[x] = np.bincount(assignment, weights=post[x] * weight, minlength=clusters)
+    mass = joint_xt.sum(axis=0)
+    centroids = np.full((clusters, q), 1.0 / q)
+    used = mass > 0
+    centroids[used] = (joint_xt[:, used] / mass[used]).T
+    if fixed is not None:
+        centroids[: len(fixed)] = fixed
+    return joint_xt, centroids, mass
+
+
+def _lloyd(post, weight, assignment, clusters, fixed, max_iterations):
+    entropy_term = (post * log_safe(post)).sum(axis=0)
+    for _ in range(max_iterations):
+        joint_xt, centroids, mass = _statistics(post, weight, assignment, clusters, fixed)
+
+        # reseed empty free clusters at the worst-served inputs
+        first_free = 0 if fixed is None else len(fixed)
+        empty = [t for t in range(first_free, clusters) if mass[t] == 0]
+        if empty:
+            score = post.T @ log_safe(centroids).T
+            loss = weight * (entropy_term - score[np.arange(post.shape[1]), assignment])
+            for t, item in zip(empty, np.argsort(-loss)[: len(empty)]):
+                centroids[t] = post[:, item]
+                assignment[item] = t
+
+        score = post.T @ log_safe(centroids).T
+        updated = np.argmax(score, axis=1)
+        if np.array_equal(updated, assignment):
+            break
+        assignment = updated
+    joint_xt, centroids, _ = _statistics(post, weight, assignment, clusters, fixed)
+    return assignment, joint_xt, centroids
+
+
+def _seed(post, weight, clusters, fixed, rng):
+    n = post.shape[1]
+    entropy_term = (post * log_safe(post)).sum(axis=0)
+    centers = [] if fixed is None else [np.asarray(c, dtype=float) for c in fixed]
+    if not centers:
+        centers.append(post[:, rng.choice(n, p=weight / weight.sum())])
+    while len(centers) < clusters:
+        score = post.T @ log_safe(np.array(centers)).T
+        distance = np.maximum(entropy_term - score.max(axis=1), 0.0) * weight
+        if distance.sum() <= 0:
+            centers.append(post[:, rng.integers(n)])
+        else:
+            centers.append(post[:, rng.choice(n, p=distance / distance.sum())])
+    return np.argmax(post.T @ log_safe(np.array(centers)).T, axis=1)
+
+
+def cluster(joint, clusters, seed=0, restarts=3, init=None, fixed=None, max_iterations=100):
+    """Cluster the columns y of p(x, y) into a given number of outputs.
+
+    Inputs with zero mass get assignment -1. The first len(fixed) clusters keep
+    the given centroids. An initial assignment, where given, is refined first
+    so that cluster numbers carry over from an earlier design.
+    """
+    joint = np.asarray(joint, dtype=float)
+    total = joint.sum()
+    joint = joint / total
+    weight_all = joint.sum(axis=0)
+    live = weight_all > 0
+    post = joint[:, live] / weight_all[live]
+    weight = weight_all[live]
+    if fixed is not None:
+        fixed = np.asarray(fixed, dtype=float)
+    rng = np.random.default_rng(seed)
+
+    starts = []
+    if init is not None:
+        start = np.asarray(init)[live].copy()
+        bad = (start < 0) | (start >= clusters)
+        if bad.all():
+            start = _seed(post, weight, clusters, fixed, rng)
+        elif bad.any():
+            good = ~bad
+            _, centroids, mass = _statistics(post[:, good], weight[good], start[good], clusters, fixed)
+            centroids = centroids[mass > 0] if fixed is None else centroids
+            targets = np.flatnonzero(mass > 0) if fixed is None else np.arange(clusters)
+            start[bad] = targets[nearest(post[:, bad].T, centroids)]
+        starts.append(start)
+    while len(starts) < restarts + (init is not None):
+        starts.append(_seed(post, weight, clusters, fixed, rng))
+
+    best = None
+    for start in starts:
+        assignment, joint_xt, centroids = _lloyd(
+            post, weight, start.copy(), clusters, fixed, max_iterations
+        )
+        result = Clustering(assignment, joint_xt, centroids)
+        if best is None or result.information > best.information + 1e-12:
+            best = result
+
+    full = np.full(joint.shape[1], -1, dtype=np.int64)
+    full[live] = best.assignment
+    best.assignment = full
+    best.joint_xt = best.joint_xt * total
+    return best

@@ -1,0 +1,166 @@
+"""Latency, throughput, activity and table loads at the default profile."""
+
+import cocotb
+import numpy as np
+
+import kltb
+from kltb import check
+from klmodel import decoder, frontend
+
+LATENCY_LIMIT = 18500
+THROUGHPUT_TARGET = 150.0  # Mb/s of decoded information at 384 MHz
+ACTIVITY_MARGIN = 1.05
+EBN0_GRID = np.arange(0.0, 8.01, 0.25)
+
+
+def report(env, text):
+    env.log.info("%s (measured by make test)", text)
+    print(f"{text} (measured by make test)", flush=True)
+
+
+def operating_point(env, profile, phases, fe, frames=200):
+    """Lowest Eb/N0 of the grid where the model averages at most four iterations."""
+    rng = np.random.default_rng(env.seed)
+    graph = decoder.Graph(profile)
+    for ebn0 in EBN0_GRID:
+        codewords = [kltb.random_codeword(env, profile) for _ in range(frames)]
+        sigma = kltb.noise_sigma(ebn0, profile.k / profile.n)
+        symbols = np.array(codewords)
+        samples = kltb.symbol_samples(symbols, profile.m, sigma, rng)
+        channel = frontend.channel_indices(samples, fe, profile.m)
+        result = decoder.decode(profile, phases, channel, 20, graph)
+        mean = float(result.iterations.mean())
+        if mean <= 4.0:
+            return float(ebn0), mean
+    return None, None
+
+
+def record_cycles(env, ring, jobs):
+    """Cycle at which each job's completion record reached the memory."""
+    cycles = []
+    for job in jobs:
+        slots = [cycle for cycle, address, _ in env.write_log
+                 if address == ring.cpl_base + 16 * job.record_slot]
+        check(slots, f"{job.describe()}: no record write seen")
+        cycles.append(slots[-1])
+    return cycles
+
+
+async def counters(env):
+    names = ("CN_ACTIVE", "VN_ACTIVE", "SYN_ACTIVE", "TABLE_LOADS")
+    addresses = (kltb.CN_ACTIVE, kltb.VN_ACTIVE, kltb.SYN_ACTIVE, kltb.TABLE_LOADS)
+    return {name: await env.read(address) for name, address in zip(names, addresses)}
+
+
+def check_activity(env, values, iterations, edges, where):
+    limit = ACTIVITY_MARGIN * edges * iterations
+    for name in ("CN_ACTIVE", "VN_ACTIVE"):
+        report(env, f"{name} {where}: {values[name]} lane-cycles for {iterations} iterations, "
+                    f"limit {limit:.0f} ({values[name] / max(edges * iterations, 1):.3f} x edges x iterations)")
+    return [f"{name} {values[name]} above {limit:.0f} {where}" for name in ("CN_ACTIVE", "VN_ACTIVE")
+            if values[name] > limit or values[name] == 0]
+
+
+@cocotb.test()
+async def latency(dut):
+    env = await kltb.start(dut, "targets_latency")
+
+    async def body():
+        ring = env.ring(0)
+        await ring.program()
+        profile, _, _, data = kltb.image_for(env, designed=True)
+        await kltb.load_profile(env, ring, 0, data)
+        await ring.collect()
+        await env.write(kltb.COUNTER_CLEAR, 1)
+        samples = kltb.random_samples(env.rng, profile.n, profile.m)
+        job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20, label="latency")
+        check(job.expected.record.iterations == 20, "model: the input converged, pick another seed")
+        await ring.collect(poll=16)
+        done = record_cycles(env, ring, [job])[0]
+        address = ring.desc_base + 32 * job.index
+        fetches = [cycle for cycle, start, _, _ in env.reads_seen if start == address]
+        check(fetches, "no descriptor fetch seen")
+        cycles = done - fetches[0]
+        report(env, f"latency from descriptor fetch to completion at MAX_ITER 20: {cycles} cycles, "
+                    f"limit {LATENCY_LIMIT}")
+        values = await counters(env)
+        problems = check_activity(env, values, 20, profile.edges, "for one decode")
+        report(env, f"TABLE_LOADS for one decode of 20 iterations: {values['TABLE_LOADS']}")
+        await env.finish()
+        check(cycles <= LATENCY_LIMIT, f"latency {cycles} cycles above {LATENCY_LIMIT}")
+        check(not problems, "; ".join(problems))
+
+    await env.run(body(), 200000)
+
+
+@cocotb.test()
+async def throughput(dut):
+    env = await kltb.start(dut, "targets_throughput")
+
+    async def body():
+        profile, phases, fe, data = kltb.image_for(env, designed=True)
+        check(kltb.designed_image("default", env.msg_w) is not None,
+              "no designed tables for the default profile: the operating point cannot be set")
+        ebn0, mean = operating_point(env, profile, phases, fe)
+        check(ebn0 is not None, "the model never averages four iterations or fewer up to 8 dB")
+        report(env, f"operating point: {ebn0:.2f} dB Eb/N0, model mean {mean:.2f} iterations")
+
+        ring = env.ring(0, size=32, cpl_size=32)
+        await ring.program()
+        await kltb.load_profile(env, ring, 0, data)
+        await ring.collect()
+        await env.write(kltb.COUNTER_CLEAR, 1)
+        jobs_count = 12
+        jobs = []
+        for number in range(jobs_count):
+            codeword = kltb.random_codeword(env, profile)
+            samples = kltb.transmission_samples(env, profile, codeword, ebn0=ebn0)
+            jobs.append(await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20,
+                                               label=f"decode {number}", doorbell=False))
+        await ring.doorbell()
+        await ring.collect(poll=256)
+        done = sorted(record_cycles(env, ring, jobs))
+        values = await counters(env)
+        iterations = sum(job.record.iterations for job in jobs)
+        bits = (jobs_count - 1) * profile.k * profile.m
+        cycles = done[-1] - done[0]
+        rate = bits / (cycles / (kltb.CLOCK_MHZ * 1e6)) / 1e6
+        report(env, f"throughput on {jobs_count} back-to-back decodes at {ebn0:.2f} dB: {rate:.1f} Mb/s "
+                    f"({cycles} cycles for {jobs_count - 1} jobs, mean {iterations / jobs_count:.2f} "
+                    f"iterations), target {THROUGHPUT_TARGET}")
+        problems = check_activity(env, values, iterations, profile.edges, "for the run")
+        report(env, f"TABLE_LOADS per job in the run: {values['TABLE_LOADS'] / jobs_count:.2f}")
+        await env.finish()
+        check(rate >= THROUGHPUT_TARGET, f"throughput {rate:.1f} Mb/s below {THROUGHPUT_TARGET}")
+        check(not problems, "; ".join(problems))
+
+    await env.run(body(), 600000)
+
+
+@cocotb.test()
+async def steady_state_table_loads(dut):
+    env = await kltb.start(dut, "targets_table_loads")
+
+    async def body():
+        ring = env.ring(0)
+        await ring.program()
+        profile = kltb.fit_profile(kltb.default_profile(env.rng), env.lanes, env.edges)
+        profile, _, _, data = kltb.hard_image(env, profile)
+        await kltb.load_profile(env, ring, 0, data)
+        await ring.collect()
+        loads = []
+        for number in range(5):
+            codeword = kltb.random_codeword(env, profile)
+            job = await kltb.post_decode(env, ring, 0, profile,
+                                         kltb.transmission_samples(env, profile, codeword),
+                                         max_iter=20, label=f"clean decode {number}")
+            check(job.expected.record.iterations == 2, "model: clean decode must stop at 2")
+            await ring.collect()
+            loads.append(await env.read(kltb.TABLE_LOADS))
+        steady = loads[-1] - loads[1]
+        report(env, f"TABLE_LOADS after each of five decodes of one phase: {loads}")
+        report(env, f"TABLE_LOADS in steady state over three jobs: {steady}")
+        await env.finish()
+        check(steady == 0, f"{steady} table loads over three jobs that stay in phase 0")
+
+    await env.run(body(), 200000)
