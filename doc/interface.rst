@@ -713,7 +713,10 @@ messages y_0, y_1 and, for degree 3, y_2::
                out_0 = VN_B[a_1, y_2] out_1 = VN_B[a_0, y_2] out_2 = VN_B[a_0, y_1]
     decision  = VN_DEC[out_0, y_0]
 
-and out_k is the variable-to-check message on edge k.
+and out_k is the variable-to-check message on edge k. For m below 4 only the
+low m bits of a ``VN_DEC`` entry form the decision, in the syndrome and in
+the result. Shortened symbols are decoded like every other symbol, from
+their known-zero channel index, and their decisions count in the syndrome.
 
 After the variable-node pass of the last allowed iteration a final check
 computes the syndrome of its decisions without running the tables. The job
@@ -737,7 +740,9 @@ before it in stream order. The CRC register starts at 0 with no final
 inversion and no reflection, with the polynomials 0x1021 (CRC-16) and
 0x864CFB (CRC-24). ``CRC`` in the record is the received field, and
 ``CRC_OK`` says whether it equals the CRC computed over the decoded
-information.
+information. The CRC is checked, and the three fields filled, for every
+result that is written, so also for ``NOT_CONVERGED``, which stays the status
+whatever the CRC gives.
 
 Encoding
 ~~~~~~~~
