@@ -221,6 +221,20 @@ module kl_cnp #(
   reg [`KL_LABEL_W-1:0] read_label_reg;
   wire [4:0] label_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
 
+  // label reads through a 32-entry view, zero past the store
+  wire [`KL_LABEL_W-1:0] label_view[0:31];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 32; entry = entry + 1) begin : g_label_view
+      if (entry < 2 * `KL_DEG_MAX) begin : g_used
+        assign label_view[entry] = label_store[entry];
+      end else begin : g_pad
+        assign label_view[entry] = {`KL_LABEL_W{1'b0}};
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) read_valid_reg <= 1'b0;
     else read_valid_reg <= depart_active_reg;
@@ -232,7 +246,7 @@ module kl_cnp #(
       read_last_reg  <= depart_last;
       read_edge_reg  <= depart_edge_reg;
       read_group_reg <= depart_slot_reg;
-      read_label_reg <= label_store[label_read_index];
+      read_label_reg <= label_view[label_read_index];
     end
   end
 

@@ -127,10 +127,28 @@ module kl_cnp_lane #(
   wire [4:0] read_base = read_slot ? EDGE_SLOTS[4:0] : 5'd0;
   wire [4:0] read_index = read_base + {1'b0, read_edge};
 
+  // Reads go through a 32-entry view with zeros past the stores, so an index
+  // past the end reads the same in simulation and in every netlist.
+  wire [MSG_W-1:0] t_view[0:31];
+  wire [MSG_W-1:0] b_view[0:31];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 32; entry = entry + 1) begin : g_view
+      if (entry < STORE_DEPTH) begin : g_used
+        assign t_view[entry] = t_store[entry];
+        assign b_view[entry] = b_store[entry];
+      end else begin : g_pad
+        assign t_view[entry] = {MSG_W{1'b0}};
+        assign b_view[entry] = {MSG_W{1'b0}};
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (read_en) begin
-      read_t_reg <= t_store[read_index];
-      read_b_reg <= b_store[read_index];
+      read_t_reg <= t_view[read_index];
+      read_b_reg <= b_view[read_index];
     end
   end
 
