@@ -36,13 +36,15 @@ proc read_list {path} {
 
 # libraries: standard cells first, since the first sets the units
 set_thread_count $threads
-foreach lib [lsort [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*]] {
-  read_liberty $lib
+# The multi-bit flop libraries (*_FAKE) belong to flop clustering, which the
+# flow leaves off, so only the five slow-corner cell libraries are read.
+foreach group {AO INVBUF OA SEQ SIMPLE} {
+  read_liberty [lindex [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*] 0]
 }
 foreach macro $macros {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7*}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 
 read_rtl -top kl_top -ignore_assertions
 read_list $root/rtl/build_$build.f
@@ -56,3 +58,4 @@ report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_checks -path_count 50 -format end > $out/endpoints.txt
 report_checks > $out/worst_path.txt
+report_estimate -path_count 20 > $out/estimate.txt
