@@ -11,3 +11,4 @@ checkers/kl_vnp_chk.sv
 checkers/kl_dma_chk.sv
 checkers/kl_regs_jobq_chk.sv
 checkers/kl_encoder_chk.sv
+checkers/kl_cnp_lane_chk.sv

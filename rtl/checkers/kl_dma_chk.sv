@@ -10,6 +10,9 @@ module kl_dma_chk (
     input logic [            7:0] m_axi_awlen,
     input logic [            2:0] m_axi_awsize,
     input logic [            1:0] m_axi_awburst,
+    input logic                   m_axi_awlock,
+    input logic [            3:0] m_axi_awcache,
+    input logic [            2:0] m_axi_awprot,
     input logic                   m_axi_awvalid,
     input logic                   m_axi_awready,
     input logic [ `KL_AXI_DW-1:0] m_axi_wdata,
@@ -26,6 +29,9 @@ module kl_dma_chk (
     input logic [            7:0] m_axi_arlen,
     input logic [            2:0] m_axi_arsize,
     input logic [            1:0] m_axi_arburst,
+    input logic                   m_axi_arlock,
+    input logic [            3:0] m_axi_arcache,
+    input logic [            2:0] m_axi_arprot,
     input logic                   m_axi_arvalid,
     input logic                   m_axi_arready,
     input logic [`KL_AXI_IDW-1:0] m_axi_rid,
@@ -101,6 +107,13 @@ module kl_dma_chk (
       (m_axi_awlen <= 8'd15 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'd1 &&
        m_axi_awaddr[3:0] == 4'd0 &&
        {1'b0, m_axi_awaddr[11:0]} + {1'b0, m_axi_awlen, 4'd0} + 13'd16 <= 13'd4096));
+  // lock, cache and protection are tied to 0 on both address channels
+  a_ar_attributes :
+  assert property (@(posedge clk) !rst_n || !m_axi_arvalid ||
+      (!m_axi_arlock && m_axi_arcache == 4'd0 && m_axi_arprot == 3'd0));
+  a_aw_attributes :
+  assert property (@(posedge clk) !rst_n || !m_axi_awvalid ||
+      (!m_axi_awlock && m_axi_awcache == 4'd0 && m_axi_awprot == 3'd0));
   a_ar_id :
   assert property (@(posedge clk) !rst_n || !m_axi_arvalid || m_axi_arid < 4'd5);
   a_aw_id :

@@ -6,6 +6,7 @@
 ../../../rtl/kl_cnp.v
 ../../../rtl/checkers/kl_lane_tbl_chk.sv
 ../../../rtl/checkers/kl_cnp_chk.sv
+../../../rtl/checkers/kl_cnp_lane_chk.sv
 ../lane_tbl_banks/tb_image_source.sv
 tb_gf.sv
 tb.sv

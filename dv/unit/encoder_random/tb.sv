@@ -145,8 +145,9 @@ module tb;
 
   function automatic void install(int slot, kl_profile p, int punct);
     for (int i = 0; i < 64; i++) begin
-      row_table[slot][i] = (i < p.c) ? p.row_entry(i) : 24'(0);
-      col_table[slot][i] = (i < p.c) ? p.col_entry(i) : 28'(0);
+      // entries past the circulant count are junk, which the encoder must never use
+      row_table[slot][i] = (i < p.c) ? p.row_entry(i) : 24'($urandom);
+      col_table[slot][i] = (i < p.c) ? p.col_entry(i) : 28'($urandom);
     end
     prof_gf_m[3*slot+:3] = p.m;
     prof_z[8*slot+:8] = p.z;

@@ -217,11 +217,25 @@ module tb;
       crc_len = (crc_type == 1) ? 16 : 24;
       s = $urandom % k;
       if (crc_type != 0 && (k - s) * m <= crc_len) s = 0;
+
+      // the first jobs walk every bit offset of the CRC field with m = 3
+      if (job < 16) begin
+        m = 3;
+        k = (nb - mb) * z;
+        crc_type = 1 + (job % 2);
+        crc_len = (crc_type == 1) ? 16 : 24;
+        s = $urandom % (k / 2);
+        while (((crc_len - (k - s) * m) & 7) != job / 2) s = s + 1;
+      end
       l = k - s;
       total_bits = l * m;
       status_kind = $urandom % 8;
       corrupt = ($urandom % 3) == 0;
       inject_werr = ($urandom % 10) == 0;
+      if (job < 16) begin
+        status_kind = 2 + (job % 6);
+        inject_werr = 1'b0;
+      end
 
       // information bits with a valid CRC unless corrupted
       for (i = 0; i < (total_bits + 7) / 8; i = i + 1) expected_bytes[i] = $urandom;

@@ -1,0 +1,89 @@
+// Register enables of one check-node lane: a datapath register holds its value
+// in every cycle in which its enable is low.
+`include "kl_defs.vh"
+
+module kl_cnp_lane_chk #(
+    parameter integer MSG_W = 5
+) (
+    input wire                 clk,
+    input wire                 in_msg_en,
+    input wire [ `KL_CH_W-1:0] in_msg_reg,
+    input wire                 in_dec_en,
+    input wire [`KL_SYM_W-1:0] in_dec_reg,
+    input wire                 y_en,
+    input wire [    MSG_W-1:0] y_reg,
+    input wire                 t_en,
+    input wire [    MSG_W-1:0] t_reg,
+    input wire                 chain_en,
+    input wire [    MSG_W-1:0] backward_reg,
+    input wire                 forward_en,
+    input wire [    MSG_W-1:0] forward_reg,
+    input wire                 combine_en,
+    input wire [    MSG_W-1:0] combine_reg,
+    input wire                 out_en,
+    input wire [    MSG_W-1:0] out_reg,
+    input wire                 syn_en,
+    input wire [`KL_SYM_W-1:0] syn_reg
+);
+
+  a_in_msg_hold :
+  assert property (@(posedge clk) !in_msg_en |=> $stable(in_msg_reg))
+  else $error("kl_cnp_lane: input message changed without its enable");
+
+  a_in_dec_hold :
+  assert property (@(posedge clk) !in_dec_en |=> $stable(in_dec_reg))
+  else $error("kl_cnp_lane: input decision changed without its enable");
+
+  a_y_hold :
+  assert property (@(posedge clk) !y_en |=> $stable(y_reg))
+  else $error("kl_cnp_lane: y changed without its enable");
+
+  a_t_hold :
+  assert property (@(posedge clk) !t_en |=> $stable(t_reg))
+  else $error("kl_cnp_lane: t changed without its enable");
+
+  a_backward_hold :
+  assert property (@(posedge clk) !chain_en |=> $stable(backward_reg))
+  else $error("kl_cnp_lane: backward chain changed without its enable");
+
+  a_forward_hold :
+  assert property (@(posedge clk) !forward_en |=> $stable(forward_reg))
+  else $error("kl_cnp_lane: forward chain changed without its enable");
+
+  a_combine_hold :
+  assert property (@(posedge clk) !combine_en |=> $stable(combine_reg))
+  else $error("kl_cnp_lane: combine changed without its enable");
+
+  a_out_hold :
+  assert property (@(posedge clk) !out_en |=> $stable(out_reg))
+  else $error("kl_cnp_lane: output changed without its enable");
+
+  a_syn_hold :
+  assert property (@(posedge clk) !syn_en |=> $stable(syn_reg))
+  else $error("kl_cnp_lane: syndrome changed without its enable");
+
+endmodule
+
+bind kl_cnp_lane kl_cnp_lane_chk #(
+    .MSG_W(MSG_W)
+) u_kl_cnp_lane_chk (
+    .clk         (clk),
+    .in_msg_en   (in_msg_en),
+    .in_msg_reg  (in_msg_reg),
+    .in_dec_en   (in_dec_en),
+    .in_dec_reg  (in_dec_reg),
+    .y_en        (y_en),
+    .y_reg       (y_reg),
+    .t_en        (t_en),
+    .t_reg       (t_reg),
+    .chain_en    (chain_en),
+    .backward_reg(backward_reg),
+    .forward_en  (forward_en),
+    .forward_reg (forward_reg),
+    .combine_en  (combine_en),
+    .combine_reg (combine_reg),
+    .out_en      (out_en),
+    .out_reg     (out_reg),
+    .syn_en      (syn_en),
+    .syn_reg     (syn_reg)
+);
