@@ -12,7 +12,9 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from table import ROOT, TABLE, WAIVERS, read_table, read_waivers, unit_of, unit_stems
+from prove import prove
+from table import (EQUIVALENT, ROOT, TABLE, WAIVERS, read_equivalent, read_table,
+                   read_waivers, unit_of, unit_stems)
 
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
@@ -105,7 +107,8 @@ def simulate(folder, test, seed, timeout):
 
 
 def run_row(row, test, args):
-    """Outcome of one mutant: killed, survived, no build, line gone, timed out, no test."""
+    """Outcome of one mutant: killed, survived, equivalent, no build, line gone, timed out,
+    no test."""
     start = time.monotonic()
     gone = line_gone(row)
     if gone:
@@ -121,6 +124,9 @@ def run_row(row, test, args):
     if problem:
         return "timed out", problem, seconds
     where = (folder / "sim" / "sim.log").relative_to(ROOT)
+    if passed and row["id"] in args.equivalent:
+        proved, note = prove(row, folder, args.timeout)
+        return ("equivalent" if proved else "survived"), note, time.monotonic() - start
     return ("survived" if passed else "killed"), f"see {where}", seconds
 
 
@@ -154,6 +160,9 @@ def main():
     rows, errors = read_table(args.table)
     waivers, waiver_errors = read_waivers(args.waivers, {row["id"] for row in rows})
     errors += waiver_errors
+    equivalent, equivalent_errors = read_equivalent(EQUIVALENT, {row["id"] for row in rows})
+    errors += equivalent_errors
+    args.equivalent = equivalent
     tests, list_errors = run_tests.parse_list(args.list)
     errors += list_errors
     tests = {test.name: test for test in tests}
@@ -193,7 +202,7 @@ def main():
             if outcome == "survived" and row["id"] in waivers:
                 outcome, note = "waived", waivers[row["id"]]
             counts[outcome] = counts.get(outcome, 0) + 1
-            fails = row["status"] == "ci" and outcome not in ("killed", "waived")
+            fails = row["status"] == "ci" and outcome not in ("killed", "equivalent", "waived")
             failing += fails
             where = f"{row['file']}:{row['line']}"
             print(f"{outcome.upper():9} {row['id']:4} {row['status']:5} {where:32} "

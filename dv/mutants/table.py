@@ -5,6 +5,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "status"]
 KINDS = ("control", "data")
@@ -96,3 +97,22 @@ def read_waivers(path, ids):
     if len(waivers) > MAX_WAIVERS:
         errors.append(f"{path.name}: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     return waivers, errors
+
+
+def read_equivalent(path, ids):
+    """Survivors to be proved equivalent: the mutant id, a tab, and why."""
+    rows = {}
+    errors = []
+    if not path.exists():
+        return rows, errors
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        name, _, reason = text.partition("\t")
+        if not reason.strip():
+            errors.append(f"{path.name}:{number}: {name} has no reason")
+        elif name not in ids:
+            errors.append(f"{path.name}:{number}: no mutant {name} in the table")
+        else:
+            rows[name] = reason.strip()
+    return rows, errors
