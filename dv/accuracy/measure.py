@@ -22,6 +22,11 @@ TARGET_GAP = {"default": 0.4, "gf16": 0.8}
 ITERATIONS = 20
 DEFAULT_MSG_W = 5
 
+# Sum-product inputs: the 4-bit samples every decoder sees (the reference the
+# targets use), and the unquantized samples, reported for information.
+REFERENCES = ("quantized", "unquantized")
+TARGET_REFERENCE = "quantized"
+
 
 class TableRun:
     def __init__(self, profile_name, msg_w):
@@ -38,13 +43,17 @@ class TableRun:
 
 
 class SumProductRun:
-    def __init__(self, profile):
+    def __init__(self, profile, reference):
         self.profile = profile
+        self.reference = reference
         self.decoder = SumProduct(profile)
 
     def frames(self, information, codewords, sigma, rng):
-        _, received = channel.symbol_samples(codewords, self.profile.m, sigma, rng)
-        posterior = channel.symbol_posterior(received, self.profile.m, sigma)
+        samples, received = channel.symbol_samples(codewords, self.profile.m, sigma, rng)
+        if self.reference == "quantized":
+            posterior = channel.quantized_posterior(samples, self.profile.m, sigma)
+        else:
+            posterior = channel.symbol_posterior(received, self.profile.m, sigma)
         decisions, iterations = self.decoder.decode(posterior, ITERATIONS)
         errors = (decisions[:, : self.profile.k] != information).any(axis=1)
         return errors, iterations
@@ -116,11 +125,11 @@ def four_iterations(run, profile, start, args):
     return None
 
 
-def table_rows(name, msg_w, sp_points, table_points):
+def table_rows(name, msg_w, curves):
     lines = [f"{name} (MSG_W = {msg_w})", "-" * (len(name) + 12), ""]
     lines += [".. list-table::", "   :header-rows: 1", ""]
     lines += ["   * - decoder", "     - Eb/N0 (dB)", "     - frames", "     - frame errors", "     - FER", "     - mean iterations"]
-    for label, points in (("sum-product", sp_points), ("tables", table_points)):
+    for label, points in curves:
         for p in points:
             lines += [
                 f"   * - {label}",
@@ -138,8 +147,9 @@ def _task(job):
     table_run = TableRun(name, msg_w)
     profile = table_run.profile
     sp_start, table_start = STARTS.get(name, (1.0, 1.0))
-    if kind == "sum-product":
-        return curve(SumProductRun(profile), profile, sp_start, args.step, args, f"{name} sum-product")
+    if kind in REFERENCES:
+        run = SumProductRun(profile, kind)
+        return curve(run, profile, sp_start, args.step, args, f"{name} sum-product {kind}")
     if kind == "tables":
         start = table_start + TABLE_OFFSET.get((name, msg_w), 0.0)
         return curve(table_run, profile, start, args.step, args, f"{name} tables MSG_W={msg_w}")
@@ -171,7 +181,7 @@ def main(argv=None):
     jobs = []
     for name in args.profiles:
         if not args.tables_only:
-            jobs.append(("sum-product", name, args.msg_w[0], args))
+            jobs += [(reference, name, args.msg_w[0], args) for reference in REFERENCES]
         jobs += [("tables", name, msg_w, args) for msg_w in args.msg_w]
         if name == "default":
             jobs.append(("iterations", name, DEFAULT_MSG_W if DEFAULT_MSG_W in args.msg_w else args.msg_w[0], args))
@@ -183,17 +193,22 @@ def main(argv=None):
     summary = []
     failed = False
     for name in args.profiles:
-        sp_points = found.get(("sum-product", name, args.msg_w[0]), [])
-        sp_at = crossing(sp_points)
+        references = {r: found.get((r, name, args.msg_w[0]), []) for r in REFERENCES}
+        reference_at = {r: crossing(points) for r, points in references.items()}
         for msg_w in args.msg_w:
             table_points = found[("tables", name, msg_w)]
             table_at = crossing(table_points)
-            gap = None if sp_at is None or table_at is None else table_at - sp_at
+            gaps = {
+                r: None if at is None or table_at is None else table_at - at
+                for r, at in reference_at.items()
+            }
+            gap = gaps[TARGET_REFERENCE]
             target = TARGET_GAP.get(name) if msg_w == DEFAULT_MSG_W else None
             met = gap is not None and target is not None and gap <= target
-            failed |= target is not None and not met and not args.tables_only
-            summary.append((name, msg_w, sp_at, table_at, gap, target, met))
-            lines += table_rows(name, msg_w, sp_points, table_points) + [""]
+            failed |= target is not None and not met
+            summary.append((name, msg_w, reference_at, table_at, gaps, target, met))
+            curves = [(f"sum-product {r}", references[r]) for r in REFERENCES]
+            lines += table_rows(name, msg_w, curves + [("tables", table_points)]) + [""]
         if name == "default":
             msg_w = DEFAULT_MSG_W if DEFAULT_MSG_W in args.msg_w else args.msg_w[0]
             point = [v for (kind, n, _), v in found.items() if kind == "iterations" and n == name][0]
@@ -211,26 +226,31 @@ def main(argv=None):
     lines += [
         "   * - profile",
         "     - MSG_W",
-        "     - sum-product at FER 1e-2 (dB)",
-        "     - tables at FER 1e-2 (dB)",
-        "     - gap (dB)",
+        "     - sum-product, 4-bit samples (dB)",
+        "     - sum-product, unquantized (dB)",
+        "     - tables (dB)",
+        "     - gap to 4-bit reference (dB)",
+        "     - gap to unquantized (dB)",
         "     - target (dB)",
         "     - met",
     ]
-    for name, msg_w, sp_at, table_at, gap, target, met in summary:
+    for name, msg_w, reference_at, table_at, gaps, target, met in summary:
         lines += [
             f"   * - {name}",
             f"     - {msg_w}",
-            f"     - {fmt(sp_at)}",
+            f"     - {fmt(reference_at['quantized'])}",
+            f"     - {fmt(reference_at['unquantized'])}",
             f"     - {fmt(table_at)}",
-            f"     - {fmt(gap)}",
+            f"     - {fmt(gaps['quantized'])}",
+            f"     - {fmt(gaps['unquantized'])}",
             f"     - {fmt(target)}",
             f"     - {'n/a' if target is None else ('yes' if met else 'no')}",
         ]
     lines += [
         "",
-        f"{ITERATIONS} iterations, at least {args.errors} frame errors per point (or {args.max_frames} frames),"
-        f" seed {args.seed}, run time {time.time() - began:.0f} s.",
+        f"Eb/N0 at FER 1e-2, {ITERATIONS} iterations, at least {args.errors} frame errors per point"
+        f" (or {args.max_frames} frames), seed {args.seed}, run time {time.time() - began:.0f} s."
+        f" The targets are measured against the sum-product decoder on the 4-bit samples.",
         "",
     ]
     args.out.parent.mkdir(parents=True, exist_ok=True)

@@ -1,7 +1,10 @@
 """Regenerate the profile images in dv/tests/cases: python3 -m tabdesign.build_cases (from dv/)."""
 
 import argparse
+import multiprocessing
+import os
 import sys
+from dataclasses import dataclass
 from pathlib import Path
 
 from klmodel import image
@@ -11,12 +14,31 @@ from .design import Designer
 
 CASES_DIR = Path(__file__).resolve().parent.parent / "tests" / "cases"
 
-# profile, design Eb/N0 in dB per MSG_W, phase starts
+
+@dataclass(frozen=True)
+class Case:
+    name: str
+    msg_w: int
+    ebn0_db: float
+    phase_start: tuple
+    seed: int = 1
+
+
+# The design Eb/N0, phase starts and seed of default at MSG_W = 5 and the
+# design Eb/N0 of gf16 at MSG_W = 5 were chosen with python3 -m tabdesign.scan.
+# The other points are set by hand.
 CASES = (
-    ("default", {5: 3.0, 6: 3.0}, (1, 4, 8, 12)),
-    ("gf16", {4: 12.0, 5: 5.5, 6: 5.5}, (1, 3, 6, 10)),
-    ("drops", {4: 6.0, 5: 6.0, 6: 6.0}, (1, 3, 6, 10)),
-    ("z16", {4: 4.0, 5: 4.0, 6: 4.0}, (1, 2, 4, 8)),
+    Case("default", 5, 3.0, (1, 4, 8, 12)),
+    Case("default", 6, 3.0, (1, 4, 8, 12)),
+    Case("gf16", 4, 12.0, (1, 3, 6, 10)),
+    Case("gf16", 5, 6.0, (1, 3, 6, 10)),
+    Case("gf16", 6, 5.5, (1, 3, 6, 10)),
+    Case("drops", 4, 6.0, (1, 3, 6, 10)),
+    Case("drops", 5, 6.0, (1, 3, 6, 10)),
+    Case("drops", 6, 6.0, (1, 3, 6, 10)),
+    Case("z16", 4, 4.0, (1, 2, 4, 8)),
+    Case("z16", 5, 4.0, (1, 2, 4, 8)),
+    Case("z16", 6, 4.0, (1, 2, 4, 8)),
 )
 
 # builds each image is checked against: (lanes, edges)
@@ -24,14 +46,20 @@ BUILDS = {"default": (16, 6144), "l8": (8, 2048), "l32": (32, 12288), "m6": (16,
 BUILD_MSG_W = {"default": 5, "l8": 4, "l32": 6, "m6": 6, "m4": 4}
 
 
-def design_image(name, msg_w, ebn0_db, phase_start):
+def design_tables(name, msg_w, ebn0_db, phase_start, seed=1):
+    """Profile, phase tables and frontend tables of one design point."""
     profile, _ = codes.PROFILES[name]()
     profile.phase_start = tuple(phase_start)
-    designer = Designer(profile, msg_w, ebn0_db)
+    designer = Designer(profile, msg_w, ebn0_db, seed=seed)
     phase_tables = designer.design(phase_start)
     tables = [image.PhaseTables(**t) for t in phase_tables]
     frontend = image.FrontendTables(**designer.frontend.tables)
-    data = image.write_profile_image(profile, tables, frontend, msg_w)
+    return profile, tables, frontend
+
+
+def design_image(case):
+    profile, tables, frontend = design_tables(case.name, case.msg_w, case.ebn0_db, case.phase_start, case.seed)
+    data = image.write_profile_image(profile, tables, frontend, case.msg_w)
     return profile, data
 
 
@@ -65,19 +93,21 @@ def write_readme(rows):
         "     - MSG_W",
         "     - design Eb/N0 (dB)",
         "     - phase starts",
+        "     - seed",
         "     - builds that accept it",
     ]
-    for name, profile, msg_w, ebn0_db, phase_start, accepted in rows:
+    for case, profile, accepted in rows:
         code = (
             f"GF({1 << profile.m}), Z = {profile.z}, {profile.mb} x {profile.nb}, "
             f"{profile.count} circulants"
         )
         lines += [
-            f"   * - ``{file_name(name, msg_w)}``",
+            f"   * - ``{file_name(case.name, case.msg_w)}``",
             f"     - {code}",
-            f"     - {msg_w}",
-            f"     - {ebn0_db}",
-            f"     - {', '.join(str(s) for s in phase_start)}",
+            f"     - {case.msg_w}",
+            f"     - {case.ebn0_db}",
+            f"     - {', '.join(str(s) for s in case.phase_start)}",
+            f"     - {case.seed}",
             f"     - {', '.join(accepted) if accepted else 'none (model only)'}",
         ]
     lines += [
@@ -95,21 +125,22 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", nargs="*", help="profile names to rebuild")
     parser.add_argument("--out", type=Path, default=CASES_DIR)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args(argv)
     args.out.mkdir(parents=True, exist_ok=True)
     rows = []
-    for name, design_points, phase_start in CASES:
-        if args.only and name not in args.only:
-            continue
-        for msg_w, ebn0_db in design_points.items():
-            profile, data = design_image(name, msg_w, ebn0_db, phase_start)
-            errors = image.image_errors(data, lanes=16, edges=12288)
-            if errors:
-                print(f"{file_name(name, msg_w)}: header breaks {errors}", file=sys.stderr)
-                return 1
-            (args.out / file_name(name, msg_w)).write_bytes(data)
-            print(f"{file_name(name, msg_w)}: {len(data)} bytes", flush=True)
-            rows.append((name, profile, msg_w, ebn0_db, phase_start, builds_accepting(profile, data, msg_w)))
+    cases = [case for case in CASES if not args.only or case.name in args.only]
+    with multiprocessing.Pool(max(1, min(args.jobs, len(cases)))) as pool:
+        designed = pool.map(design_image, cases, chunksize=1)
+    for case, (profile, data) in zip(cases, designed):
+        name = file_name(case.name, case.msg_w)
+        errors = image.image_errors(data, lanes=16, edges=12288)
+        if errors:
+            print(f"{name}: header breaks {errors}", file=sys.stderr)
+            return 1
+        (args.out / name).write_bytes(data)
+        print(f"{name}: {len(data)} bytes", flush=True)
+        rows.append((case, profile, builds_accepting(profile, data, case.msg_w)))
     if not args.only and args.out == CASES_DIR:
         write_readme(rows)
     return 0

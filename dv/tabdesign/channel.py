@@ -50,6 +50,20 @@ def sample_likelihood(sigma):
     return np.array(rows)
 
 
+def quantized_posterior(samples, m, sigma):
+    """Exact p(c | sample codes) from the quantizer cells, shape (..., 2^m)."""
+    q = 1 << m
+    bits = (np.arange(q)[:, None] >> np.arange(m)) & 1
+    log_likelihood = np.log(np.maximum(sample_likelihood(sigma), 1e-300))
+    samples = np.asarray(samples)
+    metric = np.zeros(samples.shape[:-1] + (q,))
+    for b in range(m):
+        metric += np.moveaxis(log_likelihood[:, samples[..., b]][bits[:, b]], 0, -1)
+    metric -= metric.max(axis=-1, keepdims=True)
+    posterior = np.exp(metric)
+    return posterior / posterior.sum(axis=-1, keepdims=True)
+
+
 def symbol_posterior(received, m, sigma):
     """Exact p(c | r) of unquantized samples (..., m), shape (..., 2^m)."""
     q = 1 << m

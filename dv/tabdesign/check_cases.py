@@ -50,13 +50,12 @@ def check(name, msg_w, ebn0_db, seed):
 
 def main():
     failures = 0
-    for number, (name, design_points, _) in enumerate(CASES):
-        for msg_w, ebn0_db in design_points.items():
-            problems = check(name, msg_w, ebn0_db, seed=number * 10 + msg_w)
-            status = "ok" if not problems else "FAIL " + "; ".join(problems)
-            print(f"{file_name(name, msg_w)}: {status}", flush=True)
-            failures += bool(problems)
-    print(f"{sum(len(c[1]) for c in CASES) - failures} passed, {failures} failed")
+    for number, case in enumerate(CASES):
+        problems = check(case.name, case.msg_w, case.ebn0_db, seed=number * 10 + case.msg_w)
+        status = "ok" if not problems else "FAIL " + "; ".join(problems)
+        print(f"{file_name(case.name, case.msg_w)}: {status}", flush=True)
+        failures += bool(problems)
+    print(f"{len(CASES) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
 

@@ -37,7 +37,7 @@ def _normalize(rows):
 
 
 class Designer:
-    def __init__(self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=3):
+    def __init__(self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10):
         self.profile = profile
         self.messages = 1 << msg_w
         self.field = gf.field(profile.m)
@@ -45,6 +45,7 @@ class Designer:
         self.horizon = horizon
         self.seed = seed
         self.passes = passes
+        self.restarts = restarts
         rate = profile.k / profile.n
         self.sigma = channel_module.noise_sigma(ebn0_db, rate)
         self.frontend = channel_module.design_frontend(profile.m, self.sigma)
@@ -148,7 +149,7 @@ class Designer:
             np.concatenate(joints, axis=1),
             self.messages,
             seed=self.seed,
-            restarts=4 if fresh else 0,
+            restarts=self.restarts if fresh else 0,
             init=init,
             fixed=fixed,
         )

@@ -4,6 +4,9 @@ import numpy as np
 
 TINY = 1e-300
 
+# sequential IB passes after every Lloyd run, 0 for KL-means alone
+SEQUENTIAL_PASSES = 20
+
 
 def mutual_information(joint):
     joint = np.asarray(joint, dtype=float)
@@ -75,6 +78,47 @@ def _lloyd(post, weight, assignment, clusters, fixed, max_iterations):
     return assignment, joint_xt, centroids
 
 
+def _cluster_score(rows):
+    """sum_x J(x, t) log p(x | t) per cluster t, the part of I(X; T) that moves."""
+    total = rows.sum(axis=-1, keepdims=True)
+    return (rows * (log_safe(rows) - log_safe(total))).sum(axis=-1)
+
+
+def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
+    """Sequential IB: move single inputs to the cluster that gains the most information.
+
+    Starts from a Lloyd result and only ever raises I(X; T). Inputs in fixed
+    clusters stay there and no input joins one, because a fixed centroid is
+    not the mean of its members.
+    """
+    n = post.shape[1]
+    first_free = 0 if fixed is None else len(fixed)
+    items = (post * weight).T
+    joint = np.zeros((clusters, post.shape[0]))
+    np.add.at(joint, assignment, items)
+    count = np.bincount(assignment, minlength=clusters)
+    free = joint[first_free:]
+    for _ in range(max_passes):
+        moved = 0
+        for y in rng.permutation(n):
+            t = assignment[y]
+            if t < first_free or count[t] == 1:
+                continue
+            item = items[y]
+            joint[t] = np.maximum(joint[t] - item, 0.0)
+            gain = _cluster_score(free + item) - _cluster_score(free)
+            best = first_free + int(np.argmax(gain))
+            joint[best] += item
+            if best != t:
+                assignment[y] = best
+                count[t] -= 1
+                count[best] += 1
+                moved += 1
+        if moved == 0:
+            break
+    return assignment
+
+
 def _seed(post, weight, clusters, fixed, rng):
     n = post.shape[1]
     entropy_term = (post * log_safe(post)).sum(axis=0)
@@ -91,7 +135,7 @@ def _seed(post, weight, clusters, fixed, rng):
     return np.argmax(post.T @ log_safe(np.array(centers)).T, axis=1)
 
 
-def cluster(joint, clusters, seed=0, restarts=3, init=None, fixed=None, max_iterations=100):
+def cluster(joint, clusters, seed=0, restarts=3, init=None, fixed=None, max_iterations=100, sequential_passes=SEQUENTIAL_PASSES):
     """Cluster the columns y of p(x, y) into a given number of outputs.
 
     Inputs with zero mass get assignment -1. The first len(fixed) clusters keep
@@ -130,6 +174,9 @@ def cluster(joint, clusters, seed=0, restarts=3, init=None, fixed=None, max_iter
         assignment, joint_xt, centroids = _lloyd(
             post, weight, start.copy(), clusters, fixed, max_iterations
         )
+        if sequential_passes:
+            assignment = _sequential(post, weight, assignment, clusters, fixed, rng, sequential_passes)
+            joint_xt, centroids, _ = _statistics(post, weight, assignment, clusters, fixed)
         result = Clustering(assignment, joint_xt, centroids)
         if best is None or result.information > best.information + 1e-12:
             best = result
