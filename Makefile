@@ -50,7 +50,7 @@ clean:
 # model accuracy against sum-product decoding, outside CI (about 15 minutes)
 accuracy:
 	mkdir -p build/accuracy
-	cd dv && ../$(PYTHON) -m accuracy.measure --out ../build/accuracy/accuracy.rst
+	cd dv && OMP_NUM_THREADS=1 ../$(PYTHON) -m accuracy.measure --jobs $(JOBS) --out ../build/accuracy/accuracy.rst
 
 # planted faults, each run against its test on a copy of the RTL
 mutants:
