@@ -15,3 +15,7 @@ SYNTH_THREADS ?= $(shell nproc)
 
 # tool versions, for tools/README.rst
 TOOL_VERSIONS := gatesyn --version; laypnr -version; poppy --version; eqcheck --version
+
+# layout of the reduced build, its checks and equivalence
+PNR := $(TOOLS_DIR)/pnr
+PNR_CORES ?= $(shell nproc)
