@@ -16,7 +16,7 @@ SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all test lint elab synth versions clean accuracy mutants $(LINT_VERILATOR) $(LINT_SLANG)
+.PHONY: all test lint elab synth pnr versions clean accuracy mutants $(LINT_VERILATOR) $(LINT_SLANG)
 
 all: test lint elab
 
@@ -41,11 +41,15 @@ elab:
 synth:
 	$(SYNTH) --build default --out build/synth --threads $(SYNTH_THREADS)
 
+# layout of the reduced build and equivalence of the routed netlist, outside CI
+pnr:
+	$(PNR) --out build/layout --cores $(PNR_CORES)
+
 versions:
 	@$(TOOL_VERSIONS)
 
 clean:
-	rm -rf build/tests build/elab build/synth
+	rm -rf build/tests build/elab build/synth build/layout
 
 # model accuracy against sum-product decoding, outside CI (about 15 minutes)
 accuracy:

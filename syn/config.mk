@@ -35,3 +35,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Repairs keep 20 ps of hold slack and a tenth of the slew and load limits in
+# hand. The last repair sees wires estimated from the global route, and
+# nothing repairs after detailed routing.
+export HOLD_SLACK_MARGIN = 20
+export SLEW_MARGIN = 10
+export CAP_MARGIN = 10
+
+# figures for the release check, written after the final extraction
+export POST_FINAL_REPORT_TCL = $(KL_ROOT)/syn/layout_report.tcl
