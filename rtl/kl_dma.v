@@ -216,7 +216,9 @@ module kl_dma #(
     else if (!ar_issue && r_burst_end) rd_out_reg <= rd_out_reg - 1'b1;
   end
 
-  assign m_axi_arvalid = arvalid_reg;
+  // AXI wants every VALID and READY low in each cycle of reset, the first
+  // one included, so they are gated with rst_n ahead of their flops.
+  assign m_axi_arvalid = rst_n && arvalid_reg;
   assign m_axi_arid    = arid_reg;
   assign m_axi_araddr  = araddr_reg;
   assign m_axi_arlen   = arlen_reg;
@@ -236,7 +238,7 @@ module kl_dma #(
   wire               r_buf_take;
 
   // RREADY comes from the buffer fill alone, so it does not wait on a client
-  assign m_axi_rready = run_reg && !r_buf_count[1];
+  assign m_axi_rready = rst_n && run_reg && !r_buf_count[1];
 
   kl_fifo #(
       .WIDTH(R_BUF_W),
@@ -388,7 +390,7 @@ module kl_dma #(
     else if (!aw_issue && b_fire) wr_out_reg <= wr_out_reg - 1'b1;
   end
 
-  assign m_axi_awvalid = awvalid_reg;
+  assign m_axi_awvalid = rst_n && awvalid_reg;
   assign m_axi_awid    = awid_reg;
   assign m_axi_awaddr  = awaddr_reg;
   assign m_axi_awlen   = awlen_reg;
@@ -461,7 +463,7 @@ module kl_dma #(
     end
   end
 
-  assign m_axi_wvalid = wvalid_reg;
+  assign m_axi_wvalid = rst_n && wvalid_reg;
   assign m_axi_wdata  = wdata_reg;
   assign m_axi_wstrb  = wstrb_reg;
   assign m_axi_wlast  = wlast_reg;
@@ -501,7 +503,7 @@ module kl_dma #(
     end
   end
 
-  assign m_axi_bready  = bready_reg;
+  assign m_axi_bready  = rst_n && bready_reg;
   assign s_wdone_valid = wdone_valid_reg;
   assign s_wdone_err   = wdone_err_reg;
 

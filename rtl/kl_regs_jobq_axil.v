@@ -108,9 +108,9 @@ module kl_regs_jobq_axil (
   assign reg_read_addr  = ar_addr_reg;
 
   assign s_axil_bresp   = RESP_OKAY;
-  assign s_axil_bvalid  = bvalid_reg;
+  assign s_axil_bvalid  = rst_n && bvalid_reg;
   assign s_axil_rresp   = RESP_OKAY;
-  assign s_axil_rvalid  = rvalid_reg;
+  assign s_axil_rvalid  = rst_n && rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
 
 endmodule
