@@ -16,7 +16,7 @@ SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all test lint elab synth pnr versions clean accuracy mutants $(LINT_VERILATOR) $(LINT_SLANG)
+.PHONY: all test lint elab synth pnr versions clean accuracy mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG)
 
 all: test lint elab
 
@@ -55,6 +55,14 @@ clean:
 accuracy:
 	mkdir -p build/accuracy
 	cd dv && OMP_NUM_THREADS=1 ../$(PYTHON) -m accuracy.measure --jobs $(JOBS) --out ../build/accuracy/accuracy.rst
+
+# proofs at small sizes
+formal:
+	$(PYTHON) formal/run_proofs.py --jobs $(JOBS)
+
+# line and branch coverage of the test list, 90% of each in every RTL file
+coverage:
+	$(PYTHON) dv/linecov/run_coverage.py --seed $(SEED) --jobs $(JOBS)
 
 # planted faults, each run against its test on a copy of the RTL
 mutants:

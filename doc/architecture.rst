@@ -151,3 +151,136 @@ column order, with ``vn_in_ch`` carrying the symbol's channel index on every
 edge, outputs ``vn_out_*`` in edge order and one ``vn_dec_*`` per column
 group. A lane holds at most two nodes, so ``kl_iter_ctl`` inserts d - d'
 bubbles where the degree drops from d to d'.
+
+Units as built
+--------------
+
+``kl_regs_jobq``
+~~~~~~~~~~~~~~~~
+
+The register port (``kl_regs_jobq_axil``) takes one read and one write at a
+time, with AW and W in either order, and is ready in the first cycle after
+reset. Each ring has its own register block and fetch rule
+(``kl_regs_jobq_ring``). Descriptors are fetched as one two-beat read. A
+fetched job takes one of four entries (``kl_regs_jobq_entry``), and the entry
+number is its tag. The field checks and the circular buffer length T run in
+``kl_regs_jobq_check``, one base column a cycle, so a job reaches dispatch
+about 24 cycles after its descriptor arrives. A LOAD_PROFILE whose slot
+already has a pending load or a held job is dropped after the fetch without
+advancing the consumer index, and its ring fetches again once the slot is
+free. One completion record write is in flight at a time, and a round-robin
+arbiter (``kl_rr_arb``) picks the ring whose oldest job has completed.
+
+``kl_dma``
+~~~~~~~~~~
+
+Each read client queues up to four requests. ``kl_dma_split`` cuts a request
+into bursts of at most 16 beats that stop at 4 KB boundaries, and round-robin
+arbiters issue one AR and one AW at most every second cycle, with eight
+bursts of each kind outstanding at most. R beats are routed by ID. Issued
+write bursts wait in a FIFO that streams each client's W beats in AW order,
+and per-client counters turn B responses into one ``wdone`` per request.
+
+``kl_profile_tbl``
+~~~~~~~~~~~~~~~~~~
+
+The header rules are checked as the header beats arrive. The list rules run
+in three passes of one entry a cycle (``kl_profile_tbl_check``) while the
+table words stream into the stores, and the lists with their precomputed
+flags sit in flops (``kl_profile_tbl_lists``). The phase table store is
+``kl_ram_1p`` and maps to eight 256 x 256 SRAM macros at the default build,
+and the frontend store to twenty 128 x 64 macros. A broadcast
+(``kl_profile_tbl_bcast``) has priority on a store, and load words wait in a
+two-entry FIFO behind it. A broadcast word leaves two cycles after its read.
+
+``kl_frontend``
+~~~~~~~~~~~~~~~
+
+A fill first copies the frontend image into the working tables when the
+slot or generation changed (150 cycles), then initialises the half 16
+symbols a cycle with the erasure index or the HARQ bytes, then reads the
+samples. ``kl_frontend_chan`` unpacks four symbols a cycle and runs T1, T2
+and T3 in three stages of one lookup each. ``kl_frontend_rmatch`` finds the
+start symbol by walking the base columns and then generates four codeword
+positions a cycle. ``kl_frontend_combine`` splits a group over as many
+cycles as its fullest bank needs, reads, combines and writes each symbol, and
+forwards a symbol that recurs within three cycles from the pipeline. The
+working tables keep two two-port copies of each table
+(``kl_frontend_table``), and the channel memory (``kl_frontend_chmem``) has
+``LANES`` one-read-one-write banks per half. A job with HARQ_OUT is handed to
+the decoder only after its HARQ write has been acknowledged, which also
+keeps the HARQ read-after-write order. A fill of 2,048 symbols at m = 2 takes
+524 cycles of sample processing and 682 cycles in all.
+
+``kl_encoder``
+~~~~~~~~~~~~~~
+
+``kl_encoder_unpack`` writes the information symbols into banked buffers.
+``kl_encoder_synd`` accumulates the partial syndromes one circulant and
+``LANES`` checks a cycle through the wrap-and-rotate access, and
+``kl_encoder_solve`` solves the cyclic staircase ``LANES`` lifts at a time.
+``kl_encoder_walk`` walks the rate-matched positions and
+``kl_encoder_pack`` packs the transmission into beats.
+
+Decoder core
+~~~~~~~~~~~~
+
+``kl_iter_ctl_steps`` copies the row and column lists of a profile from list
+port A into local tables once per profile change, then issues one step a
+cycle with the degree-drop bubbles. ``kl_iter_ctl`` sequences the passes,
+counts the syndrome weight and runs the table-bank policy.
+``kl_msgmem_perm`` is a four-stage pipeline from step to lane bus: address,
+RAM read, rotate, lane register. Its write-back records sit in a ring of
+eight nodes of sixteen edges, addressed by node and edge number, and each
+lane bus has its own group parity.
+
+``kl_lane_tbl`` holds seven ``kl_flop_table`` instances per lane pair. All
+pairs load the same broadcast, and synthesis merges the identical copies into
+one set of stored bits feeding every lane's read trees (about 60,000 table
+flops at the default build in place of eight copies). ``kl_cnp`` has one
+shared control and ``LANES`` datapaths (``kl_cnp_lane``). A check-node output
+leaves seven cycles after the row's last arriving edge, and the syndrome
+flag two cycles after it. ``kl_vnp`` has the same structure
+(``kl_vnp_lane``), with the first output two cycles after a node's last edge
+and the decision one cycle later.
+
+``kl_output``
+~~~~~~~~~~~~~
+
+The output stage reads one aligned decision word a cycle, packs the symbols
+m bits each into a 256-bit accumulator and pushes 128-bit beats into a FIFO
+toward the DMA. A second FIFO feeds a byte-serial CRC. Zero bits are placed
+in front of the stream so that the payload ends on a byte boundary, which
+leaves an init-0 CRC unchanged, and the received CRC field then fills whole
+bytes. Reads stop while either FIFO lacks room for two beats.
+
+Budgets as measured
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - target or plan
+     - measured by
+   * - latency, descriptor fetch to completion, 20 iterations
+     - 14,843 cycles
+     - at most 18,500
+     - ``make test`` (``top_targets``)
+   * - throughput, back-to-back decodes, default profile
+     - 392 Mb/s at 3.50 iterations a job
+     - at least 150 Mb/s
+     - ``make test`` (``top_targets``)
+   * - check-node lane activity
+     - 1.031 x edges x iterations
+     - at most 1.05
+     - ``make test`` (``top_targets``)
+   * - table loads in steady state
+     - 0 a job
+     - 0
+     - ``make test`` (``top_targets``)
+   * - cells at the default build
+     - 1,336,974
+     - about 1.3 M
+     - ``make synth``

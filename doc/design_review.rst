@@ -1,0 +1,133 @@
+Kladno-LDPC design review
+=========================
+
+The architecture plan was reviewed twice before design, by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. The table keeps each fault, the fix that
+is now in the design, and the test or run that covers it. Where no test
+covers a fault yet, the last column says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A LOAD_PROFILE and a later DECODE on the same slot deadlock when the
+       decode waits inside the pipeline for the load, and the load waits for
+       every user of the slot.
+     - high
+     - Loads are ordered by acceptance with a load-pending flag. A load waits
+       only for earlier jobs on its slot, and later jobs on the slot are held
+       at dispatch, outside the pipeline.
+     - Top-level ``top_profile_order`` (a load between decodes of one slot, held jobs across two rings, an invalid slot, a refused image) and the unit test ``regs_jobq_flow``.
+   * - R2
+     - A slot is reloaded between two jobs and the frontend or a lane bank
+       reuses the old tables, or copies a slot that is being rewritten.
+     - high
+     - Every table copy is tagged with slot and generation and dropped when
+       its slot becomes busy. No copy starts from an invalid or busy slot.
+     - ``top_profile_order`` reloads a slot with other tables between two decodes. ``lane_tbl_banks`` and ``frontend_fill`` drop tags on a busy slot and reload after a new generation. The profile store and lane table checkers assert that no copy starts from a busy slot.
+   * - R3
+     - Two symbols of one frontend group land in one bank at a shortening gap
+       or a buffer wrap, and a write is lost. A symbol recurs inside the
+       combine latency.
+     - high
+     - The frontend splits a group over as many cycles as its fullest bank
+       needs and forwards values still in the pipeline.
+     - ``frontend_fill`` and ``top_rate_match`` (S and P mod 16 of 13, 14 and 15, K0 near the end, E much larger than T). The frontend checker asserts one write per bank and cycle and combining in transmission order.
+   * - R4
+     - A completion write error on one ring with later jobs of that ring in
+       flight either loses records or stalls every ring.
+     - medium
+     - The producer index advances only over written records. The ring
+       halts, later records of that ring are dropped and counted, and other
+       rings go on.
+     - ``top_errors`` (completion write error with jobs of two rings in flight) and ``regs_jobq_flow`` (drop count and first cookie).
+   * - R5
+     - A reset of the block alone in the middle of a write burst leaves the
+       interconnect waiting for W beats.
+     - medium
+     - The interconnect and memory must be reset with the block, or the
+       block must first reach IDLE through HALT.
+     - ``top_errors`` (HALT, IDLE, then a reset of the block alone; clearing HALT resumes), ``top_registers`` (reset in mid-traffic with the memory reset too, an access in the first cycle after reset) and ``dma_axi`` (HALT drains every burst).
+   * - R6
+     - A row group of high degree followed by one of lower degree makes a
+       two-group check-node lane hold three groups.
+     - high
+     - The controller inserts d - d' bubbles where the degree drops, and the
+       table designer orders rows and columns by non-decreasing degree.
+     - ``top_degree_drop`` (rows of degree 12 then 4, columns of degree 3 then 2) and ``iter_ctl_sequence`` (exact bubble counts). The lane checkers assert that a lane never holds more than two nodes.
+   * - R7
+     - The lane tables need combinational read ports, which no SRAM macro
+       has, and they are most of the block's area.
+     - high
+     - A flop-table wrapper exempt from macro mapping, with the bank select
+       at the stored bits. Full-size synthesis, layout at a reduced build.
+     - ``make synth`` at full size: 1,336,974 cells, the lane tables stay flops, the stores map to SRAM macros. ``make pnr`` lays out the reduced build (8 lanes, 2,048 edges, 4-bit messages) with every net routed, no router violation and positive setup and hold slack at both corners, and eqcheck proves the routed netlist equal to the RTL.
+   * - R8
+     - Counting both lane kinds together, or counting the detection pass and
+       the final check, breaks the 5% activity limit.
+     - high
+     - Activity is counted per lane kind from the datapath enables, with the
+       syndrome accumulators apart, and checked at the default profile.
+     - ``top_targets`` reads the activity counters at the default profile: 1.031 (check node) and 1.009 (variable node) times edges times iterations.
+   * - R9
+     - Loading phases that are never used exposes a table load at every job
+       boundary.
+     - medium
+     - A bank is loaded only for a phase needed next. Back-to-back jobs of
+       one profile need no load in steady state.
+     - ``top_targets`` (no table load in steady state), ``top_phase_switch`` (a switch on the last iteration while the next job's first phase loads) and ``iter_ctl_sequence``.
+   * - R10
+     - Two table lookups in series in one pipeline stage do not fit the
+       2.6 ns clock.
+     - medium
+     - At most one lookup per stage outside the one-cycle chain loops.
+     - ``make synth``: every lane path meets 2.60 ns at the slow corner, the chain loops with more than 900 ps to spare.
+   * - R11
+     - At 6-bit messages a phase image is 402 words, so the table store and
+       the load time grow.
+     - low
+     - Store size and load time scale with the message width in test builds.
+     - The 6-bit unit builds (``cnp_random_l16_m6``, ``lane_tbl_banks_l16_m6``, ``vnp_random_l16_m6``, ``profile_tbl_load_l32``) pass. The README gives the store size per message width.
+   * - S1
+     - A decode accepted before a pending load of its slot reaches a phase
+       switch and cannot load its next phase while the load waits for it.
+     - high
+     - A load that is pending but has not started blocks nothing. Table
+       copies are refused only while the slot is being rewritten.
+     - ``iter_ctl_sequence`` runs the case: a job loads its next phase while a load of its slot is pending.
+   * - S2
+     - Two back-to-back HARQ transmissions of one codeword: the second job
+       reads the HARQ buffer before the first job's writes have landed.
+     - high
+     - A job's HARQ read waits for the write responses of every earlier HARQ
+       write. The specification states this order.
+     - ``frontend_fill`` and ``top_rate_match`` run three back-to-back HARQ transmissions of one codeword. The frontend checker asserts the read-after-write order.
+   * - S3
+     - Two loads queued for one slot with decodes between them cannot be
+       ordered by a single load-pending flag.
+     - high
+     - A LOAD_PROFILE is not accepted while its slot has a load pending or a
+       held job.
+     - ``regs_jobq_flow`` (a ring waits at a blocked load while another ring goes on) and ``top_profile_order`` (held jobs across two rings).
+   * - S4
+     - HALT reports IDLE while a running decode will still issue its result
+       write, so a reset after IDLE can cut a burst.
+     - high
+     - HALT also stops new AR and AW requests in the DMA. IDLE means that no
+       burst is outstanding and none can start.
+     - ``dma_axi`` (no AR or AW while HALT is set, IDLE after the last response) and ``top_errors`` (HALT until IDLE, then a reset alone).
+   * - S5
+     - Legal rate matching puts three or four symbols of one group in one
+       bank (a tiny circular buffer), which a split into two cycles cannot
+       serve.
+     - high
+     - A group is split over as many cycles as its fullest bank needs, up to
+       four, in transmission order.
+     - ``frontend_fill`` and ``top_rate_match`` run S = 1007, P = 1023, K0 = 16 (three symbols of a group in bank 0) and T = 1.

@@ -1,0 +1,376 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL over the test list, measured with Verilator."""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+BUILD = ROOT / "build" / "coverage"
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import PYTHON_DIRS, parse_list, unit_dir  # noqa: E402
+
+TARGET = 90.0
+
+# Every assertion stays on. Variables without an initial value start at zero
+# unless --random-init is given, because several testbenches compare
+# uninitialized storage of their own with the design's and need both to agree.
+COMMON_FLAGS = [
+    "--timing", "--assert", "--coverage-line", "--coverage-user", "--timescale", "1ns/1ps",
+    "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    # the flop tables give very large functions, which compile for many minutes when optimized
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+]
+
+# top-level builds are shared by every cocotb test that uses them
+COCOTB_BUILD = """
+import sys
+from cocotb_tools.runner import get_runner
+get_runner("verilator").build(sources=[], hdl_toplevel="kl_top", build_args=sys.argv[2:],
+                              build_dir=sys.argv[1], timescale=("1ns", "1ps"), always=True)
+"""
+
+COCOTB_TEST = """
+import sys
+from cocotb_tools.runner import get_runner
+module, build, out, plusargs = sys.argv[1], sys.argv[2], sys.argv[3], sys.argv[4:]
+get_runner("verilator").test(test_module=module, hdl_toplevel="kl_top", hdl_toplevel_lang="verilog",
+                             build_dir=build, test_dir=out, plusargs=plusargs,
+                             results_xml=out + "/results.xml")
+"""
+
+
+def read_pairs(path, what):
+    """Lines of 'key  reason', with comments; every key needs a reason."""
+    pairs = {}
+    errors = []
+    if not path.exists():
+        return pairs, errors
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
+            continue
+        parts = text.split(None, 1)
+        if len(parts) < 2:
+            errors.append(f"{path.name}:{number}: {what} '{parts[0]}' has no reason")
+            continue
+        pairs[parts[0]] = parts[1]
+    return pairs, errors
+
+
+def excluded_lines(name, spec):
+    """Line numbers an exclusion names: a range, a whole function or every line with a text."""
+    source = (ROOT / name).read_text().splitlines()
+    if spec[0].isdigit():
+        first, _, last = spec.partition("-")
+        return set(range(int(first), int(last or first) + 1))
+    if spec.startswith("function "):
+        function = spec.split()[1]
+        numbers = set()
+        inside = False
+        for number, text in enumerate(source, 1):
+            if re.search(rf"\bfunction\b.*\b{function}\b", text):
+                inside = True
+            if inside:
+                numbers.add(number)
+                if re.search(r"\bendfunction\b", text):
+                    break
+        return numbers
+    text = spec.strip('"')
+    return {number for number, line in enumerate(source, 1) if text in line}
+
+
+def read_exclusions(path):
+    """Excluded lines per file, from 'rtl/FILE:WHAT  reason' where WHAT is FIRST[-LAST],
+    'function NAME' or a quoted text. An exclusion that matches no line is an error."""
+    excluded = defaultdict(set)
+    errors = []
+    if not path.exists():
+        return excluded, errors
+    pattern = re.compile(r'^(rtl/[\w/]+\.v):(\d+(?:-\d+)?|function \w+|"[^"]+")\s+(\S.*)$')
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
+            continue
+        match = pattern.match(text)
+        if not match:
+            errors.append(f"{path.name}:{number}: expected 'rtl/FILE:WHAT  reason'")
+            continue
+        if not (ROOT / match[1]).is_file():
+            errors.append(f"{path.name}:{number}: no file {match[1]}")
+            continue
+        lines = excluded_lines(match[1], match[2])
+        if not lines:
+            errors.append(f"{path.name}:{number}: {match[2]} matches nothing in {match[1]}")
+        excluded[match[1]] |= lines
+    return excluded, errors
+
+
+def run_logged(command, cwd, log_path, timeout, env=None):
+    with open(log_path, "w") as log:
+        log.write(" ".join(str(c) for c in command) + "\n")
+        log.flush()
+        process = subprocess.Popen([str(c) for c in command], cwd=cwd, env=env, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def first_error(log_path):
+    """The most telling line of a failed build or run."""
+    lines = log_path.read_text(errors="replace").splitlines() if log_path.exists() else []
+    for pattern in ("%Fatal", "Assertion failed", "%Error", "Error", "FAIL"):
+        hits = [l for l in lines if pattern in l and "Verilog $stop" not in l]
+        if hits:
+            return hits[0].strip()[:160]
+    return (lines[-1:] or ["no output"])[0].strip()[:160]
+
+
+def run_test(test, seed, timeout, random_init, top_builds):
+    """Build and run one test; returns (passed, reason, seconds, coverage file)."""
+    out = BUILD / test.name
+    shutil.rmtree(out, ignore_errors=True)
+    out.mkdir(parents=True)
+    start = time.monotonic()
+    coverage = out / "coverage.dat"
+    plusargs = [w for w in test.words if w.startswith("+")]
+    params = [w for w in test.words if not w.startswith("+")]
+    runtime = [f"+verilator+seed+{seed}", f"+verilator+rand+reset+{2 if random_init else 0}",
+               f"+verilator+coverage+file+{coverage}"]
+
+    if test.kind == "sv":
+        files = unit_dir(test.target) / "files.f"
+        if not files.is_file():
+            return False, f"no {files.relative_to(ROOT)}", 0.0, None
+        build = ["verilator", "--binary", *COMMON_FLAGS, "--top-module", "tb", "-F", files,
+                 *params, "--Mdir", out / "obj", "-o", "sim", "-j", "2"]
+        status = run_logged(build, out, out / "build.log", timeout)
+        if status != 0:
+            return False, "build: " + first_error(out / "build.log"), time.monotonic() - start, None
+        run = [out / "obj" / "sim", f"+seed={seed}", *runtime, *plusargs]
+        status = run_logged(run, out, out / "sim.log", timeout)
+        seconds = time.monotonic() - start
+        log = (out / "sim.log").read_text(errors="replace")
+        if status is None:
+            return False, f"timed out after {timeout} s", seconds, None
+        if status != 0 or not any(l.strip() == "TEST PASSED" for l in log.splitlines()):
+            return False, f"run: exit {status}, " + first_error(out / "sim.log"), seconds, None
+        (out / "passed").touch()
+        return True, "", seconds, coverage
+
+    built = top_builds[test.build].result()
+    if built is not True:
+        return False, built, time.monotonic() - start, None
+    env = dict(os.environ)
+    for word in params:
+        name, _, value = word.partition("=")
+        env[name] = value
+    paths = [str(ROOT / d) for d in PYTHON_DIRS]
+    env["PYTHONPATH"] = os.pathsep.join(paths + [env.get("PYTHONPATH", "")])
+    env["COCOTB_RANDOM_SEED"] = str(seed)
+    command = [sys.executable, "-c", COCOTB_TEST, test.target, top_dir(test.build), out, *runtime]
+    status = run_logged(command, out, out / "sim.log", timeout, env)
+    seconds = time.monotonic() - start
+    results = out / "results.xml"
+    if status is None:
+        return False, f"timed out after {timeout} s", seconds, None
+    text = results.read_text(errors="replace") if results.exists() else ""
+    if status != 0 or "<testcase" not in text or "<failure" in text or "<error" in text:
+        return False, f"exit {status}, " + first_error(out / "sim.log"), seconds, None
+    (out / "passed").touch()
+    return True, "", seconds, coverage
+
+
+def top_dir(build):
+    return BUILD / f"kl_top_{build}"
+
+
+def build_top(build, timeout):
+    """Build kl_top once for every cocotb test of a build; True or the reason it failed."""
+    folder = top_dir(build)
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    lists = ["-F", ROOT / "rtl" / "models.f", "-F", ROOT / "rtl" / f"build_{build}.f",
+             "-F", ROOT / "rtl" / "checkers.f"]
+    if not (ROOT / "rtl" / f"build_{build}.f").is_file():
+        return f"no rtl/build_{build}.f"
+    command = [sys.executable, "-c", COCOTB_BUILD, folder, *COMMON_FLAGS, *lists]
+    status = run_logged(command, folder, folder / "build.log", timeout)
+    return True if status == 0 else "build: " + first_error(folder / "build.log")
+
+
+def rtl_files():
+    """Synthesizable sources, as listed for the build."""
+    names = []
+    for text in (ROOT / "rtl" / "files.f").read_text().splitlines():
+        text = text.split("//", 1)[0].strip()
+        if text and not text.startswith(("+", "-")):
+            names.append(f"rtl/{text}")
+    return names
+
+
+def read_points(path):
+    """Line and branch hits per RTL file from a merged coverage file.
+
+    A point counts as hit when any instance of any build hit it. A line is
+    every source line a line or branch point spans, and a branch is one arm
+    of an if or case, told apart by its column.
+    """
+    lines = defaultdict(lambda: defaultdict(int))
+    branches = defaultdict(lambda: defaultdict(int))
+    users = defaultdict(int)
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for text in path.read_text(errors="replace").splitlines():
+        match = pattern.match(text)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match[1].split("\x01")[1:])
+        hits = int(match[2])
+        name = os.path.relpath(os.path.normpath(fields.get("f", "")), ROOT)
+        kind = fields.get("t", "")
+        line = int(fields.get("l", "0"))
+        if kind == "user":
+            users[(name, line, fields.get("o", ""))] += hits
+            continue
+        if kind not in ("line", "branch"):
+            continue
+        for span in fields.get("S", str(line)).split(","):
+            first, _, last = span.partition("-")
+            for number in range(int(first), int(last or first) + 1):
+                lines[name][number] += hits
+        if kind == "branch":
+            branches[name][(line, int(fields.get("n", "0")), fields.get("o", ""))] += hits
+    return lines, branches, users
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(merged, exclusions, out):
+    lines, branches, users = read_points(merged)
+    rows = []
+    below = []
+    sums = [0, 0, 0, 0]
+    for name in rtl_files():
+        skip = exclusions.get(name, set())
+        file_lines = {n: h for n, h in lines.get(name, {}).items() if n not in skip}
+        file_branches = {k: h for k, h in branches.get(name, {}).items() if k[0] not in skip}
+        counts = [sum(h > 0 for h in file_lines.values()), len(file_lines),
+                  sum(h > 0 for h in file_branches.values()), len(file_branches)]
+        sums = [a + b for a, b in zip(sums, counts)]
+        line_pct = percent(counts[0], counts[1])
+        branch_pct = percent(counts[2], counts[3])
+        measured = name in lines
+        procedural = re.search(r"\b(always|initial|function|task)\b", (ROOT / name).read_text())
+        if not measured and not procedural:
+            note = "no procedural code"
+        elif not measured:
+            note = "not measured"
+        elif line_pct < TARGET or branch_pct < TARGET:
+            note = "below target"
+        else:
+            note = ""
+        if note in ("not measured", "below target"):
+            below.append(name)
+        rows.append((name, f"{counts[0]}/{counts[1]}", line_pct, f"{counts[2]}/{counts[3]}",
+                     branch_pct, note))
+
+    width = max(len(r[0]) for r in rows)
+    text = [f"{'file'.ljust(width)}  {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}"]
+    for name, line_count, line_pct, branch_count, branch_pct, note in rows:
+        text.append(f"{name.ljust(width)}  {line_count:>11} {line_pct:6.1f}  {branch_count:>11} "
+                    f"{branch_pct:6.1f}  {note}".rstrip())
+    text.append(f"{'total'.ljust(width)}  {sums[0]}/{sums[1]:<5} {percent(sums[0], sums[1]):6.1f}"
+                f"  {sums[2]}/{sums[3]:<5} {percent(sums[2], sums[3]):6.1f}")
+    text.append(f"target {TARGET:.0f}% of lines and branches in every file")
+    if users:
+        missed = sorted(f"{n}:{l} {o}" for (n, l, o), h in users.items() if h == 0)
+        text.append(f"cover points {len(users) - len(missed)}/{len(users)} hit")
+        text += [f"  not hit: {m}" for m in missed]
+    out.write_text("\n".join(text) + "\n")
+    print("\n".join(text))
+    return below
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="*", help="tests to run (default: all)")
+    parser.add_argument("--list", default=str(ROOT / "dv" / "tests.txt"))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per build or run")
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--random-init", action="store_true",
+                        help="start every variable without an initial value at random")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report from the coverage files of an earlier run")
+    args = parser.parse_args()
+
+    tests, errors = parse_list(Path(args.list))
+    waived, waiver_errors = read_pairs(HERE / "waivers.txt", "waived test")
+    exclusions, exclusion_errors = read_exclusions(HERE / "exclusions.txt")
+    errors += waiver_errors + exclusion_errors
+    errors += [f"waivers.txt names no test '{n}'" for n in waived if n not in
+               {t.name for t in tests}]
+    if args.names:
+        wanted = set(args.names)
+        errors += [f"no test named '{n}'" for n in sorted(wanted - {t.name for t in tests})]
+        tests = [t for t in tests if t.name in wanted]
+    others = [t.name for t in tests if t.kind not in ("sv", "cocotb")]
+    tests = [t for t in tests if t.kind in ("sv", "cocotb")]
+    if others:
+        print(f"not run, no RTL in them: {' '.join(others)}")
+    for error in errors:
+        print(f"ERROR {error}")
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    failed = []
+    files = []
+    if args.report_only:
+        files = [BUILD / t.name / "coverage.dat" for t in tests
+                 if (BUILD / t.name / "passed").is_file()]
+    else:
+        width = max((len(t.name) for t in tests), default=4)
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            builds = sorted({t.build for t in tests if t.kind == "cocotb"})
+            top_builds = {b: pool.submit(build_top, b, args.timeout) for b in builds}
+            jobs = [(t, pool.submit(run_test, t, args.seed, args.timeout, args.random_init,
+                                    top_builds)) for t in tests]
+            for test, job in jobs:
+                passed, reason, seconds, coverage = job.result()
+                if passed:
+                    state, note = "PASS ", ""
+                    files.append(coverage)
+                elif test.name in waived:
+                    state, note = "WAIVE", waived[test.name]
+                else:
+                    state, note = "FAIL ", reason
+                    failed.append(test.name)
+                print(f"{state} {test.name.ljust(width)} {seconds:7.1f} s  {note}".rstrip(),
+                      flush=True)
+
+    if not files:
+        print("ERROR no coverage data")
+        return 1
+    merged = BUILD / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True)
+    below = report(merged, exclusions, BUILD / "report.txt")
+    print(f"{len(files)} tests measured, {len(failed)} failed, {len(below)} files below target")
+    return 1 if failed or below or errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

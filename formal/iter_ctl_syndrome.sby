@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 60
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -I rtl -I rtl/common rtl/common/kl_popcount.v rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl.v kl_iter_ctl_fv.sv --top kl_iter_ctl_fv
+prep -top kl_iter_ctl_fv
+flatten
+# out-of-range selects give x bits; leave them free rather than fixed
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+formal/kl_iter_ctl_fv.sv

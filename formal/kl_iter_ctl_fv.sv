@@ -1,0 +1,421 @@
+// Formal harness for kl_iter_ctl: success only with a zero syndrome
+`include "kl_defs.vh"
+
+module kl_iter_ctl_fv #(
+    parameter integer LANES   = 8,
+    parameter integer EDGES   = 2048,
+    parameter integer MSG_W   = 4,
+    parameter integer EDGE_AW = $clog2(EDGES / LANES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    fe_job_valid,
+    input logic [   `KL_TAG_W-1:0] fe_job_tag,
+    input logic [  `KL_RING_W-1:0] fe_job_ring,
+    input logic [  `KL_SLOT_W-1:0] fe_job_slot,
+    input logic [  `KL_ITER_W-1:0] fe_job_max_iter,
+    input logic [   `KL_LEN_W-1:0] fe_job_s,
+    input logic [  `KL_ADDR_W-1:0] fe_job_dst,
+    input logic                    fe_job_half,
+    input logic [`KL_STATUS_W-1:0] fe_job_status,
+    input logic [   `KL_RINGS-1:0] abort_ring,
+
+    input logic [             `KL_SLOTS-1:0] prof_valid,
+    input logic [             `KL_SLOTS-1:0] prof_busy,
+    input logic [   `KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
+    input logic [  `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
+    input logic [     `KL_SLOTS*`KL_Z_W-1:0] prof_z,
+    input logic [    `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    input logic [    `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
+    input logic [  `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc,
+    input logic [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
+    input logic [       `KL_ROW_ENTRY_W-1:0] list_a_row_entry,
+    input logic [       `KL_COL_ENTRY_W-1:0] list_a_col_entry,
+
+    input logic                     tbl_load_ready,
+    input logic                     tbl_load_done,
+    input logic [              1:0] tbl_tag_valid,
+    input logic [ 2*`KL_SLOT_W-1:0] tbl_tag_slot,
+    input logic [  2*`KL_GEN_W-1:0] tbl_tag_gen,
+    input logic [2*`KL_PHASE_W-1:0] tbl_tag_phase,
+    input logic [              1:0] tbl_loading,
+
+    input logic             step_ready,
+    input logic             mm_idle,
+    input logic             cn_syn_valid,
+    input logic [LANES-1:0] cn_syn_nonzero,
+    input logic             out_job_ready,
+    input logic             dec_release_valid
+);
+
+  localparam integer LANE_W = $clog2(LANES);
+  localparam integer SYN_W = 10;
+  localparam integer COUNT_W = 12;
+  localparam integer FE_FIELDS_W = `KL_TAG_W + `KL_RING_W + `KL_SLOT_W + `KL_ITER_W + `KL_LEN_W +
+      `KL_ADDR_W + 1 + `KL_STATUS_W;
+  localparam [1:0] STEP_VN = 2'd1;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_BUILD = 3'd1;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_ABORT = 3'd5;
+  localparam [2:0] ST_OUT = 3'd6;
+  localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
+  localparam [`KL_STATUS_W-1:0] STATUS_NOT_CONVERGED = `KL_ST_NOT_CONVERGED;
+  localparam [`KL_STATUS_W-1:0] STATUS_ABORTED = `KL_ST_ABORTED;
+
+  // unit under proof
+  logic                    fe_job_ready;
+  logic                    ch_release_valid;
+  logic                    ch_release_half;
+  logic [  `KL_SLOT_W-1:0] list_a_slot;
+  logic [  `KL_CIRC_W-1:0] list_a_index;
+  logic                    tbl_sel_bank;
+  logic                    tbl_load_valid;
+  logic                    tbl_load_bank;
+  logic [  `KL_SLOT_W-1:0] tbl_load_slot;
+  logic [   `KL_GEN_W-1:0] tbl_load_gen;
+  logic [ `KL_PHASE_W-1:0] tbl_load_phase;
+  logic                    tbl_load_cancel;
+  logic                    step_valid;
+  logic [             1:0] step_kind;
+  logic                    step_first_pass;
+  logic                    step_syn;
+  logic                    step_half;
+  logic [     EDGE_AW-1:0] step_base;
+  logic [   `KL_COL_W-1:0] step_col;
+  logic [ `KL_SHIFT_W-1:0] step_shift;
+  logic [ `KL_LABEL_W-1:0] step_label;
+  logic [     `KL_Z_W-1:0] step_z;
+  logic [     `KL_Z_W-1:0] step_z0;
+  logic                    step_node_start;
+  logic                    step_node_end;
+  logic [   `KL_DEG_W-1:0] step_edge;
+  logic [   `KL_DEG_W-1:0] step_degree;
+  logic [  `KL_GF_M_W-1:0] gf_m;
+  logic                    out_job_valid;
+  logic [   `KL_TAG_W-1:0] out_job_tag;
+  logic [  `KL_RING_W-1:0] out_job_ring;
+  logic [  `KL_SLOT_W-1:0] out_job_slot;
+  logic [`KL_STATUS_W-1:0] out_job_status;
+  logic [  `KL_ITER_W-1:0] out_job_iterations;
+  logic [`KL_WEIGHT_W-1:0] out_job_weight;
+  logic [   `KL_LEN_W-1:0] out_job_s;
+  logic [  `KL_ADDR_W-1:0] out_job_dst;
+  logic                    busy;
+
+  kl_iter_ctl #(
+      .LANES  (LANES),
+      .EDGES  (EDGES),
+      .MSG_W  (MSG_W),
+      .EDGE_AW(EDGE_AW)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_job_valid      (fe_job_valid),
+      .fe_job_ready      (fe_job_ready),
+      .fe_job_tag        (fe_job_tag),
+      .fe_job_ring       (fe_job_ring),
+      .fe_job_slot       (fe_job_slot),
+      .fe_job_max_iter   (fe_job_max_iter),
+      .fe_job_s          (fe_job_s),
+      .fe_job_dst        (fe_job_dst),
+      .fe_job_half       (fe_job_half),
+      .fe_job_status     (fe_job_status),
+      .ch_release_valid  (ch_release_valid),
+      .ch_release_half   (ch_release_half),
+      .abort_ring        (abort_ring),
+      .prof_valid        (prof_valid),
+      .prof_busy         (prof_busy),
+      .prof_gen          (prof_gen),
+      .prof_gf_m         (prof_gf_m),
+      .prof_z            (prof_z),
+      .prof_mb           (prof_mb),
+      .prof_nb           (prof_nb),
+      .prof_ncirc        (prof_ncirc),
+      .prof_phase_start  (prof_phase_start),
+      .list_a_slot       (list_a_slot),
+      .list_a_index      (list_a_index),
+      .list_a_row_entry  (list_a_row_entry),
+      .list_a_col_entry  (list_a_col_entry),
+      .tbl_sel_bank      (tbl_sel_bank),
+      .tbl_load_valid    (tbl_load_valid),
+      .tbl_load_ready    (tbl_load_ready),
+      .tbl_load_bank     (tbl_load_bank),
+      .tbl_load_slot     (tbl_load_slot),
+      .tbl_load_gen      (tbl_load_gen),
+      .tbl_load_phase    (tbl_load_phase),
+      .tbl_load_cancel   (tbl_load_cancel),
+      .tbl_load_done     (tbl_load_done),
+      .tbl_tag_valid     (tbl_tag_valid),
+      .tbl_tag_slot      (tbl_tag_slot),
+      .tbl_tag_gen       (tbl_tag_gen),
+      .tbl_tag_phase     (tbl_tag_phase),
+      .tbl_loading       (tbl_loading),
+      .step_valid        (step_valid),
+      .step_ready        (step_ready),
+      .step_kind         (step_kind),
+      .step_first_pass   (step_first_pass),
+      .step_syn          (step_syn),
+      .step_half         (step_half),
+      .step_base         (step_base),
+      .step_col          (step_col),
+      .step_shift        (step_shift),
+      .step_label        (step_label),
+      .step_z            (step_z),
+      .step_z0           (step_z0),
+      .step_node_start   (step_node_start),
+      .step_node_end     (step_node_end),
+      .step_edge         (step_edge),
+      .step_degree       (step_degree),
+      .mm_idle           (mm_idle),
+      .gf_m              (gf_m),
+      .cn_syn_valid      (cn_syn_valid),
+      .cn_syn_nonzero    (cn_syn_nonzero),
+      .out_job_valid     (out_job_valid),
+      .out_job_ready     (out_job_ready),
+      .out_job_tag       (out_job_tag),
+      .out_job_ring      (out_job_ring),
+      .out_job_slot      (out_job_slot),
+      .out_job_status    (out_job_status),
+      .out_job_iterations(out_job_iterations),
+      .out_job_weight    (out_job_weight),
+      .out_job_s         (out_job_s),
+      .out_job_dst       (out_job_dst),
+      .dec_release_valid (dec_release_valid),
+      .busy              (busy)
+  );
+
+  // reset in the first cycle
+  logic init_reg = 1'b1;
+  always_ff @(posedge clk) init_reg <= 1'b0;
+  wire live = !init_reg && rst_n;
+
+  a_reset_first :
+  assume property (@(posedge clk) !init_reg || !rst_n);
+
+  // frontend job handshake
+  logic fe_wait_reg;
+  logic [FE_FIELDS_W-1:0] fe_fields_reg;
+  wire [FE_FIELDS_W-1:0] fe_fields = {
+    fe_job_tag,
+    fe_job_ring,
+    fe_job_slot,
+    fe_job_max_iter,
+    fe_job_s,
+    fe_job_dst,
+    fe_job_half,
+    fe_job_status
+  };
+  wire fe_take = fe_job_valid && fe_job_ready;
+
+  always_ff @(posedge clk) begin
+    fe_wait_reg   <= rst_n && fe_job_valid && !fe_job_ready;
+    fe_fields_reg <= fe_fields;
+  end
+
+  a_fe_hold :
+  assume property (@(posedge clk) !(live && fe_wait_reg) ||
+                   (fe_job_valid && fe_fields == fe_fields_reg));
+
+  // profile of a taken job is legal
+  wire [`KL_Z_W-1:0] fe_z = prof_z[fe_job_slot*`KL_Z_W+:`KL_Z_W];
+  wire [`KL_MB_W-1:0] fe_mb = prof_mb[fe_job_slot*`KL_MB_W+:`KL_MB_W];
+  wire [`KL_NB_W-1:0] fe_nb = prof_nb[fe_job_slot*`KL_NB_W+:`KL_NB_W];
+  wire [`KL_CIRC_W-1:0] fe_ncirc = prof_ncirc[fe_job_slot*`KL_CIRC_W+:`KL_CIRC_W];
+  wire fe_profile_legal = (fe_z >= 16) && (fe_z <= `KL_Z_MAX) && (fe_z[LANE_W-1:0] == '0) &&
+      (fe_z[3:0] == 4'd0) && (fe_mb >= 2) && (fe_mb <= `KL_MB_MAX) && (fe_nb > fe_mb) &&
+      (fe_nb <= `KL_NB_MAX) && (fe_ncirc >= 1) && (fe_ncirc <= `KL_CIRC_MAX) &&
+      (fe_ncirc * fe_z <= EDGES);
+
+  a_fe_profile :
+  assume property (@(posedge clk) !(live && fe_take) || fe_profile_legal);
+
+  // ---------------------------------------------------------------------
+  // Lane side: one syndrome result per row group issued with step_syn
+
+  logic [SYN_W-1:0] syn_pending_reg;
+  logic [COUNT_W-1:0] pass_results_reg;
+  logic [`KL_WEIGHT_W-1:0] pass_weight_reg;
+  logic [COUNT_W-1:0] job_groups_reg;
+  logic job_decoding_reg;
+  logic [`KL_STATUS_W-1:0] job_status_reg;
+
+  wire step_take = step_valid && step_ready;
+  wire syn_issue = step_take && step_node_end && step_syn;
+  logic [`KL_WEIGHT_W-1:0] result_weight;
+
+  always_comb begin
+    result_weight = '0;
+    for (int lane = 0; lane < LANES; lane++) result_weight += cn_syn_nonzero[lane];
+  end
+
+  a_syn_after_issue :
+  assume property (@(posedge clk) !(live && cn_syn_valid) || syn_pending_reg != '0);
+
+  // The results of a pass are counted from the unit's pass start. The count
+  // must reach one per row group of the code, so a pass that started late or
+  // skipped a group shows up as a short count.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      syn_pending_reg  <= '0;
+      pass_results_reg <= '0;
+      pass_weight_reg  <= '0;
+    end else begin
+      syn_pending_reg <= syn_pending_reg + syn_issue - cn_syn_valid;
+      if (dut.pass_start) begin
+        pass_results_reg <= '0;
+        pass_weight_reg  <= '0;
+      end else if (cn_syn_valid) begin
+        pass_results_reg <= pass_results_reg + 1'b1;
+        pass_weight_reg  <= pass_weight_reg + result_weight;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fe_take) begin
+      job_groups_reg   <= fe_mb * (fe_z >> LANE_W);
+      job_decoding_reg <= (fe_job_status == STATUS_OK);
+      job_status_reg   <= fe_job_status;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Properties
+
+  wire decoded = out_job_valid && job_decoding_reg &&
+      (out_job_status == STATUS_OK || out_job_status == STATUS_NOT_CONVERGED);
+
+  // OK leaves only after a whole syndrome pass came back all zero
+  p_ok_zero_syndrome :
+  assert property (@(posedge clk) !(live && out_job_valid && out_job_status == STATUS_OK) ||
+                   (job_decoding_reg && pass_weight_reg == '0 && syn_pending_reg == '0 &&
+                    pass_results_reg == job_groups_reg));
+
+  // a decoded job reports the weight of its last syndrome pass
+  p_weight_matches :
+  assert property (@(posedge clk) !(live && decoded) || out_job_weight == pass_weight_reg);
+
+  p_not_converged_nonzero :
+  assert property (@(posedge clk) !(live && decoded && out_job_status == STATUS_NOT_CONVERGED) ||
+                   (pass_weight_reg != '0 && pass_results_reg == job_groups_reg));
+
+  // a job that failed in the frontend keeps its status
+  p_error_passes :
+  assert property (@(posedge clk) !(live && out_job_valid && !job_decoding_reg) ||
+                   out_job_status == job_status_reg);
+
+  // ---------------------------------------------------------------------
+  // Invariants that make the proof inductive, each proven like the above
+
+  wire [2:0] state = dut.state_reg;
+  wire in_run = (state == ST_RUN);
+  wire pass_syn = dut.pass_syn;
+  wire walk_active = dut.u_steps.walk_active_reg;
+  wire walk_cn = (dut.u_steps.walk_kind_reg != STEP_VN);
+  wire [`KL_NB_W-1:0] walk_node = dut.u_steps.walk_node_reg;
+  wire [`KL_Z_W-1:0] walk_z0 = dut.u_steps.walk_z0_reg;
+  wire [`KL_Z_W-1:0] job_z = dut.job_z_reg;
+  wire [`KL_MB_W-1:0] job_mb = dut.job_mb_reg;
+  wire [`KL_Z_W-1:0] job_blocks = job_z >> LANE_W;
+  wire pipe_empty = !dut.u_steps.s1_valid_reg && !dut.u_steps.s2_valid_reg &&
+      !dut.u_steps.s3_valid_reg;
+
+  // row groups the walker has still to end
+  wire [COUNT_W-1:0] walk_left = walk_active ?
+      (job_mb - 1'b1 - walk_node) * job_blocks + job_blocks - (walk_z0 >> LANE_W) : '0;
+
+  // syn row-group ends in the lookup pipeline
+  wire [1:0] pipe_ends =
+      (dut.u_steps.s1_valid_reg && dut.u_steps.s1_node_end_reg && dut.u_steps.s1_syn_reg) +
+      (dut.u_steps.s2_valid_reg && dut.u_steps.s2_node_end_reg && dut.u_steps.s2_syn_reg) +
+      (dut.u_steps.s3_valid_reg && dut.u_steps.s3_node_end_reg && dut.u_steps.s3_syn_reg);
+
+  wire [`KL_WEIGHT_W-1:0] weight_seen = dut.weight_reg +
+      (dut.syn_count_valid_reg ? dut.syn_count_reg : '0);
+
+  i_encodings :
+  assert property (@(posedge clk) !live || (dut.kind_reg != 2'd3 && state <= ST_OUT));
+
+  i_aborting_states :
+  assert property (@(posedge clk) !(live && dut.aborting_reg) ||
+                   state == ST_BUILD || state == ST_ABORT);
+
+  i_decoding :
+  assert property (@(posedge clk) !live || state == ST_IDLE || state == ST_OUT || job_decoding_reg);
+
+  i_pending :
+  assert property (@(posedge clk) !live || syn_pending_reg == dut.syn_outstanding_reg);
+
+  i_quiet_between_passes :
+  assert property (@(posedge clk) !live || state == ST_RUN || state == ST_ABORT ||
+                   (syn_pending_reg == '0 && !dut.syn_count_valid_reg && !walk_active &&
+                    pipe_empty));
+
+  i_run_not_stopping :
+  assert property (@(posedge clk) !(live && in_run) ||
+                   (!dut.aborting_reg && !dut.u_steps.walk_stop_reg));
+
+  i_job_profile :
+  assert property (@(posedge clk) !(live && state != ST_IDLE) ||
+                   (job_z >= 16 && job_z <= `KL_Z_MAX && job_z[3:0] == 4'd0 &&
+                    job_mb >= 2 && job_mb <= `KL_MB_MAX &&
+                    job_groups_reg == job_mb * job_blocks));
+
+  i_walk_range :
+  assert property (@(posedge clk) !(live && in_run && walk_active && walk_cn) ||
+                   (walk_node < job_mb && walk_z0 < job_z && walk_z0[LANE_W-1:0] == '0));
+
+  i_walk_pass :
+  assert property (@(posedge clk) !(live && in_run) ||
+                   (dut.u_steps.walk_kind_reg == dut.kind_reg &&
+                    dut.u_steps.walk_syn_reg == pass_syn &&
+                    (!dut.u_steps.s1_valid_reg || (dut.u_steps.s1_syn_reg == pass_syn &&
+                                                   dut.u_steps.s1_kind_reg == dut.kind_reg)) &&
+                    (!dut.u_steps.s2_valid_reg || (dut.u_steps.s2_syn_reg == pass_syn &&
+                                                   dut.u_steps.s2_kind_reg == dut.kind_reg)) &&
+                    (!dut.u_steps.s3_valid_reg || (dut.u_steps.s3_syn_reg == pass_syn &&
+                                                   dut.u_steps.s3_kind_reg == dut.kind_reg))));
+
+  i_table_pass_clean :
+  assert property (@(posedge clk) !(live && in_run && !pass_syn) ||
+                   (syn_pending_reg == '0 && !dut.syn_count_valid_reg &&
+                    pass_results_reg == '0 && pass_weight_reg == '0));
+
+  i_groups_accounted :
+  assert property (@(posedge clk) !(live && in_run && pass_syn) ||
+                   (pass_results_reg <= job_groups_reg && syn_pending_reg <= job_groups_reg &&
+                    walk_left <= job_groups_reg &&
+                    pass_results_reg + syn_pending_reg + pipe_ends + walk_left ==
+                    job_groups_reg));
+
+  i_weight_accounted :
+  assert property (@(posedge clk) !(live && in_run && pass_syn) ||
+                   (weight_seen == pass_weight_reg &&
+                    (!dut.syn_count_valid_reg || dut.syn_count_reg <= LANES) &&
+                    pass_weight_reg <= pass_results_reg * LANES));
+
+  wire [`KL_STATUS_W-1:0] out_status = dut.out_status_reg;
+
+  i_out_decoded :
+  assert property (@(posedge clk) !(live && state == ST_OUT && job_decoding_reg) ||
+                   ((out_status == STATUS_OK || out_status == STATUS_NOT_CONVERGED ||
+                     out_status == STATUS_ABORTED) &&
+                    (out_status == STATUS_ABORTED ||
+                     (dut.out_weight_reg == pass_weight_reg &&
+                      pass_results_reg == job_groups_reg &&
+                      ((dut.out_status_reg == STATUS_OK) == (pass_weight_reg == '0))))));
+
+  i_out_error :
+  assert property (@(posedge clk) !(live && state == ST_OUT && !job_decoding_reg) ||
+                   (dut.out_status_reg == job_status_reg && job_status_reg != STATUS_OK));
+
+  // reachability
+  c_converged :
+  cover property (@(posedge clk) live && decoded && out_job_status == STATUS_OK);
+
+  c_not_converged :
+  cover property (@(posedge clk) live && decoded && out_job_status == STATUS_NOT_CONVERGED);
+
+endmodule

@@ -1,0 +1,283 @@
+// Formal harness for the lane table banks under kl_iter_ctl: no lane reads a
+// bank while it is loaded
+`include "kl_defs.vh"
+
+module kl_lane_tbl_fv #(
+    parameter integer LANES   = 8,
+    parameter integer EDGES   = 2048,
+    parameter integer MSG_W   = 4,
+    parameter integer EDGE_AW = $clog2(EDGES / LANES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // frontend, profiles and lanes, all free
+    input logic                    fe_job_valid,
+    input logic [   `KL_TAG_W-1:0] fe_job_tag,
+    input logic [  `KL_RING_W-1:0] fe_job_ring,
+    input logic [  `KL_SLOT_W-1:0] fe_job_slot,
+    input logic [  `KL_ITER_W-1:0] fe_job_max_iter,
+    input logic [   `KL_LEN_W-1:0] fe_job_s,
+    input logic [  `KL_ADDR_W-1:0] fe_job_dst,
+    input logic                    fe_job_half,
+    input logic [`KL_STATUS_W-1:0] fe_job_status,
+    input logic [   `KL_RINGS-1:0] abort_ring,
+
+    input logic [             `KL_SLOTS-1:0] prof_valid,
+    input logic [             `KL_SLOTS-1:0] prof_busy,
+    input logic [   `KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
+    input logic [  `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
+    input logic [     `KL_SLOTS*`KL_Z_W-1:0] prof_z,
+    input logic [    `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    input logic [    `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
+    input logic [  `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc,
+    input logic [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
+    input logic [       `KL_ROW_ENTRY_W-1:0] list_a_row_entry,
+    input logic [       `KL_COL_ENTRY_W-1:0] list_a_col_entry,
+
+    input logic                    tl_req_ready,
+    input logic                    tl_word_valid,
+    input logic [`KL_PH_IDX_W-1:0] tl_word_index,
+    input logic [  `KL_TBL_DW-1:0] tl_word_data,
+    input logic                    tl_done,
+
+    input logic             step_ready,
+    input logic             mm_idle,
+    input logic             cn_syn_valid,
+    input logic [LANES-1:0] cn_syn_nonzero,
+    input logic             out_job_ready,
+    input logic             dec_release_valid,
+
+    input logic [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_mul_addr,
+    input logic [            LANES*6*MSG_W-1:0] cn_conv_addr,
+    input logic [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_inv_addr,
+    input logic [           LANES*`KL_CH_W-1:0] cn_ch2msg_addr,
+    input logic [   LANES*(`KL_CH_W+MSG_W)-1:0] vn_a_addr,
+    input logic [            LANES*2*MSG_W-1:0] vn_b_addr,
+    input logic [            LANES*2*MSG_W-1:0] vn_dec_addr
+);
+
+  // bank control between the two units
+  logic                       sel_bank;
+  logic                       load_valid;
+  logic                       load_ready;
+  logic                       load_bank;
+  logic [     `KL_SLOT_W-1:0] load_slot;
+  logic [      `KL_GEN_W-1:0] load_gen;
+  logic [    `KL_PHASE_W-1:0] load_phase;
+  logic                       load_cancel;
+  logic                       load_done;
+  logic [                1:0] tag_valid;
+  logic [   2*`KL_SLOT_W-1:0] tag_slot;
+  logic [    2*`KL_GEN_W-1:0] tag_gen;
+  logic [  2*`KL_PHASE_W-1:0] tag_phase;
+  logic [                1:0] loading;
+
+  // outputs left open
+  logic                       fe_job_ready;
+  logic                       ch_release_valid;
+  logic                       ch_release_half;
+  logic [     `KL_SLOT_W-1:0] list_a_slot;
+  logic [     `KL_CIRC_W-1:0] list_a_index;
+  logic                       step_valid;
+  logic [                1:0] step_kind;
+  logic                       step_first_pass;
+  logic                       step_syn;
+  logic                       step_half;
+  logic [        EDGE_AW-1:0] step_base;
+  logic [      `KL_COL_W-1:0] step_col;
+  logic [    `KL_SHIFT_W-1:0] step_shift;
+  logic [    `KL_LABEL_W-1:0] step_label;
+  logic [        `KL_Z_W-1:0] step_z;
+  logic [        `KL_Z_W-1:0] step_z0;
+  logic                       step_node_start;
+  logic                       step_node_end;
+  logic [      `KL_DEG_W-1:0] step_edge;
+  logic [      `KL_DEG_W-1:0] step_degree;
+  logic [     `KL_GF_M_W-1:0] gf_m;
+  logic                       out_job_valid;
+  logic [      `KL_TAG_W-1:0] out_job_tag;
+  logic [     `KL_RING_W-1:0] out_job_ring;
+  logic [     `KL_SLOT_W-1:0] out_job_slot;
+  logic [   `KL_STATUS_W-1:0] out_job_status;
+  logic [     `KL_ITER_W-1:0] out_job_iterations;
+  logic [   `KL_WEIGHT_W-1:0] out_job_weight;
+  logic [      `KL_LEN_W-1:0] out_job_s;
+  logic [     `KL_ADDR_W-1:0] out_job_dst;
+  logic                       busy;
+  logic                       load_pulse;
+  logic                       tl_req_valid;
+  logic [     `KL_SLOT_W-1:0] tl_req_slot;
+  logic [    `KL_PHASE_W-1:0] tl_req_phase;
+  logic                       tl_cancel;
+  logic [    LANES*MSG_W-1:0] cn_mul_data;
+  logic [  LANES*3*MSG_W-1:0] cn_conv_data;
+  logic [    LANES*MSG_W-1:0] cn_inv_data;
+  logic [    LANES*MSG_W-1:0] cn_ch2msg_data;
+  logic [    LANES*MSG_W-1:0] vn_a_data;
+  logic [    LANES*MSG_W-1:0] vn_b_data;
+  logic [LANES*`KL_SYM_W-1:0] vn_dec_data;
+
+  kl_iter_ctl #(
+      .LANES  (LANES),
+      .EDGES  (EDGES),
+      .MSG_W  (MSG_W),
+      .EDGE_AW(EDGE_AW)
+  ) u_iter_ctl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_job_valid      (fe_job_valid),
+      .fe_job_ready      (fe_job_ready),
+      .fe_job_tag        (fe_job_tag),
+      .fe_job_ring       (fe_job_ring),
+      .fe_job_slot       (fe_job_slot),
+      .fe_job_max_iter   (fe_job_max_iter),
+      .fe_job_s          (fe_job_s),
+      .fe_job_dst        (fe_job_dst),
+      .fe_job_half       (fe_job_half),
+      .fe_job_status     (fe_job_status),
+      .ch_release_valid  (ch_release_valid),
+      .ch_release_half   (ch_release_half),
+      .abort_ring        (abort_ring),
+      .prof_valid        (prof_valid),
+      .prof_busy         (prof_busy),
+      .prof_gen          (prof_gen),
+      .prof_gf_m         (prof_gf_m),
+      .prof_z            (prof_z),
+      .prof_mb           (prof_mb),
+      .prof_nb           (prof_nb),
+      .prof_ncirc        (prof_ncirc),
+      .prof_phase_start  (prof_phase_start),
+      .list_a_slot       (list_a_slot),
+      .list_a_index      (list_a_index),
+      .list_a_row_entry  (list_a_row_entry),
+      .list_a_col_entry  (list_a_col_entry),
+      .tbl_sel_bank      (sel_bank),
+      .tbl_load_valid    (load_valid),
+      .tbl_load_ready    (load_ready),
+      .tbl_load_bank     (load_bank),
+      .tbl_load_slot     (load_slot),
+      .tbl_load_gen      (load_gen),
+      .tbl_load_phase    (load_phase),
+      .tbl_load_cancel   (load_cancel),
+      .tbl_load_done     (load_done),
+      .tbl_tag_valid     (tag_valid),
+      .tbl_tag_slot      (tag_slot),
+      .tbl_tag_gen       (tag_gen),
+      .tbl_tag_phase     (tag_phase),
+      .tbl_loading       (loading),
+      .step_valid        (step_valid),
+      .step_ready        (step_ready),
+      .step_kind         (step_kind),
+      .step_first_pass   (step_first_pass),
+      .step_syn          (step_syn),
+      .step_half         (step_half),
+      .step_base         (step_base),
+      .step_col          (step_col),
+      .step_shift        (step_shift),
+      .step_label        (step_label),
+      .step_z            (step_z),
+      .step_z0           (step_z0),
+      .step_node_start   (step_node_start),
+      .step_node_end     (step_node_end),
+      .step_edge         (step_edge),
+      .step_degree       (step_degree),
+      .mm_idle           (mm_idle),
+      .gf_m              (gf_m),
+      .cn_syn_valid      (cn_syn_valid),
+      .cn_syn_nonzero    (cn_syn_nonzero),
+      .out_job_valid     (out_job_valid),
+      .out_job_ready     (out_job_ready),
+      .out_job_tag       (out_job_tag),
+      .out_job_ring      (out_job_ring),
+      .out_job_slot      (out_job_slot),
+      .out_job_status    (out_job_status),
+      .out_job_iterations(out_job_iterations),
+      .out_job_weight    (out_job_weight),
+      .out_job_s         (out_job_s),
+      .out_job_dst       (out_job_dst),
+      .dec_release_valid (dec_release_valid),
+      .busy              (busy)
+  );
+
+  kl_lane_tbl #(
+      .LANES(LANES),
+      .EDGES(EDGES),
+      .MSG_W(MSG_W)
+  ) u_lane_tbl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sel_bank      (sel_bank),
+      .load_valid    (load_valid),
+      .load_ready    (load_ready),
+      .load_bank     (load_bank),
+      .load_slot     (load_slot),
+      .load_gen      (load_gen),
+      .load_phase    (load_phase),
+      .load_cancel   (load_cancel),
+      .load_done     (load_done),
+      .tag_valid     (tag_valid),
+      .tag_slot      (tag_slot),
+      .tag_gen       (tag_gen),
+      .tag_phase     (tag_phase),
+      .loading       (loading),
+      .prof_busy     (prof_busy),
+      .load_pulse    (load_pulse),
+      .tl_req_valid  (tl_req_valid),
+      .tl_req_ready  (tl_req_ready),
+      .tl_req_slot   (tl_req_slot),
+      .tl_req_phase  (tl_req_phase),
+      .tl_cancel     (tl_cancel),
+      .tl_word_valid (tl_word_valid),
+      .tl_word_index (tl_word_index),
+      .tl_word_data  (tl_word_data),
+      .tl_done       (tl_done),
+      .cn_mul_addr   (cn_mul_addr),
+      .cn_mul_data   (cn_mul_data),
+      .cn_conv_addr  (cn_conv_addr),
+      .cn_conv_data  (cn_conv_data),
+      .cn_inv_addr   (cn_inv_addr),
+      .cn_inv_data   (cn_inv_data),
+      .cn_ch2msg_addr(cn_ch2msg_addr),
+      .cn_ch2msg_data(cn_ch2msg_data),
+      .vn_a_addr     (vn_a_addr),
+      .vn_a_data     (vn_a_data),
+      .vn_b_addr     (vn_b_addr),
+      .vn_b_data     (vn_b_data),
+      .vn_dec_addr   (vn_dec_addr),
+      .vn_dec_data   (vn_dec_data)
+  );
+
+  // reset in the first cycle
+  logic init_reg = 1'b1;
+  always_ff @(posedge clk) init_reg <= 1'b0;
+  wire live = !init_reg && rst_n;
+
+  a_reset_first :
+  assume property (@(posedge clk) !init_reg || !rst_n);
+
+  // Properties
+
+  // the bank the lanes read is never the one being loaded
+  p_selected_not_loading :
+  assert property (@(posedge clk) !live || !loading[sel_bank]);
+
+  p_load_not_selected :
+  assert property (@(posedge clk) !(live && load_valid) || load_bank != sel_bank);
+
+  // a broadcast word is written into the idle bank only
+  p_write_not_selected :
+  assert property (@(posedge clk) !(live && u_lane_tbl.word_valid_reg) ||
+                   u_lane_tbl.current_bank_reg != sel_bank);
+
+  // reachability
+  c_load_done :
+  cover property (@(posedge clk) live && load_done);
+
+  c_cancel :
+  cover property (@(posedge clk) live && load_cancel && loading != 2'b00);
+
+  c_load_during_pass :
+  cover property (@(posedge clk) live && u_lane_tbl.word_valid_reg && step_valid);
+
+endmodule

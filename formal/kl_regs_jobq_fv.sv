@@ -1,0 +1,542 @@
+// Formal harness for kl_regs_jobq: every accepted job gets exactly one
+// completion record, written or dropped, and a ring's records follow its
+// acceptance order
+`include "kl_defs.vh"
+
+module kl_regs_jobq_fv #(
+    parameter integer LANES = 8,
+    parameter integer EDGES = 2048,
+    parameter integer MSG_W = 4,
+    parameter integer LANE_CNT_W = $clog2(LANES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // register port, cut away in the proof but kept on the ports
+    input logic [  `KL_AXIL_AW-1:0] s_axil_awaddr,
+    input logic [              2:0] s_axil_awprot,
+    input logic                     s_axil_awvalid,
+    input logic [  `KL_AXIL_DW-1:0] s_axil_wdata,
+    input logic [`KL_AXIL_DW/8-1:0] s_axil_wstrb,
+    input logic                     s_axil_wvalid,
+    input logic                     s_axil_bready,
+    input logic [  `KL_AXIL_AW-1:0] s_axil_araddr,
+    input logic [              2:0] s_axil_arprot,
+    input logic                     s_axil_arvalid,
+    input logic                     s_axil_rready,
+
+    // DMA clients
+    input logic                  m_desc_rreq_ready,
+    input logic                  m_desc_rdata_valid,
+    input logic [`KL_AXI_DW-1:0] m_desc_rdata,
+    input logic                  m_desc_rdata_last,
+    input logic                  m_desc_rdata_err,
+    input logic                  m_cpl_wreq_ready,
+    input logic                  m_cpl_wdata_ready,
+    input logic                  m_cpl_wdone_valid,
+    input logic                  m_cpl_wdone_err,
+
+    // units
+    input logic                    job_load_ready,
+    input logic                    job_enc_ready,
+    input logic                    job_dec_ready,
+    input logic                    load_done_valid,
+    input logic [   `KL_TAG_W-1:0] load_done_tag,
+    input logic [`KL_STATUS_W-1:0] load_done_status,
+    input logic                    enc_done_valid,
+    input logic [   `KL_TAG_W-1:0] enc_done_tag,
+    input logic [`KL_STATUS_W-1:0] enc_done_status,
+    input logic                    dec_done_valid,
+    input logic [   `KL_TAG_W-1:0] dec_done_tag,
+    input logic [`KL_STATUS_W-1:0] dec_done_status,
+    input logic [  `KL_ITER_W-1:0] dec_done_iterations,
+    input logic [`KL_WEIGHT_W-1:0] dec_done_weight,
+    input logic [   `KL_CRC_W-1:0] dec_done_crc,
+    input logic                    dec_done_crc_checked,
+    input logic                    dec_done_crc_ok,
+
+    // profiles, status and activity, all free
+    input logic [               `KL_SLOTS-1:0] prof_valid,
+    input logic [     `KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
+    input logic [    `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
+    input logic [       `KL_SLOTS*`KL_Z_W-1:0] prof_z,
+    input logic [      `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    input logic [      `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
+    input logic [`KL_SLOTS*`KL_CRC_TYPE_W-1:0] prof_crc,
+    input logic [    `KL_SLOTS*`KL_NB_MAX-1:0] prof_punct,
+    input logic                                dma_idle,
+    input logic                                core_quiet,
+    input logic [              LANE_CNT_W-1:0] cn_active_count,
+    input logic [              LANE_CNT_W-1:0] vn_active_count,
+    input logic [              LANE_CNT_W-1:0] syn_active_count,
+    input logic                                table_load_pulse
+);
+
+  localparam integer JOBS = `KL_JOBS_MAX;
+  localparam integer RINGS = `KL_RINGS;
+  localparam integer SEQ_W = 3;
+  localparam [1:0] UNIT_NONE = 2'd0;
+  localparam [1:0] UNIT_LOAD = 2'd1;
+  localparam [1:0] UNIT_ENC = 2'd2;
+  localparam [1:0] UNIT_DEC = 2'd3;
+
+  logic                   s_axil_awready;
+  logic                   s_axil_wready;
+  logic [            1:0] s_axil_bresp;
+  logic                   s_axil_bvalid;
+  logic                   s_axil_arready;
+  logic [`KL_AXIL_DW-1:0] s_axil_rdata;
+  logic [            1:0] s_axil_rresp;
+  logic                   s_axil_rvalid;
+  logic                   irq;
+  logic                   m_desc_rreq_valid;
+  logic [ `KL_ADDR_W-1:0] m_desc_rreq_addr;
+  logic [  `KL_LEN_W-1:0] m_desc_rreq_beats;
+  logic                   m_desc_rdata_ready;
+  logic                   m_cpl_wreq_valid;
+  logic [ `KL_ADDR_W-1:0] m_cpl_wreq_addr;
+  logic [  `KL_LEN_W-1:0] m_cpl_wreq_beats;
+  logic                   m_cpl_wdata_valid;
+  logic [ `KL_AXI_DW-1:0] m_cpl_wdata;
+  logic [ `KL_AXI_SW-1:0] m_cpl_wstrb;
+  logic                   job_load_valid;
+  logic                   job_enc_valid;
+  logic                   job_dec_valid;
+  logic [  `KL_TAG_W-1:0] job_tag;
+  logic [ `KL_RING_W-1:0] job_ring;
+  logic [ `KL_SLOT_W-1:0] job_slot;
+  logic                   job_harq_in;
+  logic                   job_harq_out;
+  logic [ `KL_ITER_W-1:0] job_max_iter;
+  logic [  `KL_LEN_W-1:0] job_e;
+  logic [  `KL_LEN_W-1:0] job_k0;
+  logic [  `KL_LEN_W-1:0] job_s;
+  logic [  `KL_LEN_W-1:0] job_p;
+  logic [  `KL_LEN_W-1:0] job_t;
+  logic [ `KL_ADDR_W-1:0] job_src;
+  logic [ `KL_ADDR_W-1:0] job_dst;
+  logic [ `KL_ADDR_W-1:0] job_harq_addr;
+  logic                   load_done_ready;
+  logic                   enc_done_ready;
+  logic                   dec_done_ready;
+  logic [  `KL_RINGS-1:0] abort_ring;
+  logic                   halt;
+
+  kl_regs_jobq #(
+      .LANES     (LANES),
+      .EDGES     (EDGES),
+      .MSG_W     (MSG_W),
+      .LANE_CNT_W(LANE_CNT_W)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awprot       (s_axil_awprot),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arprot       (s_axil_arprot),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .irq                 (irq),
+      .m_desc_rreq_valid   (m_desc_rreq_valid),
+      .m_desc_rreq_ready   (m_desc_rreq_ready),
+      .m_desc_rreq_addr    (m_desc_rreq_addr),
+      .m_desc_rreq_beats   (m_desc_rreq_beats),
+      .m_desc_rdata_valid  (m_desc_rdata_valid),
+      .m_desc_rdata_ready  (m_desc_rdata_ready),
+      .m_desc_rdata        (m_desc_rdata),
+      .m_desc_rdata_last   (m_desc_rdata_last),
+      .m_desc_rdata_err    (m_desc_rdata_err),
+      .m_cpl_wreq_valid    (m_cpl_wreq_valid),
+      .m_cpl_wreq_ready    (m_cpl_wreq_ready),
+      .m_cpl_wreq_addr     (m_cpl_wreq_addr),
+      .m_cpl_wreq_beats    (m_cpl_wreq_beats),
+      .m_cpl_wdata_valid   (m_cpl_wdata_valid),
+      .m_cpl_wdata_ready   (m_cpl_wdata_ready),
+      .m_cpl_wdata         (m_cpl_wdata),
+      .m_cpl_wstrb         (m_cpl_wstrb),
+      .m_cpl_wdone_valid   (m_cpl_wdone_valid),
+      .m_cpl_wdone_err     (m_cpl_wdone_err),
+      .job_load_valid      (job_load_valid),
+      .job_load_ready      (job_load_ready),
+      .job_enc_valid       (job_enc_valid),
+      .job_enc_ready       (job_enc_ready),
+      .job_dec_valid       (job_dec_valid),
+      .job_dec_ready       (job_dec_ready),
+      .job_tag             (job_tag),
+      .job_ring            (job_ring),
+      .job_slot            (job_slot),
+      .job_harq_in         (job_harq_in),
+      .job_harq_out        (job_harq_out),
+      .job_max_iter        (job_max_iter),
+      .job_e               (job_e),
+      .job_k0              (job_k0),
+      .job_s               (job_s),
+      .job_p               (job_p),
+      .job_t               (job_t),
+      .job_src             (job_src),
+      .job_dst             (job_dst),
+      .job_harq_addr       (job_harq_addr),
+      .load_done_valid     (load_done_valid),
+      .load_done_ready     (load_done_ready),
+      .load_done_tag       (load_done_tag),
+      .load_done_status    (load_done_status),
+      .enc_done_valid      (enc_done_valid),
+      .enc_done_ready      (enc_done_ready),
+      .enc_done_tag        (enc_done_tag),
+      .enc_done_status     (enc_done_status),
+      .dec_done_valid      (dec_done_valid),
+      .dec_done_ready      (dec_done_ready),
+      .dec_done_tag        (dec_done_tag),
+      .dec_done_status     (dec_done_status),
+      .dec_done_iterations (dec_done_iterations),
+      .dec_done_weight     (dec_done_weight),
+      .dec_done_crc        (dec_done_crc),
+      .dec_done_crc_checked(dec_done_crc_checked),
+      .dec_done_crc_ok     (dec_done_crc_ok),
+      .prof_valid          (prof_valid),
+      .prof_gen            (prof_gen),
+      .prof_gf_m           (prof_gf_m),
+      .prof_z              (prof_z),
+      .prof_mb             (prof_mb),
+      .prof_nb             (prof_nb),
+      .prof_crc            (prof_crc),
+      .prof_punct          (prof_punct),
+      .abort_ring          (abort_ring),
+      .halt                (halt),
+      .dma_idle            (dma_idle),
+      .core_quiet          (core_quiet),
+      .cn_active_count     (cn_active_count),
+      .vn_active_count     (vn_active_count),
+      .syn_active_count    (syn_active_count),
+      .table_load_pulse    (table_load_pulse)
+  );
+
+  // reset in the first cycle
+  logic init_reg = 1'b1;
+  always_ff @(posedge clk) init_reg <= 1'b0;
+  wire live = !init_reg && rst_n;
+
+  a_reset_first :
+  assume property (@(posedge clk) !init_reg || !rst_n);
+
+  // ---------------------------------------------------------------------
+  // Memory side: two beats per descriptor request, LAST on the second, and
+  // a write response only for a record whose request and beat were sent
+
+  logic [2:0] desc_owed_reg;
+  logic [1:0] cpl_req_owed_reg;
+  logic [1:0] cpl_data_owed_reg;
+
+  wire desc_request = m_desc_rreq_valid && m_desc_rreq_ready;
+  wire desc_beat = m_desc_rdata_valid && m_desc_rdata_ready;
+  wire cpl_request = m_cpl_wreq_valid && m_cpl_wreq_ready;
+  wire cpl_beat = m_cpl_wdata_valid && m_cpl_wdata_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_owed_reg     <= '0;
+      cpl_req_owed_reg  <= '0;
+      cpl_data_owed_reg <= '0;
+    end else begin
+      desc_owed_reg     <= desc_owed_reg + (desc_request ? 3'd2 : 3'd0) - desc_beat;
+      cpl_req_owed_reg  <= cpl_req_owed_reg + cpl_request - m_cpl_wdone_valid;
+      cpl_data_owed_reg <= cpl_data_owed_reg + cpl_beat - m_cpl_wdone_valid;
+    end
+  end
+
+  a_desc_beats :
+  assume property (@(posedge clk) !(live && m_desc_rdata_valid) ||
+                   (desc_owed_reg != '0 && m_desc_rdata_last == (desc_owed_reg == 3'd1)));
+
+  a_cpl_response :
+  assume property (@(posedge clk) !(live && m_cpl_wdone_valid) ||
+                   (cpl_req_owed_reg != '0 && cpl_data_owed_reg != '0));
+
+  // ---------------------------------------------------------------------
+  // Unit side: one completion per dispatched job, from the unit it went to
+
+  logic [JOBS-1:0][1:0] unit_of_reg;
+
+  wire dispatch = (job_load_valid && job_load_ready) || (job_enc_valid && job_enc_ready) ||
+      (job_dec_valid && job_dec_ready);
+  wire [1:0] dispatch_unit = job_dec_valid ? UNIT_DEC : job_enc_valid ? UNIT_ENC : UNIT_LOAD;
+
+  always_ff @(posedge clk) begin
+    for (int tag = 0; tag < JOBS; tag++) begin
+      if (!rst_n) begin
+        unit_of_reg[tag] <= UNIT_NONE;
+      end else if (dispatch && job_tag == tag) begin
+        unit_of_reg[tag] <= dispatch_unit;
+      end else if ((load_done_valid && load_done_tag == tag) ||
+                   (enc_done_valid && enc_done_tag == tag) ||
+                   (dec_done_valid && dec_done_tag == tag)) begin
+        unit_of_reg[tag] <= UNIT_NONE;
+      end
+    end
+  end
+
+  wire [1:0] load_done_unit = unit_of_reg[load_done_tag];
+  wire [1:0] enc_done_unit = unit_of_reg[enc_done_tag];
+  wire [1:0] dec_done_unit = unit_of_reg[dec_done_tag];
+
+  a_load_done :
+  assume property (@(posedge clk) !(live && load_done_valid) || load_done_unit == UNIT_LOAD);
+
+  a_enc_done :
+  assume property (@(posedge clk) !(live && enc_done_valid) || enc_done_unit == UNIT_ENC);
+
+  a_dec_done :
+  assume property (@(posedge clk) !(live && dec_done_valid) || dec_done_unit == UNIT_DEC);
+
+  a_one_done :
+  assume property (@(posedge clk) !live ||
+                   !((load_done_valid && enc_done_valid && load_done_tag == enc_done_tag) ||
+                     (load_done_valid && dec_done_valid && load_done_tag == dec_done_tag) ||
+                     (enc_done_valid && dec_done_valid && enc_done_tag == dec_done_tag)));
+
+  // ---------------------------------------------------------------------
+  // Shadow of the jobs in flight, by tag. A job takes the next sequence
+  // number of its ring when it is accepted, and each ring counts its records.
+
+  logic [31:0] fetch_cookie_reg;
+  logic fetch_err_reg;
+
+  always_ff @(posedge clk) begin
+    if (desc_request) fetch_err_reg <= 1'b0;
+    else if (desc_beat && m_desc_rdata_err) fetch_err_reg <= 1'b1;
+    if (desc_beat && desc_owed_reg == 3'd2) fetch_cookie_reg <= m_desc_rdata[63:32];
+  end
+
+  wire accept = dut.accept;
+  wire [`KL_RING_W-1:0] accept_ring = dut.fetch_ring_reg;
+  logic [`KL_TAG_W-1:0] accept_tag;
+
+  always_comb begin
+    accept_tag = '0;
+    for (int tag = 0; tag < JOBS; tag++) if (dut.free_pick[tag]) accept_tag = tag;
+  end
+
+  // A record ends a job when the ring counts it: written (CPL_PROD moves) or
+  // dropped (DROP_COUNT moves). The job is the one the record was built for.
+  wire [RINGS-1:0] ring_written = dut.ring_cpl_written;
+  wire [RINGS-1:0] ring_dropped = dut.ring_drop;
+  wire [RINGS-1:0] ring_ended = ring_written | ring_dropped;
+  wire record_end = (ring_ended != '0);
+  logic [`KL_RING_W-1:0] record_ring;
+  wire [`KL_TAG_W-1:0] record_tag = dut.cpl_tag_reg;
+
+  always_comb begin
+    record_ring = '0;
+    for (int ring = 0; ring < RINGS; ring++) if (ring_ended[ring]) record_ring = ring;
+  end
+
+  logic [JOBS-1:0] flight_reg;
+  logic [JOBS-1:0][`KL_RING_W-1:0] ring_of_reg;
+  logic [JOBS-1:0][SEQ_W-1:0] seq_of_reg;
+  logic [JOBS-1:0][31:0] cookie_of_reg;
+  logic [JOBS-1:0][`KL_LEN_W-1:0] index_of_reg;
+  logic [RINGS-1:0][SEQ_W-1:0] accepted_reg;
+  logic [RINGS-1:0][SEQ_W-1:0] recorded_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_reg <= '0;
+      for (int ring = 0; ring < RINGS; ring++) begin
+        accepted_reg[ring] <= '0;
+        recorded_reg[ring] <= '0;
+      end
+    end else begin
+      if (record_end) begin
+        flight_reg[record_tag]    <= 1'b0;
+        recorded_reg[record_ring] <= recorded_reg[record_ring] + 1'b1;
+      end
+      if (accept) begin
+        flight_reg[accept_tag]    <= 1'b1;
+        accepted_reg[accept_ring] <= accepted_reg[accept_ring] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      ring_of_reg[accept_tag]   <= accept_ring;
+      seq_of_reg[accept_tag]    <= accepted_reg[accept_ring];
+      cookie_of_reg[accept_tag] <= fetch_err_reg ? 32'd0 : fetch_cookie_reg;
+      index_of_reg[accept_tag]  <= dut.fetch_index_reg;
+    end
+  end
+
+  wire [`KL_RING_W-1:0] record_tag_ring = ring_of_reg[record_tag];
+  wire [SEQ_W-1:0] record_tag_seq = seq_of_reg[record_tag];
+  wire [SEQ_W-1:0] ring_recorded = recorded_reg[record_ring];
+  wire [31:0] record_tag_cookie = cookie_of_reg[record_tag];
+  wire [`KL_LEN_W-1:0] record_tag_index = index_of_reg[record_tag];
+
+  // ---------------------------------------------------------------------
+  // Properties
+
+  // a new job never takes the tag of one still in flight
+  p_accept_free_tag :
+  assert property (@(posedge clk) !(live && accept) ||
+                   (dut.free_pick != '0 && !flight_reg[accept_tag]));
+
+  // every record, written or dropped, ends one job in flight on its ring
+  p_record_in_flight :
+  assert property (@(posedge clk) !(live && record_end) ||
+                   ((ring_ended & (ring_ended - 1'b1)) == '0 &&
+                    (ring_written & ring_dropped) == '0 && flight_reg[record_tag] &&
+                    record_tag_ring == record_ring));
+
+  // and it is the ring's oldest job without a record
+  p_record_in_order :
+  assert property (@(posedge clk) !(live && record_end) || record_tag_seq == ring_recorded);
+
+  // CPL_PROD moves only on the record's good write response
+  p_written_on_response :
+  assert property (@(posedge clk) !(live && ring_written != '0) ||
+                   (m_cpl_wdone_valid && !m_cpl_wdone_err));
+
+  // the record names the descriptor it completes
+  p_record_fields :
+  assert property (@(posedge clk) !(live && m_cpl_wdata_valid) ||
+                   (m_cpl_wdata[31:0] == record_tag_cookie &&
+                    m_cpl_wdata[95:80] == record_tag_index));
+
+  // a job leaves the queue only through its record
+  p_busy_is_flight :
+  assert property (@(posedge clk) !live || dut.busy == flight_reg);
+
+  // ---------------------------------------------------------------------
+  // Invariants that make the proof inductive, each proven like the above
+
+  localparam [2:0] ENTRY_DONE = 3'd5;
+  localparam [2:0] F_REQ = 3'd1;
+  localparam [2:0] F_DATA = 3'd2;
+  localparam [2:0] F_ACCEPT = 3'd3;
+  localparam [2:0] C_IDLE = 3'd0;
+  localparam [2:0] C_SEND = 3'd2;
+  localparam [2:0] C_WAIT = 3'd3;
+
+  // jobs in flight per ring, from the shadow
+  logic [RINGS-1:0][SEQ_W-1:0] ring_count;
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      ring_count[ring] = '0;
+      for (int tag = 0; tag < JOBS; tag++)
+      if (flight_reg[tag] && ring_of_reg[tag] == ring) ring_count[ring] += 1'b1;
+    end
+  end
+
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_lemma
+    i_ring_count :
+    assert property (@(posedge clk) !live ||
+                     accepted_reg[ring] - recorded_reg[ring] == ring_count[ring]);
+  end
+
+  // place of each job in its ring's queue, 0 for the oldest
+  logic [JOBS-1:0][SEQ_W-1:0] place_of;
+  always_comb begin
+    for (int tag = 0; tag < JOBS; tag++)
+    place_of[tag] = seq_of_reg[tag] - recorded_reg[ring_of_reg[tag]];
+  end
+
+  for (genvar tag = 0; tag < JOBS; tag++) begin : g_tag_lemma
+    wire [2:0] entry_state = dut.g_entry[tag].u_entry.state_reg;
+    wire [JOBS-1:0] entry_older = dut.g_entry[tag].u_entry.older;
+    wire [SEQ_W-1:0] ring_jobs = ring_count[ring_of_reg[tag]];
+
+    i_entry_fields :
+    assert property (@(posedge clk) !(live && flight_reg[tag]) ||
+                     (ring_of_reg[tag] == dut.g_entry[tag].u_entry.ring &&
+                      cookie_of_reg[tag] == dut.g_entry[tag].u_entry.cookie &&
+                      index_of_reg[tag] == dut.g_entry[tag].u_entry.index &&
+                      place_of[tag] < ring_jobs && entry_state <= ENTRY_DONE));
+
+    for (genvar other = 0; other < JOBS; other++) begin : g_pair
+      if (other != tag) begin : g_distinct
+        i_age :
+        assert property (@(posedge clk)
+                         !(live && flight_reg[tag] && flight_reg[other] &&
+                           ring_of_reg[tag] == ring_of_reg[other]) ||
+                         (place_of[tag] != place_of[other] &&
+                          entry_older[other] == (place_of[other] < place_of[tag])));
+      end
+    end
+  end
+
+  // the record being written belongs to the oldest job of its ring
+  wire [2:0] cpl_state = dut.cpl_state_reg;
+  wire [2:0] record_entry_state = (record_tag == 0) ? dut.g_entry[0].u_entry.state_reg :
+      (record_tag == 1) ? dut.g_entry[1].u_entry.state_reg :
+      (record_tag == 2) ? dut.g_entry[2].u_entry.state_reg : dut.g_entry[3].u_entry.state_reg;
+
+  i_record_head :
+  assert property (@(posedge clk) !(live && cpl_state != C_IDLE) ||
+                   (flight_reg[record_tag] && record_tag_ring == dut.cpl_ring_reg &&
+                    record_tag_seq == recorded_reg[dut.cpl_ring_reg] &&
+                    record_entry_state == ENTRY_DONE &&
+                    cpl_state <= 3'd4));
+
+  i_record_built :
+  assert property (@(posedge clk) !(live && (cpl_state == C_SEND || cpl_state == C_WAIT)) ||
+                   (dut.cpl_record_reg[31:0] == record_tag_cookie &&
+                    dut.cpl_record_reg[95:80] == record_tag_index));
+
+  i_record_owed :
+  assert property (@(posedge clk) !live ||
+                   ((cpl_state == C_SEND) ?
+                    (cpl_req_owed_reg == !dut.cpl_wreq_valid_reg &&
+                     cpl_data_owed_reg == !dut.cpl_wdata_valid_reg &&
+                     (dut.cpl_wreq_valid_reg || dut.cpl_wdata_valid_reg)) :
+                    (cpl_state == C_WAIT) ?
+                    (cpl_req_owed_reg == 2'd1 && cpl_data_owed_reg == 2'd1 &&
+                     !dut.cpl_wreq_valid_reg && !dut.cpl_wdata_valid_reg) :
+                    (cpl_req_owed_reg == '0 && cpl_data_owed_reg == '0 &&
+                     !dut.cpl_wreq_valid_reg && !dut.cpl_wdata_valid_reg)));
+
+  // the descriptor being fetched
+  wire [2:0] fetch_state = dut.fetch_state_reg;
+
+  i_fetch_owed :
+  assert property (@(posedge clk) !live ||
+                   (fetch_state <= 3'd4 && dut.rreq_valid_reg == (fetch_state == F_REQ) &&
+                    desc_owed_reg == ((fetch_state == F_DATA) ? (dut.beat_reg ? 3'd1 : 3'd2) :
+                                      3'd0) &&
+                    (fetch_state != F_REQ || (!dut.beat_reg && !dut.fetch_err_reg))));
+
+  // a fetch starts only with a free entry, and nothing else takes one
+  i_fetch_room :
+  assert property (@(posedge clk) !(live && (fetch_state == F_REQ || fetch_state == F_DATA ||
+                                             fetch_state == F_ACCEPT)) ||
+                   flight_reg != '1);
+
+  i_fetch_fields :
+  assert property (@(posedge clk) !(live && (fetch_state == F_ACCEPT ||
+                                             (fetch_state == F_DATA && dut.beat_reg))) ||
+                   (fetch_cookie_reg == dut.d_cookie && fetch_err_reg == dut.fetch_err_reg));
+
+  i_fetch_clean :
+  assert property (@(posedge clk) !(live && fetch_state == F_DATA && !dut.beat_reg) ||
+                   (fetch_err_reg == dut.fetch_err_reg && !dut.fetch_err_reg));
+
+  // reachability
+  c_four_in_flight :
+  cover property (@(posedge clk) live && record_end && flight_reg == 4'b1111);
+
+  c_drop :
+  cover property (@(posedge clk) live && dut.cpl_dropped);
+
+endmodule

@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -I rtl -I rtl/common rtl/common/kl_popcount.v stubs/kl_flop_table.sv rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl.v rtl/kl_lane_tbl.v kl_lane_tbl_fv.sv --top kl_lane_tbl_fv
+prep -top kl_lane_tbl_fv
+flatten
+# out-of-range selects give x bits; leave them free rather than fixed
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+stubs formal/stubs
+formal/kl_lane_tbl_fv.sv

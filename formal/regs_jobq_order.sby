@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -I rtl -I rtl/common rtl/common/kl_popcount.v rtl/common/kl_rr_arb.v stubs/kl_regs_jobq_axil.sv stubs/kl_regs_jobq_ring.sv stubs/kl_regs_jobq_check.sv rtl/kl_regs_jobq_entry.v rtl/kl_regs_jobq.v kl_regs_jobq_fv.sv --top kl_regs_jobq_fv
+prep -top kl_regs_jobq_fv
+flatten
+# out-of-range selects give x bits; leave them free rather than fixed
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl rtl
+stubs formal/stubs
+formal/kl_regs_jobq_fv.sv
