@@ -303,6 +303,7 @@ module kl_cnp #(
           .MSG_W(MSG_W)
       ) u_lane (
           .clk         (clk),
+          .rst_n       (rst_n),
           .in_msg      (cn_in_msg[lane*`KL_CH_W+:`KL_CH_W]),
           .in_dec      (cn_in_dec[lane*`KL_SYM_W+:`KL_SYM_W]),
           .in_msg_en   (in_table),

@@ -9,6 +9,8 @@ module kl_cnp_lane #(
     parameter integer MSG_W = 5
 ) (
     input wire clk,
+    // only the bound checker reads the reset, since the datapath has none
+    input wire rst_n,
 
     // lane inputs
     input wire [ `KL_CH_W-1:0] in_msg,

@@ -231,7 +231,7 @@ module tb;
       if (out_queue.size() == 0) begin
         fail("output with none expected");
       end else begin
-        out_t expected = out_queue.pop_front();
+        automatic out_t expected = out_queue.pop_front();
         if (cn_out_edge !== expected.edge_number[3:0] || cn_out_group !== expected.group)
           fail($sformatf(
                "output edge %0d group %0d, expected edge %0d group %0d",
@@ -257,7 +257,7 @@ module tb;
       if (syn_queue.size() == 0) begin
         fail("syndrome with none expected");
       end else begin
-        bit [LANES-1:0] expected = syn_queue.pop_front();
+        automatic bit [LANES-1:0] expected = syn_queue.pop_front();
         if (cn_syn_nonzero !== expected)
           fail($sformatf("syndrome flags %h, expected %h", cn_syn_nonzero, expected));
         syndromes_checked++;

@@ -218,7 +218,7 @@ module tb;
       if (out_queue.size() == 0) begin
         fail("output with none expected");
       end else begin
-        out_t expected = out_queue.pop_front();
+        automatic out_t expected = out_queue.pop_front();
         if (vn_out_edge !== expected.edge_number[1:0] || vn_out_group !== expected.group)
           fail($sformatf(
                "output edge %0d group %0d, expected edge %0d group %0d",
@@ -244,7 +244,7 @@ module tb;
       if (dec_queue.size() == 0) begin
         fail("decision with none expected");
       end else begin
-        dec_t expected = dec_queue.pop_front();
+        automatic dec_t expected = dec_queue.pop_front();
         if (vn_dec_group !== expected.group) fail("decision group");
         for (int lane = 0; lane < LANES; lane++) begin
           if (vn_dec[lane*4+:4] !== expected.symbol[lane][3:0])
