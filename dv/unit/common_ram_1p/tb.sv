@@ -42,7 +42,7 @@ module tb;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
-    for (int i = 0; i < WIDTH; i += 32) word[i+:32] = $urandom;
+    for (int i = 0; i < WIDTH; i++) word[i] = 1'($urandom);
     return word;
   endfunction
 

@@ -143,6 +143,14 @@ Each line is a known weakness, with its reason. None of them fails CI.
   that ring is being written, and DESC_PROD written during a descriptor fetch.
   The job queue unit test covers an abort during a fetch.
 - Only three top-level tests also run from a random register state.
-- Line and branch coverage is not yet a CI stage. Its last run (`make
-  coverage`) reached 100% of lines and 99.4% of branches over the RTL, but
-  `kl_encoder_pack.v` stays at 88.9% of its branches, below the 90% target.
+- Line and branch coverage is not yet a CI stage, because `make coverage`
+  fails. Its last full run reached 100% of lines and 99.4% of branches over
+  the RTL after the listed exclusions, but `kl_encoder_pack.v` stays at 88.9%
+  of its branches, below the 90% target, and eleven unit tests failed under
+  Verilator on testbench code that has been fixed since without a new
+  coverage run.
+- Some proven properties are not yet also written as concurrent assertions
+  in the unit checkers: the syndrome and weight rules of `kl_iter_ctl`, the
+  status rules of `kl_output`, the ordering rules of `kl_regs_jobq`, the W
+  beat rules of `kl_dma` and the FIFO data order. `formal/README.rst` lists
+  which checker assertions already match a proof.
