@@ -144,8 +144,15 @@ module kl_output #(
   assign out_job_ready = (state_reg == ST_IDLE);
   assign accept_job = out_job_valid & out_job_ready;
   assign job_aborted = abort_ring[out_job_ring];
-  assign error_job = job_aborted || ((out_job_status != `KL_ST_OK) &&
-                                     (out_job_status != `KL_ST_NOT_CONVERGED));
+  // statuses that end a job without a result write
+  function error_status;
+    input [`KL_STATUS_W-1:0] status;
+    begin
+      error_status = (status != `KL_ST_OK) && (status != `KL_ST_NOT_CONVERGED);
+    end
+  endfunction
+
+  assign error_job = job_aborted || error_status(out_job_status);
 
   // Job sizes, one cycle after acceptance
   wire [  BITS_W-1:0] k_syms;
@@ -321,14 +328,12 @@ module kl_output #(
       beats_out_reg <= {BEATS_W{1'b0}};
     end else if (read_valid_reg) begin
       if (beat_full) begin
-        acc_reg  <= acc_merged >> `KL_AXI_DW;
-        fill_reg <= fill_wrap[FILL_W-1:0];
+        acc_reg       <= acc_merged >> `KL_AXI_DW;
+        fill_reg      <= fill_wrap[FILL_W-1:0];
+        beats_out_reg <= beats_out_reg + 1'b1;
       end else begin
         acc_reg  <= acc_merged;
         fill_reg <= fill_sum[FILL_W-1:0];
-      end
-      if (beat_full) begin
-        beats_out_reg <= beats_out_reg + 1'b1;
       end
     end else if (flush) begin
       acc_reg       <= {ACC_W{1'b0}};
@@ -555,13 +560,6 @@ module kl_output #(
   wire                    result_written;
 
   assign result_written = !error_status(status_reg);
-
-  function error_status;
-    input [`KL_STATUS_W-1:0] status;
-    begin
-      error_status = (status != `KL_ST_OK) && (status != `KL_ST_NOT_CONVERGED);
-    end
-  endfunction
 
   always @(*) begin
     final_status = status_reg;
