@@ -45,6 +45,39 @@ module kl_fifo_chk #(
   )))
   else $error("kl_fifo: count stepped wrongly");
 
+  a_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (count != FULL || m_ready))
+  else $error("kl_fifo: s_ready disagrees with count %0d", count);
+
+  // order against a copy of the words pushed
+  localparam AW = $clog2(DEPTH);
+
+  logic [WIDTH - 1:0] model_memory[DEPTH];
+  logic [AW - 1:0] model_read_reg;
+  logic [AW - 1:0] model_write_reg;
+  logic [CW - 1:0] model_count_reg;
+
+  always @(posedge clk) begin
+    if (push) model_memory[model_write_reg] <= s_data;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_read_reg  <= '0;
+      model_write_reg <= '0;
+      model_count_reg <= '0;
+    end else begin
+      if (pop) model_read_reg <= model_read_reg + 1'b1;
+      if (push) model_write_reg <= model_write_reg + 1'b1;
+      model_count_reg <= model_count_reg + CW'(push) - CW'(pop);
+    end
+  end
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid |-> model_count_reg != '0 && m_data === model_memory[model_read_reg])
+  else $error("kl_fifo: head word is not the oldest word pushed");
+
   // handshake stability on both sides
   a_m_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,6 +2,7 @@
 `include "kl_defs.vh"
 
 module kl_iter_ctl_chk #(
+    parameter integer LANES   = 16,
     parameter integer EDGE_AW = 9,
     parameter integer SYN_W   = 10
 ) (
@@ -19,17 +20,19 @@ module kl_iter_ctl_chk #(
     input wire                    ch_release_valid,
 
     // profiles and lane tables
-    input wire [  `KL_SLOTS-1:0] prof_valid,
-    input wire [  `KL_SLOTS-1:0] prof_busy,
-    input wire                   tbl_sel_bank,
-    input wire                   tbl_load_valid,
-    input wire                   tbl_load_ready,
-    input wire                   tbl_load_bank,
-    input wire [ `KL_SLOT_W-1:0] tbl_load_slot,
-    input wire [  `KL_GEN_W-1:0] tbl_load_gen,
-    input wire [`KL_PHASE_W-1:0] tbl_load_phase,
-    input wire                   tbl_load_cancel,
-    input wire [            1:0] tbl_loading,
+    input wire [         `KL_SLOTS-1:0] prof_valid,
+    input wire [         `KL_SLOTS-1:0] prof_busy,
+    input wire [ `KL_SLOTS*`KL_Z_W-1:0] prof_z,
+    input wire [`KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    input wire                          tbl_sel_bank,
+    input wire                          tbl_load_valid,
+    input wire                          tbl_load_ready,
+    input wire                          tbl_load_bank,
+    input wire [        `KL_SLOT_W-1:0] tbl_load_slot,
+    input wire [         `KL_GEN_W-1:0] tbl_load_gen,
+    input wire [       `KL_PHASE_W-1:0] tbl_load_phase,
+    input wire                          tbl_load_cancel,
+    input wire [                   1:0] tbl_loading,
 
     // steps
     input wire                   step_valid,
@@ -48,6 +51,7 @@ module kl_iter_ctl_chk #(
     input wire [  `KL_DEG_W-1:0] step_edge,
     input wire [  `KL_DEG_W-1:0] step_degree,
     input wire                   cn_syn_valid,
+    input wire [      LANES-1:0] cn_syn_nonzero,
 
     // decoded job
     input wire                    out_job_valid,
@@ -58,6 +62,7 @@ module kl_iter_ctl_chk #(
     input wire [`KL_WEIGHT_W-1:0] out_job_weight,
 
     // internal
+    input wire                  pass_start,
     input wire [           2:0] state_reg,
     input wire [`KL_ITER_W-1:0] iter_reg,
     input wire                  dec_owned_reg,
@@ -70,6 +75,7 @@ module kl_iter_ctl_chk #(
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_ABORT = 3'd5;
   localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
+  localparam [`KL_STATUS_W-1:0] STATUS_NOT_CONVERGED = `KL_ST_NOT_CONVERGED;
   localparam [`KL_ITER_W-1:0] ITER_ONE = 1;
 
   // handshakes
@@ -174,6 +180,75 @@ module kl_iter_ctl_chk #(
       (out_job_valid && out_job_status == STATUS_OK) |-> out_job_weight == '0)
   else $error("kl_iter_ctl: OK with syndrome weight %0d", out_job_weight);
 
+  // syndrome passes as the lanes return them
+  localparam integer LANE_W = $clog2(LANES);
+  localparam integer GROUPS_W = 12;
+
+  wire fe_take = fe_job_valid && fe_job_ready;
+  wire syn_issue = step_valid && step_ready && step_node_end && step_syn;
+  wire [`KL_Z_W-1:0] fe_z = prof_z[fe_job_slot*`KL_Z_W+:`KL_Z_W];
+  wire [`KL_MB_W-1:0] fe_mb = prof_mb[fe_job_slot*`KL_MB_W+:`KL_MB_W];
+
+  logic [SYN_W-1:0] syn_pending_reg;
+  logic [GROUPS_W-1:0] pass_results_reg;
+  logic [`KL_WEIGHT_W-1:0] pass_weight_reg;
+  logic [GROUPS_W-1:0] job_groups_reg;
+  logic job_decoding_reg;
+  logic [`KL_STATUS_W-1:0] job_status_reg;
+
+  // The count restarts at the unit's own pass start, so a pass that starts
+  // late or skips a row group ends short of the job's row groups.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      syn_pending_reg  <= '0;
+      pass_results_reg <= '0;
+      pass_weight_reg  <= '0;
+      job_decoding_reg <= 1'b0;
+    end else begin
+      syn_pending_reg <= syn_pending_reg + SYN_W'(syn_issue) - SYN_W'(cn_syn_valid);
+      if (pass_start) begin
+        pass_results_reg <= '0;
+        pass_weight_reg  <= '0;
+      end else if (cn_syn_valid) begin
+        pass_results_reg <= pass_results_reg + 1'b1;
+        pass_weight_reg  <= pass_weight_reg + `KL_WEIGHT_W'(unsigned'($countones(cn_syn_nonzero)));
+      end
+      if (fe_take) job_decoding_reg <= (fe_job_status == STATUS_OK);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fe_take) begin
+      job_groups_reg <= GROUPS_W'(fe_mb) * GROUPS_W'(fe_z >> LANE_W);
+      job_status_reg <= fe_job_status;
+    end
+  end
+
+  wire decoded = out_job_valid && job_decoding_reg &&
+      (out_job_status == STATUS_OK || out_job_status == STATUS_NOT_CONVERGED);
+
+  a_ok_whole_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_job_valid && out_job_status == STATUS_OK) |->
+      job_decoding_reg && pass_weight_reg == '0 && syn_pending_reg == '0 &&
+      pass_results_reg == job_groups_reg)
+  else $error("kl_iter_ctl: OK before a whole pass with a zero syndrome");
+
+  a_weight_of_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) decoded |-> out_job_weight == pass_weight_reg)
+  else $error("kl_iter_ctl: weight %0d, last pass summed to %0d", out_job_weight, pass_weight_reg);
+
+  a_not_converged_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (decoded && out_job_status == STATUS_NOT_CONVERGED) |->
+      pass_weight_reg != '0 && pass_results_reg == job_groups_reg)
+  else $error("kl_iter_ctl: NOT_CONVERGED without a whole pass of nonzero weight");
+
+  a_error_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_job_valid && !job_decoding_reg) |-> out_job_status == job_status_reg)
+  else $error("kl_iter_ctl: frontend status %0d left as %0d", job_status_reg, out_job_status);
+
   // one channel release per job, before the job leaves
   bit released;
 
@@ -192,6 +267,7 @@ module kl_iter_ctl_chk #(
 endmodule
 
 bind kl_iter_ctl kl_iter_ctl_chk #(
+    .LANES  (LANES),
     .EDGE_AW(EDGE_AW),
     .SYN_W  (SYN_W)
 ) u_kl_iter_ctl_chk (
@@ -207,6 +283,8 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .ch_release_valid   (ch_release_valid),
     .prof_valid         (prof_valid),
     .prof_busy          (prof_busy),
+    .prof_z             (prof_z),
+    .prof_mb            (prof_mb),
     .tbl_sel_bank       (tbl_sel_bank),
     .tbl_load_valid     (tbl_load_valid),
     .tbl_load_ready     (tbl_load_ready),
@@ -232,12 +310,14 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .step_edge          (step_edge),
     .step_degree        (step_degree),
     .cn_syn_valid       (cn_syn_valid),
+    .cn_syn_nonzero     (cn_syn_nonzero),
     .out_job_valid      (out_job_valid),
     .out_job_ready      (out_job_ready),
     .out_job_tag        (out_job_tag),
     .out_job_status     (out_job_status),
     .out_job_iterations (out_job_iterations),
     .out_job_weight     (out_job_weight),
+    .pass_start         (pass_start),
     .state_reg          (state_reg),
     .iter_reg           (iter_reg),
     .dec_owned_reg      (dec_owned_reg),
