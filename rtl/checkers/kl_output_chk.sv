@@ -7,7 +7,11 @@ module kl_output_chk (
     input out_job_valid,
     input out_job_ready,
     input [`KL_TAG_W-1:0] out_job_tag,
+    input [`KL_RING_W-1:0] out_job_ring,
     input [`KL_STATUS_W-1:0] out_job_status,
+    input [`KL_ITER_W-1:0] out_job_iterations,
+    input [`KL_WEIGHT_W-1:0] out_job_weight,
+    input [`KL_RINGS-1:0] abort_ring,
     input dec_rd_en,
     input dec_release_valid,
     input m_res_wreq_valid,
@@ -22,6 +26,8 @@ module kl_output_chk (
     input done_ready,
     input [`KL_TAG_W-1:0] done_tag,
     input [`KL_STATUS_W-1:0] done_status,
+    input [`KL_ITER_W-1:0] done_iterations,
+    input [`KL_WEIGHT_W-1:0] done_weight,
     input [2:0] state_reg,
     input push_beat,
     input beat_fifo_ready,
@@ -34,6 +40,10 @@ module kl_output_chk (
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_STREAM = 3'd2;
+  localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
+  localparam [`KL_STATUS_W-1:0] STATUS_NOT_CONVERGED = `KL_ST_NOT_CONVERGED;
+  localparam [`KL_STATUS_W-1:0] STATUS_DMA_WRITE_ERR = `KL_ST_DMA_WRITE_ERR;
+  localparam [`KL_STATUS_W-1:0] STATUS_ABORTED = `KL_ST_ABORTED;
 
   // handshakes
   a_job_hold :
@@ -102,35 +112,108 @@ module kl_output_chk (
       (state_reg == ST_IDLE) |-> (!m_res_wreq_valid && !m_res_wdata_valid && !done_valid))
   else $error("kl_output: activity while idle");
 
+  // the job in the unit, as taken
+  wire job_take = out_job_valid && out_job_ready;
+  wire done_take = done_valid && done_ready;
+
+  logic held_reg;
+  logic [`KL_TAG_W-1:0] held_tag_reg;
+  logic [`KL_STATUS_W-1:0] held_status_reg;
+  logic held_aborted_reg;
+  logic [`KL_ITER_W-1:0] held_iterations_reg;
+  logic [`KL_WEIGHT_W-1:0] held_weight_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) held_reg <= 1'b0;
+    else if (job_take) held_reg <= 1'b1;
+    else if (done_take) held_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (job_take) begin
+      held_tag_reg        <= out_job_tag;
+      held_status_reg     <= out_job_status;
+      held_aborted_reg    <= abort_ring[out_job_ring];
+      held_iterations_reg <= out_job_iterations;
+      held_weight_reg     <= out_job_weight;
+    end
+  end
+
+  wire held_decoded = !held_aborted_reg &&
+      (held_status_reg == STATUS_OK || held_status_reg == STATUS_NOT_CONVERGED);
+
+  // one completion a job
+  a_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> held_reg)
+  else $error("kl_output: completion with no job taken");
+
+  a_ready_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) out_job_ready |-> !held_reg)
+  else $error("kl_output: new job taken before the last one completed");
+
+  // status follows the decoder
+  a_ok_from_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && done_status == STATUS_OK) |-> held_decoded && held_status_reg == STATUS_OK)
+  else $error("kl_output: OK for a job that arrived with status %0d", held_status_reg);
+
+  a_not_converged_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && held_decoded && held_status_reg == STATUS_NOT_CONVERGED) |->
+      done_status == STATUS_NOT_CONVERGED || done_status == STATUS_DMA_WRITE_ERR)
+  else $error("kl_output: NOT_CONVERGED job completed with status %0d", done_status);
+
+  a_error_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && !held_aborted_reg && !held_decoded) |-> done_status == held_status_reg)
+  else $error("kl_output: error status %0d completed as %0d", held_status_reg, done_status);
+
+  a_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && held_aborted_reg) |-> done_status == STATUS_ABORTED)
+  else $error("kl_output: job of an aborted ring completed with status %0d", done_status);
+
+  a_fields_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> done_tag == held_tag_reg && done_iterations == held_iterations_reg &&
+      done_weight == held_weight_reg)
+  else $error("kl_output: completion tag, iterations or weight differ from the job");
+
 endmodule
 
 bind kl_output kl_output_chk u_kl_output_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .out_job_valid    (out_job_valid),
-    .out_job_ready    (out_job_ready),
-    .out_job_tag      (out_job_tag),
-    .out_job_status   (out_job_status),
-    .dec_rd_en        (dec_rd_en),
-    .dec_release_valid(dec_release_valid),
-    .m_res_wreq_valid (m_res_wreq_valid),
-    .m_res_wreq_ready (m_res_wreq_ready),
-    .m_res_wreq_addr  (m_res_wreq_addr),
-    .m_res_wreq_beats (m_res_wreq_beats),
-    .m_res_wdata_valid(m_res_wdata_valid),
-    .m_res_wdata_ready(m_res_wdata_ready),
-    .m_res_wdata      (m_res_wdata),
-    .m_res_wstrb      (m_res_wstrb),
-    .done_valid       (done_valid),
-    .done_ready       (done_ready),
-    .done_tag         (done_tag),
-    .done_status      (done_status),
-    .state_reg        (state_reg),
-    .push_beat        (push_beat),
-    .beat_fifo_ready  (beat_fifo_ready),
-    .crc_on           (crc_on),
-    .crc_fifo_ready   (crc_fifo_ready),
-    .beats_reg        (beats_reg),
-    .beats_sent_reg   (beats_sent_reg),
-    .beats_out_reg    (beats_out_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .out_job_valid     (out_job_valid),
+    .out_job_ready     (out_job_ready),
+    .out_job_tag       (out_job_tag),
+    .out_job_ring      (out_job_ring),
+    .out_job_status    (out_job_status),
+    .out_job_iterations(out_job_iterations),
+    .out_job_weight    (out_job_weight),
+    .abort_ring        (abort_ring),
+    .dec_rd_en         (dec_rd_en),
+    .dec_release_valid (dec_release_valid),
+    .m_res_wreq_valid  (m_res_wreq_valid),
+    .m_res_wreq_ready  (m_res_wreq_ready),
+    .m_res_wreq_addr   (m_res_wreq_addr),
+    .m_res_wreq_beats  (m_res_wreq_beats),
+    .m_res_wdata_valid (m_res_wdata_valid),
+    .m_res_wdata_ready (m_res_wdata_ready),
+    .m_res_wdata       (m_res_wdata),
+    .m_res_wstrb       (m_res_wstrb),
+    .done_valid        (done_valid),
+    .done_ready        (done_ready),
+    .done_tag          (done_tag),
+    .done_status       (done_status),
+    .done_iterations   (done_iterations),
+    .done_weight       (done_weight),
+    .state_reg         (state_reg),
+    .push_beat         (push_beat),
+    .beat_fifo_ready   (beat_fifo_ready),
+    .crc_on            (crc_on),
+    .crc_fifo_ready    (crc_fifo_ready),
+    .beats_reg         (beats_reg),
+    .beats_sent_reg    (beats_sent_reg),
+    .beats_out_reg     (beats_out_reg)
 );
