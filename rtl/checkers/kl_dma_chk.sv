@@ -129,6 +129,71 @@ module kl_dma_chk (
   a_b_known_id :
   assert property (m_axi_bvalid |-> m_axi_bid < 4'd4 && !$isunknown(m_axi_bresp));
 
+  // bursts open on the bus, counted from the handshakes
+  localparam int OPEN_W = 5;
+
+  wire ar_take = m_axi_arvalid && m_axi_arready;
+  wire r_end = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  wire aw_take = m_axi_awvalid && m_axi_awready;
+  wire w_take = m_axi_wvalid && m_axi_wready;
+  wire b_take = m_axi_bvalid && m_axi_bready;
+
+  logic [OPEN_W-1:0] rd_open_reg;
+  logic [OPEN_W-1:0] wr_open_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_open_reg <= '0;
+      wr_open_reg <= '0;
+    end else begin
+      rd_open_reg <= rd_open_reg + OPEN_W'(ar_take) - OPEN_W'(r_end);
+      wr_open_reg <= wr_open_reg + OPEN_W'(aw_take) - OPEN_W'(b_take);
+    end
+  end
+
+  a_rd_open :
+  assert property (@(posedge clk) !rst_n || rd_open_reg + OPEN_W'(m_axi_arvalid) <= 5'd8);
+  a_wr_open :
+  assert property (@(posedge clk) !rst_n || wr_open_reg + OPEN_W'(m_axi_awvalid) <= 5'd8);
+
+  // W beats against the burst lengths of the AW handshakes, in order
+  localparam int TRACK_DEPTH = 16;
+  localparam int TRACK_AW = 4;
+
+  logic [4:0] track_beats_mem[TRACK_DEPTH];
+  logic [TRACK_AW-1:0] track_head_reg;
+  logic [TRACK_AW-1:0] track_tail_reg;
+  logic [TRACK_AW:0] track_count_reg;
+  logic [4:0] w_beat_reg;
+
+  wire [4:0] head_beats = track_beats_mem[track_head_reg];
+  wire w_burst_end = w_take && (w_beat_reg + 5'd1 == head_beats);
+
+  always_ff @(posedge clk) begin
+    if (aw_take) track_beats_mem[track_tail_reg] <= m_axi_awlen[4:0] + 5'd1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_head_reg  <= '0;
+      track_tail_reg  <= '0;
+      track_count_reg <= '0;
+      w_beat_reg      <= '0;
+    end else begin
+      if (aw_take) track_tail_reg <= track_tail_reg + 1'b1;
+      if (w_burst_end) track_head_reg <= track_head_reg + 1'b1;
+      track_count_reg <= track_count_reg + (TRACK_AW + 1)'(aw_take) - (TRACK_AW + 1)'(w_burst_end);
+      if (w_burst_end) w_beat_reg <= '0;
+      else if (w_take) w_beat_reg <= w_beat_reg + 5'd1;
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) !rst_n || !m_axi_wvalid || track_count_reg != '0);
+  a_wlast :
+  assert property (@(posedge clk) !rst_n || !m_axi_wvalid ||
+      (m_axi_wlast == (w_beat_reg + 5'd1 == head_beats) && w_beat_reg < head_beats));
+
   // no new burst while halted, and idle means nothing in flight
   a_halt_ar :
   assert property ($rose(m_axi_arvalid) |-> !$past(halt));
@@ -137,9 +202,11 @@ module kl_dma_chk (
   a_idle :
   assert property (@(posedge clk) !rst_n || !idle ||
       (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && rd_out_reg == 4'd0 &&
-       wr_out_reg == 4'd0));
+       wr_out_reg == 4'd0 && rd_open_reg == '0 && wr_open_reg == '0));
 
-  // nothing moves while reset is asserted
+  // nothing moves while reset is asserted, its first cycle included
+  a_reset_valid_low :
+  assert property (@(posedge clk) rst_n || (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid));
   a_reset_quiet :
   assert property (@(posedge clk) rst_n || (s_rreq_ready == '0 && s_wreq_ready == '0));
   a_reset_bus :
