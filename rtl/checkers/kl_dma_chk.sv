@@ -204,11 +204,15 @@ module kl_dma_chk (
       (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && rd_out_reg == 4'd0 &&
        wr_out_reg == 4'd0 && rd_open_reg == '0 && wr_open_reg == '0));
 
-  // nothing moves while reset is asserted, its first cycle included
+  // Nothing moves while reset is asserted, its first cycle included. These two
+  // override the default disable, which would otherwise switch them off in
+  // exactly the cycles they check.
   a_reset_valid_low :
-  assert property (@(posedge clk) rst_n || (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid));
+  assert property (@(posedge clk) disable iff (1'b0)
+      rst_n || (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid));
   a_reset_quiet :
-  assert property (@(posedge clk) rst_n || (s_rreq_ready == '0 && s_wreq_ready == '0));
+  assert property (@(posedge clk) disable iff (1'b0)
+      rst_n || (s_rreq_ready == '0 && s_wreq_ready == '0));
   a_reset_bus :
   assert property (@(posedge clk) !$past(
       !rst_n
