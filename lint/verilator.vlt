@@ -5,6 +5,11 @@
 // design.
 lint_off -rule UNUSEDSIGNAL -file "*common/kl_ram_*.v" -match "*_wide'*"
 
+// The chip select checkers look at the macros of a RAM wrapper, and a wrapper
+// built from flops has none, so there they use none of their ports.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/kl_ram_1p_chk.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/kl_ram_1r1w_chk.sv"
+
 // The clock gate's simulation model is a latch that opens while the clock is
 // low. Synthesis replaces it with the PDK's clock gate cell.
 lint_off -rule LATCH -file "*common/kl_clock_gate.v"

@@ -12,3 +12,6 @@ checkers/kl_dma_chk.sv
 checkers/kl_regs_jobq_chk.sv
 checkers/kl_encoder_chk.sv
 checkers/kl_cnp_lane_chk.sv
+checkers/kl_ram_chk.sv
+checkers/kl_ram_1p_chk.sv
+checkers/kl_ram_1r1w_chk.sv

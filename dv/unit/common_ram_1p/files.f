@@ -1,3 +1,5 @@
 -F ../../../rtl/models.f
 ../../../rtl/common/kl_ram_1p.v
+../../../rtl/checkers/kl_ram_chk.sv
+../../../rtl/checkers/kl_ram_1p_chk.sv
 tb.sv

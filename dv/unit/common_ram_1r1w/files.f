@@ -1,3 +1,5 @@
 -F ../../../rtl/models.f
 ../../../rtl/common/kl_ram_1r1w.v
+../../../rtl/checkers/kl_ram_chk.sv
+../../../rtl/checkers/kl_ram_1r1w_chk.sv
 tb.sv

@@ -5,4 +5,5 @@
 ../../../rtl/common/kl_rr_arb.v
 ../../../rtl/kl_dma.v
 ../../../rtl/checkers/kl_dma_chk.sv
+../../../rtl/checkers/kl_fifo_chk.sv
 tb.sv

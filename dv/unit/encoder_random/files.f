@@ -13,4 +13,6 @@
 ../../../rtl/kl_encoder.v
 ../../../rtl/checkers/kl_fifo_chk.sv
 ../../../rtl/checkers/kl_encoder_chk.sv
+../../../rtl/checkers/kl_ram_chk.sv
+../../../rtl/checkers/kl_ram_1r1w_chk.sv
 tb.sv

@@ -4,4 +4,6 @@
 ../../../rtl/common/kl_rotate.v
 ../../../rtl/kl_msgmem_perm.v
 ../../../rtl/checkers/kl_msgmem_perm_chk.sv
+../../../rtl/checkers/kl_ram_chk.sv
+../../../rtl/checkers/kl_ram_1r1w_chk.sv
 tb.sv

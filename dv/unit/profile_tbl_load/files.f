@@ -10,4 +10,6 @@
 ../../../rtl/kl_profile_tbl.v
 ../../../rtl/checkers/kl_fifo_chk.sv
 ../../../rtl/checkers/kl_profile_tbl_chk.sv
+../../../rtl/checkers/kl_ram_chk.sv
+../../../rtl/checkers/kl_ram_1p_chk.sv
 tb.sv
