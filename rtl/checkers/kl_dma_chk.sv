@@ -206,13 +206,14 @@ module kl_dma_chk (
 
   // Nothing moves while reset is asserted, its first cycle included. These two
   // override the default disable, which would otherwise switch them off in
-  // exactly the cycles they check.
+  // exactly the cycles they check. They skip a cycle with rst_n unknown,
+  // because a testbench clock may tick at time 0 before it drives rst_n.
   a_reset_valid_low :
   assert property (@(posedge clk) disable iff (1'b0)
-      rst_n || (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid));
+      rst_n !== 1'b0 || (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid));
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0)
-      rst_n || (s_rreq_ready == '0 && s_wreq_ready == '0));
+      rst_n !== 1'b0 || (s_rreq_ready == '0 && s_wreq_ready == '0));
   a_reset_bus :
   assert property (@(posedge clk) !$past(
       !rst_n
