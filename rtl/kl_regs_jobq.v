@@ -667,16 +667,16 @@ module kl_regs_jobq #(
   reg disp_valid_reg;
   reg [2:0] disp_unit_reg;
   wire disp_take = disp_valid_reg && ((disp_unit_reg & unit_ready_now) != 3'd0);
-  wire disp_launch = !disp_valid_reg && !ctrl_halt_reg && (unit_go != 3'd0);
+  wire [2:0] unit_taking = disp_take ? disp_unit_reg : 3'd0;
 
-  // Units ready this cycle go first, so a busy unit does not stall the others
-  // while its job waits on the shared dispatch fields.
-  wire [2:0] unit_choice_set = ((unit_go & unit_ready_now) != 3'd0) ? (unit_go & unit_ready_now) :
-      unit_go;
+  // Launch only to a unit that is ready now and is not taking a job in this
+  // cycle. Units hold ready until they take a job, so the shared fields are
+  // free again one cycle after every launch and a busy unit blocks no other.
+  wire [2:0] unit_open = unit_go & unit_ready_now & ~unit_taking;
+  wire disp_free = !disp_valid_reg || disp_take;
+  wire disp_launch = disp_free && !ctrl_halt_reg && (unit_open != 3'd0);
   wire [2:0] unit_choice = {
-    unit_choice_set[2],
-    unit_choice_set[1] && !unit_choice_set[2],
-    unit_choice_set[1:0] == 2'b01 && !unit_choice_set[2]
+    unit_open[2], unit_open[1] && !unit_open[2], unit_open[1:0] == 2'b01 && !unit_open[2]
   };
   wire [JOBS-1:0] launch_entry = unit_choice[2] ? dec_head : unit_choice[1] ? enc_head : load_head;
   wire [`KL_TAG_W-1:0] launch_tag = index_of(launch_entry);

@@ -566,6 +566,8 @@ module tb;
   int last_seq[3][4];
   bit order_exempt[logic [31:0]];
   int dispatched = 0;
+  int unit_capacity = 4;
+  longint dispatch_cycle[logic [31:0]];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -601,6 +603,7 @@ module tb;
         if (j.seq < last_seq[unit][j.ring]) fail($sformatf("job %h out of order", cookie));
         last_seq[unit][j.ring] = j.seq;
       end
+      dispatch_cycle[cookie] = cycle;
       r.tag = job_tag;
       r.cookie = cookie;
       r.finish = cycle + j.delay;
@@ -615,12 +618,26 @@ module tb;
       job_enc_ready  <= 1'b0;
       job_dec_ready  <= 1'b0;
     end else begin
-      job_load_ready <= ($urandom_range(0, 2) != 0);
-      job_enc_ready  <= ($urandom_range(0, 2) != 0);
-      job_dec_ready  <= ($urandom_range(0, 2) != 0);
-      if (job_load_valid && job_load_ready) take_job(0, load_runs);
-      if (job_enc_valid && job_enc_ready) take_job(1, enc_runs);
-      if (job_dec_valid && job_dec_ready) take_job(2, dec_runs);
+      // ready stays up until a job is taken, as in the real units, and
+      // rises again at random while the unit has room
+      if (job_load_valid && job_load_ready) begin
+        take_job(0, load_runs);
+        job_load_ready <= 1'b0;
+      end else if (!job_load_ready) begin
+        job_load_ready <= (load_runs.size() < unit_capacity) && ($urandom_range(0, 2) != 0);
+      end
+      if (job_enc_valid && job_enc_ready) begin
+        take_job(1, enc_runs);
+        job_enc_ready <= 1'b0;
+      end else if (!job_enc_ready) begin
+        job_enc_ready <= (enc_runs.size() < unit_capacity) && ($urandom_range(0, 2) != 0);
+      end
+      if (job_dec_valid && job_dec_ready) begin
+        take_job(2, dec_runs);
+        job_dec_ready <= 1'b0;
+      end else if (!job_dec_ready) begin
+        job_dec_ready <= (dec_runs.size() < unit_capacity) && ($urandom_range(0, 2) != 0);
+      end
     end
   end
 
@@ -815,6 +832,8 @@ module tb;
     cpl_error_line.delete();
     fetch_log.delete();
     order_exempt.delete();
+    dispatch_cycle.delete();
+    unit_capacity = 4;
     for (int r = 0; r < 4; r++) begin
       expected[r].delete();
       posted[r]   = 0;
@@ -1071,6 +1090,50 @@ module tb;
     check_records(1, 1);
     wait_records(0, 9);
     check_records(0, 3);
+  endtask
+
+  // A long decode holds the decoder, and the next decode waits for it at
+  // dispatch. Another ring's encodes and a load on another slot must pass it
+  // and complete while the first decode still runs.
+  task automatic scenario_no_blocking();
+    job_desc_t first;
+    job_desc_t second;
+    job_desc_t j;
+    logic [31:0] data;
+    reset_block();
+    unit_capacity = 1;
+    setup_ring(0, 16, 16);
+    setup_ring(1, 16, 16);
+    enable_ring(0);
+    enable_ring(1);
+
+    first = make_job(0, OP_DECODE, 0);
+    first.delay = 4000;
+    second = make_job(0, OP_DECODE, 0);
+    post(first);
+    post(second);
+    do reg_read(ring_reg(0, DESC_CONS), data); while (data != 2);
+    repeat (60) tick();
+    if (!dispatch_cycle.exists(first.cookie)) fail("first decode not dispatched");
+
+    post(make_job(1, OP_ENCODE, 2));
+    j = make_job(1, OP_LOAD, 3);
+    j.status = `KL_ST_OK;
+    j.delay = 200;
+    post(j);
+    post(make_job(1, OP_ENCODE, 3));
+    post(make_job(1, OP_ENCODE, 2));
+    wait_records(1, 4, 3000);
+    if (dispatch_cycle.exists(second.cookie))
+      fail("second decode dispatched while the decoder was busy");
+    if (cycle >= dispatch_cycle[first.cookie] + first.delay)
+      fail("encodes and load completed only after the first decode");
+    reg_read(ring_reg(0, CPL_PROD), data);
+    if (data != 0) fail("ring 0 wrote a record before its first decode ended");
+    check_records(1, 4);
+    run_ring(0);
+    if (dispatch_cycle[second.cookie] < dispatch_cycle[first.cookie] + first.delay)
+      fail("second decode dispatched before the first one ended");
   endtask
 
   // field checks and invalid slots
@@ -1368,6 +1431,8 @@ module tb;
     $display("priority done");
     scenario_profiles();
     $display("profile loads done");
+    scenario_no_blocking();
+    $display("dispatch past a busy decoder done");
     scenario_invalid();
     $display("field checks done");
     scenario_abort();
