@@ -130,6 +130,7 @@ module kl_regs_jobq_fv #(
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .s_axil_awaddr       (s_axil_awaddr),
       .s_axil_awprot       (s_axil_awprot),
       .s_axil_awvalid      (s_axil_awvalid),

@@ -13,6 +13,7 @@ module kl_regs_jobq #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // register port
     input  wire [  `KL_AXIL_AW-1:0] s_axil_awaddr,
@@ -479,13 +480,24 @@ module kl_regs_jobq #(
     end
   end
 
+  wire request_clk;
+  kl_clock_gate u_request_gate (
+      .clk    (clk),
+      .en     (fetch_start),
+      .test_en(test_en),
+      .gclk   (request_clk)
+  );
+
+  always @(posedge request_clk) begin
+    fetch_ring_reg  <= fetch_pick;
+    rreq_addr_reg   <= ring_desc_addr[fetch_pick];
+    fetch_index_reg <= ring_desc_index[fetch_pick];
+  end
+
   always @(posedge clk) begin
     if (fetch_start) begin
-      fetch_ring_reg  <= fetch_pick;
-      rreq_addr_reg   <= ring_desc_addr[fetch_pick];
-      fetch_index_reg <= ring_desc_index[fetch_pick];
-      beat_reg        <= 1'b0;
-      fetch_err_reg   <= 1'b0;
+      beat_reg      <= 1'b0;
+      fetch_err_reg <= 1'b0;
     end else if (desc_beat) begin
       beat_reg      <= 1'b1;
       fetch_err_reg <= fetch_err_reg || m_desc_rdata_err;
@@ -507,24 +519,40 @@ module kl_regs_jobq #(
   reg [          AW-1:0] d_dst;
   reg [          AW-1:0] d_harq;
 
-  always @(posedge clk) begin
-    if (desc_beat && !beat_reg) begin
-      d_opcode   <= m_desc_rdata[7:0];
-      d_slot     <= m_desc_rdata[9:8];
-      d_harq_in  <= m_desc_rdata[16];
-      d_harq_out <= m_desc_rdata[17];
-      d_max_iter <= m_desc_rdata[29:24];
-      d_cookie   <= m_desc_rdata[63:32];
-      d_e        <= m_desc_rdata[79:64];
-      d_k0       <= m_desc_rdata[95:80];
-      d_s        <= m_desc_rdata[111:96];
-      d_p        <= m_desc_rdata[127:112];
-    end
-    if (desc_beat && beat_reg) begin
-      d_src  <= {m_desc_rdata[31:4], 4'd0};
-      d_dst  <= {m_desc_rdata[63:36], 4'd0};
-      d_harq <= {m_desc_rdata[95:68], 4'd0};
-    end
+  wire first_beat_clk;
+  wire second_beat_clk;
+
+  kl_clock_gate u_first_beat_gate (
+      .clk    (clk),
+      .en     (desc_beat && !beat_reg),
+      .test_en(test_en),
+      .gclk   (first_beat_clk)
+  );
+
+  kl_clock_gate u_second_beat_gate (
+      .clk    (clk),
+      .en     (desc_beat && beat_reg),
+      .test_en(test_en),
+      .gclk   (second_beat_clk)
+  );
+
+  always @(posedge first_beat_clk) begin
+    d_opcode   <= m_desc_rdata[7:0];
+    d_slot     <= m_desc_rdata[9:8];
+    d_harq_in  <= m_desc_rdata[16];
+    d_harq_out <= m_desc_rdata[17];
+    d_max_iter <= m_desc_rdata[29:24];
+    d_cookie   <= m_desc_rdata[63:32];
+    d_e        <= m_desc_rdata[79:64];
+    d_k0       <= m_desc_rdata[95:80];
+    d_s        <= m_desc_rdata[111:96];
+    d_p        <= m_desc_rdata[127:112];
+  end
+
+  always @(posedge second_beat_clk) begin
+    d_src  <= {m_desc_rdata[31:4], 4'd0};
+    d_dst  <= {m_desc_rdata[63:36], 4'd0};
+    d_harq <= {m_desc_rdata[95:68], 4'd0};
   end
 
   assign m_desc_rreq_valid  = rreq_valid_reg;
@@ -708,23 +736,29 @@ module kl_regs_jobq #(
     end
   end
 
-  always @(posedge clk) begin
-    if (disp_launch) begin
-      job_tag_reg       <= launch_tag;
-      job_ring_reg      <= e_ring[launch_tag];
-      job_slot_reg      <= e_slot[launch_tag];
-      job_harq_in_reg   <= e_harq_in[launch_tag];
-      job_harq_out_reg  <= e_harq_out[launch_tag];
-      job_max_iter_reg  <= e_max_iter[launch_tag];
-      job_e_reg         <= e_e[launch_tag];
-      job_k0_reg        <= e_k0[launch_tag];
-      job_s_reg         <= e_s[launch_tag];
-      job_p_reg         <= e_p[launch_tag];
-      job_t_reg         <= e_t[launch_tag];
-      job_src_reg       <= e_src[launch_tag];
-      job_dst_reg       <= e_dst[launch_tag];
-      job_harq_addr_reg <= e_harq[launch_tag];
-    end
+  wire job_clk;
+  kl_clock_gate u_job_gate (
+      .clk    (clk),
+      .en     (disp_launch),
+      .test_en(test_en),
+      .gclk   (job_clk)
+  );
+
+  always @(posedge job_clk) begin
+    job_tag_reg       <= launch_tag;
+    job_ring_reg      <= e_ring[launch_tag];
+    job_slot_reg      <= e_slot[launch_tag];
+    job_harq_in_reg   <= e_harq_in[launch_tag];
+    job_harq_out_reg  <= e_harq_out[launch_tag];
+    job_max_iter_reg  <= e_max_iter[launch_tag];
+    job_e_reg         <= e_e[launch_tag];
+    job_k0_reg        <= e_k0[launch_tag];
+    job_s_reg         <= e_s[launch_tag];
+    job_p_reg         <= e_p[launch_tag];
+    job_t_reg         <= e_t[launch_tag];
+    job_src_reg       <= e_src[launch_tag];
+    job_dst_reg       <= e_dst[launch_tag];
+    job_harq_addr_reg <= e_harq[launch_tag];
   end
 
   assign job_load_valid  = disp_valid_reg && disp_unit_reg[0];
@@ -838,23 +872,32 @@ module kl_regs_jobq #(
       cpl_ring_reg <= cpl_pick;
       cpl_tag_reg  <= ring_head_tag[cpl_pick];
     end
-    if (cpl_state_reg == C_BUILD) begin
-      cpl_addr_reg <= ring_cpl_addr[cpl_ring_reg];
-      cpl_record_reg <= {
-        6'd0,
-        r_crc_ok,
-        r_crc_checked,
-        r_crc,
-        e_index[cpl_tag_reg],
-        r_weight,
-        8'd0,
-        e_opcode[cpl_tag_reg],
-        {(8 - `KL_ITER_W) {1'b0}},
-        r_iterations,
-        r_status,
-        e_cookie[cpl_tag_reg]
-      };
-    end
+  end
+
+  wire record_clk;
+  kl_clock_gate u_record_gate (
+      .clk    (clk),
+      .en     (cpl_state_reg == C_BUILD),
+      .test_en(test_en),
+      .gclk   (record_clk)
+  );
+
+  always @(posedge record_clk) begin
+    cpl_addr_reg <= ring_cpl_addr[cpl_ring_reg];
+    cpl_record_reg <= {
+      6'd0,
+      r_crc_ok,
+      r_crc_checked,
+      r_crc,
+      e_index[cpl_tag_reg],
+      r_weight,
+      8'd0,
+      e_opcode[cpl_tag_reg],
+      {(8 - `KL_ITER_W) {1'b0}},
+      r_iterations,
+      r_status,
+      e_cookie[cpl_tag_reg]
+    };
   end
 
   assign m_cpl_wreq_valid  = cpl_wreq_valid_reg;
@@ -892,6 +935,7 @@ module kl_regs_jobq #(
       ) u_entry (
           .clk                 (clk),
           .rst_n               (rst_n),
+          .test_en             (test_en),
           .allocate            (accept && free_pick[g]),
           .accept              (accept),
           .free_pick           (free_pick),

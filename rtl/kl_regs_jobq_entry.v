@@ -8,6 +8,7 @@ module kl_regs_jobq_entry #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // allocation, with the state the job starts in
     input wire                    allocate,
@@ -179,47 +180,86 @@ module kl_regs_jobq_entry #(
     end
   end
 
+  // Fields and outcome sit on gated clocks, each gate opened by exactly the
+  // events that write its bank, so the flops need no hold path.
+  wire status_write = allocate || checked || loaded || encoded || decoded;
+  wire length_write = allocate || checked;
+  wire result_write = allocate || decoded;
+  wire fields_clk;
+  wire status_clk;
+  wire length_clk;
+  wire result_clk;
+
+  kl_clock_gate u_fields_gate (
+      .clk    (clk),
+      .en     (allocate),
+      .test_en(test_en),
+      .gclk   (fields_clk)
+  );
+
+  kl_clock_gate u_status_gate (
+      .clk    (clk),
+      .en     (status_write),
+      .test_en(test_en),
+      .gclk   (status_clk)
+  );
+
+  kl_clock_gate u_length_gate (
+      .clk    (clk),
+      .en     (length_write),
+      .test_en(test_en),
+      .gclk   (length_clk)
+  );
+
+  kl_clock_gate u_result_gate (
+      .clk    (clk),
+      .en     (result_write),
+      .test_en(test_en),
+      .gclk   (result_clk)
+  );
+
   // descriptor fields
-  always @(posedge clk) begin
-    if (allocate) begin
-      unit     <= start_unit;
-      ring     <= d_ring;
-      slot     <= d_slot;
-      opcode   <= d_opcode;
-      cookie   <= d_cookie;
-      harq_in  <= d_harq_in;
-      harq_out <= d_harq_out;
-      max_iter <= d_max_iter;
-      e        <= d_e;
-      k0       <= d_k0;
-      s        <= d_s;
-      p        <= d_p;
-      src      <= d_src;
-      dst      <= d_dst;
-      harq     <= d_harq;
-      index    <= d_index;
-    end
+  always @(posedge fields_clk) begin
+    unit     <= start_unit;
+    ring     <= d_ring;
+    slot     <= d_slot;
+    opcode   <= d_opcode;
+    cookie   <= d_cookie;
+    harq_in  <= d_harq_in;
+    harq_out <= d_harq_out;
+    max_iter <= d_max_iter;
+    e        <= d_e;
+    k0       <= d_k0;
+    s        <= d_s;
+    p        <= d_p;
+    src      <= d_src;
+    dst      <= d_dst;
+    harq     <= d_harq;
+    index    <= d_index;
   end
 
   // outcome
-  always @(posedge clk) begin
+  always @(posedge status_clk) begin
+    if (allocate) status <= start_status;
+    else if (checked) status <= check_status;
+    else if (loaded) status <= load_done_status;
+    else if (encoded) status <= enc_done_status;
+    else status <= dec_done_status;
+  end
+
+  always @(posedge length_clk) begin
+    if (allocate) t <= {`KL_LEN_W{1'b0}};
+    else t <= check_t;
+  end
+
+  always @(posedge result_clk) begin
     if (allocate) begin
-      status      <= start_status;
-      t           <= {`KL_LEN_W{1'b0}};
       iterations  <= {`KL_ITER_W{1'b0}};
       weight      <= {`KL_WEIGHT_W{1'b0}};
       crc         <= {`KL_CRC_W{1'b0}};
       crc_checked <= 1'b0;
       crc_ok      <= 1'b0;
-    end else if (checked) begin
-      status <= check_status;
-      t      <= check_t;
-    end else if (loaded) begin
-      status <= load_done_status;
-    end else if (encoded) begin
-      status <= enc_done_status;
-    end else if (decoded) begin
-      status      <= dec_done_status;
+    end else begin
       iterations  <= dec_done_iterations;
       weight      <= dec_done_weight;
       crc         <= dec_done_crc;

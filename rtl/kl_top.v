@@ -327,6 +327,7 @@ module kl_top #(
   ) u_regs_jobq (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .s_axil_awaddr       (s_axil_awaddr),
       .s_axil_awprot       (s_axil_awprot),
       .s_axil_awvalid      (s_axil_awvalid),

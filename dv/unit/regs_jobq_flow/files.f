@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
+../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_popcount.v
 ../../../rtl/common/kl_rr_arb.v
 ../../../rtl/kl_regs_jobq_axil.v

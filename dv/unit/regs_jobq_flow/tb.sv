@@ -112,6 +112,7 @@ module tb;
   kl_regs_jobq dut (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .s_axil_awaddr       (awaddr),
       .s_axil_awprot       (awprot),
       .s_axil_awvalid      (awvalid),
