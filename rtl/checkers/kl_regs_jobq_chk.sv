@@ -74,7 +74,39 @@ module kl_regs_jobq_chk (
     input logic [                `KL_SLOTS-1:0] load_pending,
     input logic [                `KL_SLOTS-1:0] held_job,
     input logic [                          8:0] irq_status_reg,
-    input logic [                          8:0] irq_enable_reg
+    input logic [                          8:0] irq_enable_reg,
+
+    // dispatch
+    input logic [2:0] unit_go,
+    input logic [2:0] unit_ready_now,
+    input logic [2:0] unit_choice,
+
+    // job accounting
+    input logic                                 accept,
+    input logic [             `KL_JOBS_MAX-1:0] free_pick,
+    input logic [                          2:0] fetch_state_reg,
+    input logic [               `KL_RING_W-1:0] fetch_ring_reg,
+    input logic [                `KL_LEN_W-1:0] fetch_index_reg,
+    input logic                                 fetch_err_reg,
+    input logic                                 beat_reg,
+    input logic                                 rreq_valid_reg,
+    input logic [                         31:0] d_cookie,
+    input logic [`KL_AXI_DW-1:0]                m_desc_rdata,
+    input logic                                 m_desc_rdata_err,
+    input logic                                 m_cpl_wdone_err,
+    input logic [                `KL_RINGS-1:0] ring_cpl_written,
+    input logic [                `KL_RINGS-1:0] ring_drop,
+    input logic [                `KL_TAG_W-1:0] cpl_tag_reg,
+    input logic [               `KL_RING_W-1:0] cpl_ring_reg,
+    input logic [               `KL_AXI_DW-1:0] cpl_record_reg,
+    input logic                                 cpl_wreq_valid_reg,
+    input logic                                 cpl_wdata_valid_reg,
+    input logic [             `KL_JOBS_MAX-1:0] in_held,
+    input logic [             `KL_JOBS_MAX-1:0] in_check,
+    input logic [             `KL_JOBS_MAX-1:0] in_done,
+    input logic [               `KL_RING_W-1:0] e_ring        [`KL_JOBS_MAX],
+    input logic [                         31:0] e_cookie      [`KL_JOBS_MAX],
+    input logic [                `KL_LEN_W-1:0] e_index       [`KL_JOBS_MAX]
 );
 
   default clocking cb @(posedge clk);
@@ -82,7 +114,16 @@ module kl_regs_jobq_chk (
   default disable iff (!rst_n);
 
   localparam int JOBS = `KL_JOBS_MAX;
+  localparam int RINGS = `KL_RINGS;
+  localparam int SEQ_W = 3;
+  localparam logic [2:0] F_REQ = 3'd1;
+  localparam logic [2:0] F_DATA = 3'd2;
+  localparam logic [2:0] F_ACCEPT = 3'd3;
+  localparam logic [2:0] F_SETTLE = 3'd4;
+  localparam logic [2:0] C_IDLE = 3'd0;
+  localparam logic [2:0] C_SEND = 3'd2;
   localparam logic [2:0] C_WAIT = 3'd3;
+  localparam logic [2:0] C_DROP = 3'd4;
 
   // register port
   a_no_ready_in_reset :
@@ -153,6 +194,26 @@ module kl_regs_jobq_chk (
   a_launch_ready :
   assert property (@(posedge clk) !rst_n || !disp_launch || ((launch_entry & in_ready) != '0));
 
+  // A unit keeps ready until it takes a job, and a job goes only to a unit
+  // that is ready, so the unit takes it in the cycle it is offered.
+  wire [2:0] job_valid = {job_dec_valid, job_enc_valid, job_load_valid};
+  wire [2:0] job_ready = {job_dec_ready, job_enc_ready, job_load_ready};
+  generate
+    for (genvar u = 0; u < 3; u++) begin : g_unit
+      a_unit_ready_hold :
+      assert property (job_ready[u] && !job_valid[u] |=> job_ready[u]);
+      a_job_taken :
+      assert property (job_valid[u] |-> job_ready[u]);
+      a_launch_to_ready :
+      assert property (disp_launch && unit_choice[u] |-> unit_go[u] && unit_ready_now[u]);
+      // a ready unit with a job waiting gets one within three cycles, one
+      // cycle for each unit ahead of it in the launch order
+      a_no_head_blocking :
+      assert property (unit_go[u] && unit_ready_now[u] && !job_valid[u] && !halt |->
+                       ##[0:2] ((disp_launch && unit_choice[u]) || !unit_go[u] || halt));
+    end
+  endgenerate
+
   // completions name a dispatched job
   a_load_done_tag :
   assert property (load_done_valid |-> in_run[load_done_tag]);
@@ -184,6 +245,193 @@ module kl_regs_jobq_chk (
     end
   endgenerate
 
+  // ---------------------------------------------------------------------------
+  // Job accounting, the properties of the job queue proof run in simulation.
+  // A shadow numbers the jobs of each ring at acceptance and counts records.
+
+  logic [2:0] desc_owed_reg;
+  logic [1:0] cpl_req_owed_reg;
+  logic [1:0] cpl_data_owed_reg;
+
+  wire desc_request = m_desc_rreq_valid && m_desc_rreq_ready;
+  wire desc_beat = m_desc_rdata_valid && m_desc_rdata_ready;
+  wire cpl_request = m_cpl_wreq_valid && m_cpl_wreq_ready;
+  wire cpl_beat = m_cpl_wdata_valid && m_cpl_wdata_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_owed_reg     <= '0;
+      cpl_req_owed_reg  <= '0;
+      cpl_data_owed_reg <= '0;
+    end else begin
+      desc_owed_reg     <= desc_owed_reg + (desc_request ? 3'd2 : 3'd0) - 3'(desc_beat);
+      cpl_req_owed_reg  <= cpl_req_owed_reg + 2'(cpl_request) - 2'(m_cpl_wdone_valid);
+      cpl_data_owed_reg <= cpl_data_owed_reg + 2'(cpl_beat) - 2'(m_cpl_wdone_valid);
+    end
+  end
+
+  logic [31:0] shadow_cookie_reg;
+  logic shadow_err_reg;
+  always_ff @(posedge clk) begin
+    if (desc_request) shadow_err_reg <= 1'b0;
+    else if (desc_beat && m_desc_rdata_err) shadow_err_reg <= 1'b1;
+    if (desc_beat && desc_owed_reg == 3'd2) shadow_cookie_reg <= m_desc_rdata[63:32];
+  end
+
+  logic [`KL_TAG_W-1:0] accept_tag;
+  always_comb begin
+    accept_tag = '0;
+    for (int tag = 0; tag < JOBS; tag++) if (free_pick[tag]) accept_tag = `KL_TAG_W'(tag);
+  end
+
+  wire [RINGS-1:0] ring_ended = ring_cpl_written | ring_drop;
+  wire record_end = (ring_ended != '0);
+  logic [`KL_RING_W-1:0] record_ring;
+  always_comb begin
+    record_ring = '0;
+    for (int ring = 0; ring < RINGS; ring++) if (ring_ended[ring]) record_ring = `KL_RING_W'(ring);
+  end
+
+  logic [JOBS-1:0] flight_reg;
+  logic [`KL_RING_W-1:0] ring_of_reg[JOBS];
+  logic [SEQ_W-1:0] seq_of_reg[JOBS];
+  logic [31:0] cookie_of_reg[JOBS];
+  logic [`KL_LEN_W-1:0] index_of_reg[JOBS];
+  logic [SEQ_W-1:0] accepted_reg[RINGS];
+  logic [SEQ_W-1:0] recorded_reg[RINGS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_reg <= '0;
+      for (int ring = 0; ring < RINGS; ring++) begin
+        accepted_reg[ring] <= '0;
+        recorded_reg[ring] <= '0;
+      end
+    end else begin
+      if (record_end) begin
+        flight_reg[cpl_tag_reg]   <= 1'b0;
+        recorded_reg[record_ring] <= recorded_reg[record_ring] + 1'b1;
+      end
+      if (accept) begin
+        flight_reg[accept_tag]       <= 1'b1;
+        accepted_reg[fetch_ring_reg] <= accepted_reg[fetch_ring_reg] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      ring_of_reg[accept_tag]   <= fetch_ring_reg;
+      seq_of_reg[accept_tag]    <= accepted_reg[fetch_ring_reg];
+      cookie_of_reg[accept_tag] <= shadow_err_reg ? 32'd0 : shadow_cookie_reg;
+      index_of_reg[accept_tag]  <= fetch_index_reg;
+    end
+  end
+
+  // jobs in flight per ring, and the place of each job in its ring
+  logic [SEQ_W-1:0] ring_count[RINGS];
+  logic [SEQ_W-1:0] place_of[JOBS];
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      ring_count[ring] = '0;
+      for (int tag = 0; tag < JOBS; tag++)
+      if (flight_reg[tag] && ring_of_reg[tag] == `KL_RING_W'(ring))
+        ring_count[ring] = ring_count[ring] + 1'b1;
+    end
+    for (int tag = 0; tag < JOBS; tag++)
+    place_of[tag] = seq_of_reg[tag] - recorded_reg[ring_of_reg[tag]];
+  end
+
+  a_accept_free_tag :
+  assert property (accept |-> free_pick != '0 && !flight_reg[accept_tag]);
+
+  a_record_in_flight :
+  assert property (record_end |-> $onehot(ring_ended) && (ring_cpl_written & ring_drop) == '0 &&
+                   flight_reg[cpl_tag_reg] && ring_of_reg[cpl_tag_reg] == record_ring);
+
+  a_record_in_order :
+  assert property (record_end |-> seq_of_reg[cpl_tag_reg] == recorded_reg[record_ring]);
+
+  a_written_on_response :
+  assert property (ring_cpl_written != '0 |-> m_cpl_wdone_valid && !m_cpl_wdone_err);
+
+  a_record_fields :
+  assert property (m_cpl_wdata_valid |-> m_cpl_wdata[31:0] == cookie_of_reg[cpl_tag_reg] &&
+                   m_cpl_wdata[95:80] == index_of_reg[cpl_tag_reg]);
+
+  a_busy_is_flight :
+  assert property (busy == flight_reg);
+
+  generate
+    for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_count
+      a_ring_count :
+      assert property (accepted_reg[ring] - recorded_reg[ring] == ring_count[ring]);
+    end
+
+    for (genvar tag = 0; tag < JOBS; tag++) begin : g_entry
+      wire [4:0] phase = {in_held[tag], in_check[tag], in_ready[tag], in_run[tag], in_done[tag]};
+
+      a_entry_fields :
+      assert property (flight_reg[tag] |->
+                       ring_of_reg[tag] == e_ring[tag] && cookie_of_reg[tag] == e_cookie[tag] &&
+                       index_of_reg[tag] == e_index[tag] &&
+                       place_of[tag] < ring_count[ring_of_reg[tag]] && phase != '0);
+
+      for (genvar other = 0; other < JOBS; other++) begin : g_pair
+        if (other != tag) begin : g_distinct
+          a_age_place :
+          assert property (flight_reg[tag] && flight_reg[other] &&
+                           ring_of_reg[tag] == ring_of_reg[other] |->
+                           place_of[tag] != place_of[other] &&
+                           e_older[tag*JOBS+other] == (place_of[other] < place_of[tag]));
+        end
+      end
+    end
+  endgenerate
+
+  a_record_head :
+  assert property (cpl_state_reg != C_IDLE |->
+                   flight_reg[cpl_tag_reg] && ring_of_reg[cpl_tag_reg] == cpl_ring_reg &&
+                   seq_of_reg[cpl_tag_reg] == recorded_reg[cpl_ring_reg] && in_done[cpl_tag_reg] &&
+                   cpl_state_reg <= C_DROP);
+
+  a_record_built :
+  assert property (cpl_state_reg == C_SEND || cpl_state_reg == C_WAIT |->
+                   cpl_record_reg[31:0] == cookie_of_reg[cpl_tag_reg] &&
+                   cpl_record_reg[95:80] == index_of_reg[cpl_tag_reg]);
+
+  a_record_owed :
+  assert property ((cpl_state_reg == C_SEND) ?
+                   (cpl_req_owed_reg == 2'(!cpl_wreq_valid_reg) &&
+                    cpl_data_owed_reg == 2'(!cpl_wdata_valid_reg) &&
+                    (cpl_wreq_valid_reg || cpl_wdata_valid_reg)) :
+                   (cpl_state_reg == C_WAIT) ?
+                   (cpl_req_owed_reg == 2'd1 && cpl_data_owed_reg == 2'd1 &&
+                    !cpl_wreq_valid_reg && !cpl_wdata_valid_reg) :
+                   (cpl_req_owed_reg == '0 && cpl_data_owed_reg == '0 &&
+                    !cpl_wreq_valid_reg && !cpl_wdata_valid_reg));
+
+  a_fetch_owed :
+  assert property (fetch_state_reg <= F_SETTLE && rreq_valid_reg == (fetch_state_reg == F_REQ) &&
+                   desc_owed_reg == ((fetch_state_reg == F_DATA) ? (beat_reg ? 3'd1 : 3'd2) : 3'd0) &&
+                   (fetch_state_reg != F_REQ || (!beat_reg && !fetch_err_reg)));
+
+  a_fetch_room :
+  assert property (fetch_state_reg == F_REQ || fetch_state_reg == F_DATA ||
+                   fetch_state_reg == F_ACCEPT |-> flight_reg != '1);
+
+  a_fetch_fields :
+  assert property (fetch_state_reg == F_ACCEPT || (fetch_state_reg == F_DATA && beat_reg) |->
+                   shadow_cookie_reg == d_cookie && shadow_err_reg == fetch_err_reg);
+
+  a_fetch_clean :
+  assert property (fetch_state_reg == F_DATA && !beat_reg |->
+                   shadow_err_reg == fetch_err_reg && !fetch_err_reg);
+
+  c_four_in_flight :
+  cover property (record_end && flight_reg == '1);
+  c_drop :
+  cover property (cpl_state_reg == C_DROP);
   c_held :
   cover property (held_job != '0);
   c_abort :
