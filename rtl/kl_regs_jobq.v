@@ -374,6 +374,7 @@ module kl_regs_jobq #(
       kl_regs_jobq_ring u_ring (
           .clk        (clk),
           .rst_n      (rst_n),
+          .test_en    (test_en),
           .write      (reg_write && (write_page == PAGE_RINGS) && (reg_write_addr[7:6] == RING)),
           .write_word (reg_write_addr[5:2]),
           .write_data (reg_write_data),

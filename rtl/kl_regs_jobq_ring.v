@@ -6,6 +6,7 @@
 module kl_regs_jobq_ring (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // register access, word offset within the ring block
     input  wire                     write,
@@ -122,13 +123,11 @@ module kl_regs_jobq_ring (
       halted_reg      <= 1'b0;
       cause_reg       <= `KL_ST_OK;
       drop_count_reg  <= {IDX_W{1'b0}};
-      drop_cookie_reg <= {`KL_AXIL_DW{1'b0}};
     end else begin
       if (enable_rise) begin
-        halted_reg      <= 1'b0;
-        cause_reg       <= `KL_ST_OK;
-        drop_count_reg  <= {IDX_W{1'b0}};
-        drop_cookie_reg <= {`KL_AXIL_DW{1'b0}};
+        halted_reg     <= 1'b0;
+        cause_reg      <= `KL_ST_OK;
+        drop_count_reg <= {IDX_W{1'b0}};
       end
       if (enable_write) enable_reg <= write_data[0];
 
@@ -151,36 +150,97 @@ module kl_regs_jobq_ring (
         if (!halted_reg) cause_reg <= halt_cause;
       end
 
-      if (drop) begin
-        drop_count_reg <= drop_count_reg + 1'b1;
-        if (drop_count_reg == {IDX_W{1'b0}}) drop_cookie_reg <= drop_cookie;
-      end
+      if (drop) drop_count_reg <= drop_count_reg + 1'b1;
     end
   end
 
-  // set-up and index registers
+  // Software set-up and the first dropped cookie change rarely, so they sit
+  // on gated clocks. Each gate is also open in reset to load the reset value.
+  wire first_drop = drop && (drop_count_reg == {IDX_W{1'b0}});
+  wire setup_write = write && settled;
+  wire desc_base_write = setup_write && (write_word == W_DESC_BASE);
+  wire desc_size_write = setup_write && (write_word == W_DESC_SIZE);
+  wire cpl_base_write = setup_write && (write_word == W_CPL_BASE);
+  wire cpl_size_write = setup_write && (write_word == W_CPL_SIZE);
+  wire drop_cookie_clk;
+  wire desc_base_clk;
+  wire desc_size_clk;
+  wire cpl_base_clk;
+  wire cpl_size_clk;
+
+  kl_clock_gate u_drop_cookie_gate (
+      .clk    (clk),
+      .en     (!rst_n || enable_rise || first_drop),
+      .test_en(test_en),
+      .gclk   (drop_cookie_clk)
+  );
+
+  kl_clock_gate u_desc_base_gate (
+      .clk    (clk),
+      .en     (!rst_n || desc_base_write),
+      .test_en(test_en),
+      .gclk   (desc_base_clk)
+  );
+
+  kl_clock_gate u_desc_size_gate (
+      .clk    (clk),
+      .en     (!rst_n || desc_size_write),
+      .test_en(test_en),
+      .gclk   (desc_size_clk)
+  );
+
+  kl_clock_gate u_cpl_base_gate (
+      .clk    (clk),
+      .en     (!rst_n || cpl_base_write),
+      .test_en(test_en),
+      .gclk   (cpl_base_clk)
+  );
+
+  kl_clock_gate u_cpl_size_gate (
+      .clk    (clk),
+      .en     (!rst_n || cpl_size_write),
+      .test_en(test_en),
+      .gclk   (cpl_size_clk)
+  );
+
+  always @(posedge drop_cookie_clk) begin
+    if (!rst_n) drop_cookie_reg <= {`KL_AXIL_DW{1'b0}};
+    else if (first_drop) drop_cookie_reg <= drop_cookie;
+    else drop_cookie_reg <= {`KL_AXIL_DW{1'b0}};
+  end
+
+  always @(posedge desc_base_clk) begin
+    if (!rst_n) desc_base_reg <= {BASE_W{1'b0}};
+    else desc_base_reg <= merge_base(desc_base_reg, write_line, write_strb);
+  end
+
+  always @(posedge desc_size_clk) begin
+    if (!rst_n) desc_size_reg <= {IDX_W{1'b0}};
+    else desc_size_reg <= merge_index(desc_size_reg, write_index, write_strb[1:0]);
+  end
+
+  always @(posedge cpl_base_clk) begin
+    if (!rst_n) cpl_base_reg <= {BASE_W{1'b0}};
+    else cpl_base_reg <= merge_base(cpl_base_reg, write_line, write_strb);
+  end
+
+  always @(posedge cpl_size_clk) begin
+    if (!rst_n) cpl_size_reg <= {IDX_W{1'b0}};
+    else cpl_size_reg <= merge_index(cpl_size_reg, write_index, write_strb[1:0]);
+  end
+
+  // index registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      desc_base_reg <= {BASE_W{1'b0}};
-      desc_size_reg <= {IDX_W{1'b0}};
       desc_prod_reg <= {IDX_W{1'b0}};
       desc_cons_reg <= {IDX_W{1'b0}};
-      cpl_base_reg  <= {BASE_W{1'b0}};
-      cpl_size_reg  <= {IDX_W{1'b0}};
       cpl_prod_reg  <= {IDX_W{1'b0}};
       cpl_cons_reg  <= {IDX_W{1'b0}};
     end else begin
-      if (write && settled) begin
-        case (write_word)
-          W_DESC_BASE: desc_base_reg <= merge_base(desc_base_reg, write_line, write_strb);
-          W_DESC_SIZE: desc_size_reg <= merge_index(desc_size_reg, write_index, write_strb[1:0]);
-          W_DESC_CONS: desc_cons_reg <= merge_index(desc_cons_reg, write_index, write_strb[1:0]);
-          W_CPL_BASE:  cpl_base_reg <= merge_base(cpl_base_reg, write_line, write_strb);
-          W_CPL_SIZE:  cpl_size_reg <= merge_index(cpl_size_reg, write_index, write_strb[1:0]);
-          W_CPL_PROD:  cpl_prod_reg <= merge_index(cpl_prod_reg, write_index, write_strb[1:0]);
-          default:     ;
-        endcase
-      end
+      if (setup_write && (write_word == W_DESC_CONS))
+        desc_cons_reg <= merge_index(desc_cons_reg, write_index, write_strb[1:0]);
+      if (setup_write && (write_word == W_CPL_PROD))
+        cpl_prod_reg <= merge_index(cpl_prod_reg, write_index, write_strb[1:0]);
       if (write && (write_word == W_DESC_PROD))
         desc_prod_reg <= merge_index(desc_prod_reg, write_index, write_strb[1:0]);
       if (write && (write_word == W_CPL_CONS))

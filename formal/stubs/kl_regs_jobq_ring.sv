@@ -5,6 +5,7 @@
 module kl_regs_jobq_ring (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // register access, word offset within the ring block
     input  wire                     write,
