@@ -75,7 +75,14 @@ Jobs
 
 ``kl_regs_jobq`` keeps four in-flight entries. The entry number is the job
 tag. Dispatch is one set of shared fields with a valid/ready pair per unit.
-Each unit returns a completion with the tag on its own valid/ready port.
+A unit's ready, once high, must stay high until the unit takes a job (every
+unit's ready is its idle state). ``kl_regs_jobq`` raises a unit's valid only
+when that unit was ready in the cycle before and was not taking a job then,
+so the job is taken in the cycle it is offered and the shared fields are free
+for the next job. When several units are ready, the decoder goes first, then
+the encoder, then the profile unit, so a free unit with a checked job waiting
+gets it within three cycles while HALT is clear. Each unit returns a
+completion with the tag on its own valid/ready port.
 ``kl_regs_jobq`` holds completions until the ring's records can be written
 in order, and overrides the status with ``ABORTED`` for a job whose ring was
 aborted while it was in flight. It computes T, the circular buffer length,
@@ -170,6 +177,67 @@ already has a pending load or a held job is dropped after the fetch without
 advancing the consumer index, and its ring fetches again once the slot is
 free. One completion record write is in flight at a time, and a round-robin
 arbiter (``kl_rr_arb``) picks the ring whose oldest job has completed.
+
+Dispatch looks at the oldest waiting job of each unit, taken from the age
+matrix of the entries. A unit may get a job when that job is checked, the
+unit is ready and is not taking a job in the same cycle, and, for a profile
+load, no earlier job on its slot is still in flight. One job is launched a
+cycle into the shared dispatch register, which the unit empties in the next
+cycle, so a decode waiting for a busy decoder never holds up an encode or a
+load behind it.
+
+The register banks that keep a value for many cycles and are written once
+per job, descriptor or register write sit on clocks gated by
+``kl_clock_gate``. Each gate's enable is the write enable it replaces, so
+these flops have no hold multiplexer and no clock while they keep their
+value. Address bits that are always zero are counted in the table, although
+synthesis removes them. The gates of the ring set-up registers are also open in reset, since
+those registers have a reset value. Control state, indices, counters and
+registers that load every cycle stay on the plain clock. ``test_en`` opens
+every gate for scan.
+
+.. list-table:: Gated register banks of ``kl_regs_jobq``
+   :header-rows: 1
+
+   * - bank
+     - bits as written
+     - gate enable
+   * - entry descriptor fields (unit, ring, slot, opcode, cookie, HARQ
+       flags, MAX_ITER, E, K0, S, P, addresses, index), per entry
+     - 230
+     - allocation of the entry
+   * - entry status, per entry
+     - 8
+     - allocation, check done, unit done
+   * - entry T, per entry
+     - 16
+     - allocation, check done
+   * - entry decode results (iterations, weight, CRC and its flags), per
+       entry
+     - 48
+     - allocation, decode done
+   * - descriptor fields of the first beat
+     - 114
+     - first descriptor beat
+   * - descriptor addresses of the second beat
+     - 96
+     - second descriptor beat
+   * - descriptor request (ring, address, index)
+     - 50
+     - start of a fetch
+   * - dispatch fields
+     - 190
+     - launch of a job
+   * - completion record and its address
+     - 160
+     - record build
+   * - ring set-up registers (descriptor and completion base and size), per
+       ring
+     - 88
+     - register write while the ring is idle, or reset
+   * - first dropped cookie, per ring
+     - 32
+     - first dropped record, enable of the ring, or reset
 
 ``kl_dma``
 ~~~~~~~~~~
