@@ -866,8 +866,10 @@ Where requests meet
    * - ``DESC_PROD`` written while a descriptor of the ring is being fetched
      - the fetch completes; the new index is seen at the next fetch decision
    * - ``ABORT`` written while a job of the ring is completing
-     - if its record has not been written, the record says ``ABORTED``;
-       otherwise the job already completed and is not affected
+     - if the write of its record has not begun, the record says
+       ``ABORTED``. The write begins when the block builds the record, two
+       cycles before it issues the record's AW request, and from then until
+       the write response the record keeps the unit's status
    * - ``ABORT`` while a descriptor fetch of the ring is in flight
      - the fetch completes and the job is accepted and completes with
        ``ABORTED``
