@@ -481,6 +481,8 @@ module kl_regs_jobq #(
     end
   end
 
+  // Banks written once per descriptor, job or record sit on gated clocks,
+  // each gate opened by exactly the write enable of its bank.
   wire request_clk;
   kl_clock_gate u_request_gate (
       .clk    (clk),
