@@ -91,14 +91,15 @@ module kl_regs_jobq_chk (
     input logic                                 beat_reg,
     input logic                                 rreq_valid_reg,
     input logic [                         31:0] d_cookie,
-    input logic [`KL_AXI_DW-1:0]                m_desc_rdata,
+    input logic [                         31:0] desc_cookie,
     input logic                                 m_desc_rdata_err,
     input logic                                 m_cpl_wdone_err,
     input logic [                `KL_RINGS-1:0] ring_cpl_written,
     input logic [                `KL_RINGS-1:0] ring_drop,
     input logic [                `KL_TAG_W-1:0] cpl_tag_reg,
     input logic [               `KL_RING_W-1:0] cpl_ring_reg,
-    input logic [               `KL_AXI_DW-1:0] cpl_record_reg,
+    input logic [                         31:0] record_cookie,
+    input logic [                `KL_LEN_W-1:0] record_index,
     input logic                                 cpl_wreq_valid_reg,
     input logic                                 cpl_wdata_valid_reg,
     input logic [             `KL_JOBS_MAX-1:0] in_held,
@@ -275,7 +276,7 @@ module kl_regs_jobq_chk (
   always_ff @(posedge clk) begin
     if (desc_request) shadow_err_reg <= 1'b0;
     else if (desc_beat && m_desc_rdata_err) shadow_err_reg <= 1'b1;
-    if (desc_beat && desc_owed_reg == 3'd2) shadow_cookie_reg <= m_desc_rdata[63:32];
+    if (desc_beat && desc_owed_reg == 3'd2) shadow_cookie_reg <= desc_cookie;
   end
 
   logic [`KL_TAG_W-1:0] accept_tag;
@@ -397,8 +398,8 @@ module kl_regs_jobq_chk (
 
   a_record_built :
   assert property (cpl_state_reg == C_SEND || cpl_state_reg == C_WAIT |->
-                   cpl_record_reg[31:0] == cookie_of_reg[cpl_tag_reg] &&
-                   cpl_record_reg[95:80] == index_of_reg[cpl_tag_reg]);
+                   record_cookie == cookie_of_reg[cpl_tag_reg] &&
+                   record_index == index_of_reg[cpl_tag_reg]);
 
   a_record_owed :
   assert property ((cpl_state_reg == C_SEND) ?
@@ -439,4 +440,9 @@ module kl_regs_jobq_chk (
 
 endmodule
 
-bind kl_regs_jobq kl_regs_jobq_chk u_kl_regs_jobq_chk (.*);
+bind kl_regs_jobq kl_regs_jobq_chk u_kl_regs_jobq_chk (
+    .*,
+    .desc_cookie  (m_desc_rdata[63:32]),
+    .record_cookie(cpl_record_reg[31:0]),
+    .record_index (cpl_record_reg[95:80])
+);
