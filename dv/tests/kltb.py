@@ -742,6 +742,14 @@ def image_for(env, profile=None, name="default", seed=None, designed=True):
     return profile, phases, fe, image.write_profile_image(profile, phases, fe, env.msg_w)
 
 
+def table_image(env, profile, seed=None):
+    """Image of a profile as it is, with random tables, for loads the build may refuse."""
+    rng = env.rng if seed is None else np.random.default_rng(seed)
+    phases = [image.random_phase_tables(rng, env.msg_w, profile.m) for _ in range(4)]
+    fe = image.random_frontend_tables(rng)
+    return image.write_profile_image(profile, phases, fe, env.msg_w)
+
+
 def random_samples(rng, e, m):
     return rng.integers(0, 16, size=e * m)
 

@@ -4,7 +4,7 @@ import cocotb
 
 import kltb
 from kltb import check
-from klmodel import gf, image
+from klmodel import formats, gf, image
 
 
 def drop_profile(rng):
@@ -61,13 +61,23 @@ async def lifting_16_shift_15(dut):
         await ring.program()
         info_rows = [[0, 1, 2], [1, 2, 3], [0, 3], [2, 3]]
         profile = kltb.make_profile(env.rng, 2, 16, 4, info_rows, shifts={(0, 0): 15, (3, 3): 15})
-        _, _, _, data = kltb.image_for(env, profile=profile)
-        await kltb.load_profile(env, ring, 0, data)
+        # A build with more than 16 lanes refuses Z = 16, and the jobs on the
+        # slot then complete with PROFILE_INVALID.
+        refused = profile.z % env.lanes != 0
+        load = await kltb.load_profile(env, ring, 0, kltb.table_image(env, profile))
+        wanted = formats.PROFILE_REFUSED if refused else formats.OK
+        check(load.expected.record.status == wanted,
+              f"model: load of Z = 16 at LANES {env.lanes} gives {load.expected.record.status}")
         for number in range(3):
             information = env.rng.integers(0, 1 << profile.m, size=profile.k)
             job = await kltb.post_encode(env, ring, 0, profile, information, label=f"encode {number}")
             samples = kltb.transmission_samples(env, profile, job.expected.codeword, ebn0=3.0)
-            await kltb.post_decode(env, ring, 0, profile, samples, max_iter=10, label=f"decode {number}")
+            job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=10,
+                                         label=f"decode {number}")
+            check(not refused or job.expected.record.status == formats.PROFILE_INVALID,
+                  "model: decode on the refused slot")
         await env.finish()
+        state = await kltb.profile_status(env, 0)
+        check(state & 1 == int(not refused), f"slot 0 state 0x{state:02x} after the Z = 16 load")
 
     await env.run(body(), 200000)

@@ -137,3 +137,61 @@ async def invalid_and_refused(dut):
         await env.finish()
 
     await env.run(body(), 300000)
+
+
+def limit_profiles(env):
+    """(label, profile) pairs near the Z and C Z limits of the build."""
+    rng = env.rng
+    two_rows = [[0, 1]] * 6  # 16 circulants
+    three_rows = [[0, 1], [1, 2], [0, 2], [0, 1], [0, 1, 2]]  # 17 circulants
+    out = [
+        ("16 circulants at Z = 128", kltb.make_profile(rng, 2, 128, 2, two_rows)),
+        ("17 circulants at Z = 128", kltb.make_profile(rng, 3, 128, 3, three_rows)),
+        ("17 circulants at Z = 112", kltb.make_profile(rng, 3, 112, 3, three_rows)),
+        ("Z = 48", kltb.make_profile(rng, 4, 48, 3, three_rows)),
+        ("Z = 16", kltb.make_profile(rng, 2, 16, 2, two_rows)),
+    ]
+    for name in ("default", "z16"):
+        profile = kltb.team_profile(name)
+        if profile is not None:
+            out.append((f"{name} profile, Z = {profile.z}, {profile.count} circulants", profile))
+    return out
+
+
+@cocotb.test()
+async def build_limits(dut):
+    """Profiles that this build must refuse for Z or C Z, and the ones it must take."""
+    env = await kltb.start(dut, "profile_order_limits", delays=0.2)
+
+    async def body():
+        ring = env.ring(0, size=32, cpl_size=32)
+        await ring.program()
+        refused = 0
+        for number, (label, profile) in enumerate(limit_profiles(env)):
+            slot = number % 4
+            data = kltb.table_image(env, profile)
+            wanted = profile.z % env.lanes != 0 or profile.count * profile.z > env.edges
+            errors = image.image_errors(data, env.lanes, env.edges)
+            check(bool(errors) == wanted,
+                  f"{label}: model rules {errors} disagree with the Z and EDGES limits of the build")
+            load = await kltb.load_profile(env, ring, slot, data, label=f"load, {label}")
+            status = formats.PROFILE_REFUSED if wanted else formats.OK
+            check(load.expected.record.status == status, f"model status for {label}")
+            refused += wanted
+            samples = kltb.random_samples(env.rng, profile.n, profile.m)
+            job = await kltb.post_decode(env, ring, slot, profile, samples, max_iter=2,
+                                         label=f"decode, {label}")
+            if wanted:
+                check(job.expected.record.status == formats.PROFILE_INVALID,
+                      f"model: decode after the refused {label}")
+            information = env.rng.integers(0, 1 << profile.m, size=profile.k)
+            await kltb.post_encode(env, ring, slot, profile, information, label=f"encode, {label}")
+            await ring.collect()
+            state = await kltb.profile_status(env, slot)
+            check(state & 1 == (0 if wanted else 1),
+                  f"slot {slot} state 0x{state:02x} after the load of {label}")
+        env.log.info("%d of the limit profiles refused at LANES %d, EDGES %d", refused, env.lanes,
+                     env.edges)
+        await env.finish()
+
+    await env.run(body(), 300000)
