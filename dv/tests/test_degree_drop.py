@@ -71,7 +71,8 @@ async def lifting_16_shift_15(dut):
         for number in range(3):
             information = env.rng.integers(0, 1 << profile.m, size=profile.k)
             job = await kltb.post_encode(env, ring, 0, profile, information, label=f"encode {number}")
-            samples = kltb.transmission_samples(env, profile, job.expected.codeword, ebn0=3.0)
+            codeword = kltb.random_codeword(env, profile) if refused else job.expected.codeword
+            samples = kltb.transmission_samples(env, profile, codeword, ebn0=3.0)
             job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=10,
                                          label=f"decode {number}")
             check(not refused or job.expected.record.status == formats.PROFILE_INVALID,
