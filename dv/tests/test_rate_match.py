@@ -7,15 +7,16 @@ from kltb import check
 from klmodel import formats, image, ratematch
 
 
-def cases(profile):
-    """(label, S, P, K0, E) of the rate-matching corners for one profile."""
+def cases(profile, lanes):
+    """(label, S, P, K0, E) of the rate-matching corners for one profile and build."""
     n, k = profile.n, profile.k
     out = []
-    for s_low, p_low, a, b in ((13, 14, 3, 5), (14, 15, 7, 2), (15, 13, 10, 1)):
-        s = min(16 * a + s_low, k - 1 - 16 + s_low)
-        p = min(16 * b + p_low, n - k)
+    for s_back, p_back, a, b in ((3, 2, 3, 5), (2, 1, 7, 2), (1, 3, 10, 1)):
+        s_low, p_low = lanes - s_back, lanes - p_back
+        s = min(lanes * a + s_low, k - 1 - lanes + s_low)
+        p = min(lanes * b + p_low, n - k)
         t = n - s - p
-        out.append((f"S mod 16 = {s_low}, P mod 16 = {p_low}", s, p, t // 3, t + t // 2))
+        out.append((f"S mod {lanes} = {s_low}, P mod {lanes} = {p_low}", s, p, t // 3, t + t // 2))
     out.append(("K0 = T - 1", 0, 0, n - 1, 40))
     out.append(("K0 = T - 2, wrap", 5, 7, n - 14, n))
     out.append(("E much larger than T", k - 10, n - k - 10, 7, 8192))
@@ -36,7 +37,7 @@ async def shortening_and_puncturing(dut):
         await ring.program()
         profile, _, _, data = kltb.image_for(env, designed=True)
         await kltb.load_profile(env, ring, 0, data)
-        for label, s, p, k0, e in cases(profile):
+        for label, s, p, k0, e in cases(profile, env.lanes):
             t = ratematch.circular_buffer(profile, s, p).size
             check(k0 < t, f"case {label}: K0 {k0} not below T {t}")
             information = env.rng.integers(0, 1 << profile.m, size=profile.k - s)
