@@ -1,0 +1,269 @@
+"""Traffic helpers for the race, reset, dispatch and quiescing tests."""
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
+
+import kltb
+from kltb import check
+from klmodel import formats
+
+
+# small codes, so that a job takes hundreds of cycles rather than thousands
+def small_profile(env, mb=4, z=16):
+    """A GF(4) code of Mb rows with row degree 4 and column degree 2."""
+    columns = []
+    for row in range(0, mb, 2):
+        columns.append([row, (row + 1) % mb])
+    for row in range(0, mb, 2):
+        columns.append(sorted([(row + 1) % mb, (row + 2) % mb]))
+    profile = kltb.make_profile(env.rng, m=2, z=z, mb=mb, info_rows=columns)
+    return kltb.image_for(env, profile=profile, designed=False)
+
+
+def samples(env, profile):
+    return kltb.random_samples(env.rng, profile.n, profile.m)
+
+
+def information(env, profile):
+    return env.rng.integers(0, 1 << profile.m, size=profile.k)
+
+
+async def poll(env, address, mask, value, limit=40000, step=10):
+    """Read a register until its masked bits equal value."""
+    seen = 0
+    for _ in range(limit // step):
+        seen = await env.read(address)
+        if seen & mask == value:
+            return seen
+        await env.cycles(step)
+    raise kltb.TestFailure(f"register 0x{address:03x} never reached 0x{value:x} under mask "
+                           f"0x{mask:x} (last 0x{seen:08x})")
+
+
+async def wait_consumed(env, ring, index):
+    """Wait until DESC_CONS of the ring reads index."""
+    await poll(env, ring.reg(kltb.DESC_CONS), 0xFFFF, index % ring.size)
+
+
+async def wait_until(env, condition, limit=40000, what="condition"):
+    for _ in range(limit):
+        if condition():
+            return
+        await RisingEdge(env.dut.clk)
+    raise kltb.TestFailure(f"{what} not seen within {limit} cycles")
+
+
+def descriptor_address(ring, index):
+    return ring.desc_base + 32 * (index % ring.size)
+
+
+def record_address(ring, slot):
+    return ring.cpl_base + 16 * (slot % ring.cpl_size)
+
+
+# holding the memory at one address
+class Gate:
+    """Holds the memory's reads or writes of a byte range until released.
+
+    The hook sits in the memory model's per-beat access, so a held read
+    keeps its R beat back, and a held write has taken its W beat but sends
+    no B response. While one access is held the memory serves nothing else
+    in that direction, which only adds back-pressure.
+    """
+
+    def __init__(self, env, kind, start, end):
+        self.env = env
+        self.kind = kind
+        self.start = start
+        self.end = end
+        self.reached = Event()
+        self.opened = Event()
+        self.cycle_reached = None
+        interface = env.ram.read_if if kind == "read" else env.ram.write_if
+        self.interface = interface
+        self.inner = interface._read if kind == "read" else interface._write
+        gate = self
+
+        async def held(address, payload):
+            if not gate.opened.is_set() and gate.start <= address < gate.end:
+                if gate.cycle_reached is None:
+                    gate.cycle_reached = env.cycle()
+                gate.reached.set()
+                await gate.opened.wait()
+            return await gate.inner(address, payload)
+
+        if kind == "read":
+            interface._read = held
+        else:
+            interface._write = held
+
+    async def wait(self, limit=40000):
+        await wait_until(self.env, lambda: self.reached.is_set(), limit,
+                         f"{self.kind} at 0x{self.start:08x}")
+
+    def release(self):
+        self.opened.set()
+        if self.kind == "read":
+            self.interface._read = self.inner
+        else:
+            self.interface._write = self.inner
+
+
+class ResponseGate:
+    """Holds the B response of the first write burst that touches a byte range.
+
+    The data reach the memory as usual and the memory goes on with other
+    bursts. Only that one response is kept back until release.
+    """
+
+    def __init__(self, env, start, length):
+        self.env = env
+        self.start = start
+        self.end = start + length
+        self.reached = Event()
+        self.matched = False
+        self.held = None
+        self.cycle_reached = None
+        writer = env.ram.write_if
+        self.writer = writer
+        self.inner_write = writer._write
+        self.inner_send = writer.b_channel.send
+        gate = self
+
+        async def write(address, data):
+            if gate.held is None and gate.start <= address < gate.end:
+                gate.matched = True
+            return await gate.inner_write(address, data)
+
+        async def send(response):
+            if gate.matched and gate.held is None:
+                gate.held = response
+                gate.cycle_reached = env.cycle()
+                gate.reached.set()
+                return
+            await gate.inner_send(response)
+
+        writer._write = write
+        writer.b_channel.send = send
+
+    async def wait(self, limit=40000):
+        await wait_until(self.env, lambda: self.reached.is_set(), limit,
+                         f"write response for 0x{self.start:08x}")
+
+    def release(self):
+        self.writer._write = self.inner_write
+        self.writer.b_channel.send = self.inner_send
+        if self.held is not None:
+            cocotb.start_soon(self.inner_send(self.held))
+
+
+def hold_reads(env, start, length):
+    return Gate(env, "read", start, start + length)
+
+
+def hold_writes(env, start, length):
+    return Gate(env, "write", start, start + length)
+
+
+# port monitors
+class WriteResponses:
+    """Cycle and ID of every B handshake on the memory port."""
+
+    def __init__(self, env):
+        self.env = env
+        self.seen = []
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if str(dut.m_axi_bvalid.value) == "1" and str(dut.m_axi_bready.value) == "1":
+                self.seen.append((self.env.cycle(), int(dut.m_axi_bid.value)))
+
+    def record_id(self, ring):
+        """AXI ID of the ring's completion record writes."""
+        for _, address, _, identifier in self.env.writes_seen:
+            if ring.cpl_base <= address < ring.cpl_base + 16 * ring.cpl_size:
+                return identifier
+        raise kltb.TestFailure(f"ring {ring.number}: no completion record write seen")
+
+    def last(self, identifier):
+        cycles = [cycle for cycle, bid in self.seen if bid == identifier]
+        return cycles[-1] if cycles else None
+
+
+def record_cycles(env, ring):
+    """Cycle at which the memory took each record of the ring, by record slot."""
+    out = {}
+    for cycle, address, _ in env.write_log:
+        if ring.cpl_base <= address < ring.cpl_base + 16 * ring.cpl_size:
+            out.setdefault((address - ring.cpl_base) // 16, []).append(cycle)
+    return out
+
+
+def descriptor_fetches(env, ring, since=0):
+    """Descriptor indices of the ring in fetch order, from the AR requests."""
+    out = []
+    for _, address, _, _ in env.reads_seen[since:]:
+        offset = address - ring.desc_base
+        if 0 <= offset < 32 * ring.size and offset % 32 == 0:
+            out.append(offset // 32)
+    return out
+
+
+def expect_aborted(job):
+    job.expected.record.status = formats.ABORTED
+    job.loose = True
+    job.check_writes = False
+
+
+# reset with an access in the first cycle after it
+async def reset_and_access(env, memory_too, cycles=6):
+    """Reset the block (and the memory with it when memory_too) and read ID in the first cycle.
+
+    The read is presented with rst_n high in the first clock edge after the
+    reset, and must complete with the identifier. The ring drivers and the
+    model forget every job, as after kltb.Env.reset.
+    """
+    dut = env.dut
+    env.no_delays()
+    dut.rst_n.value = 0
+    if memory_too:
+        for part in env._memory_parts():
+            part.assert_reset(True)
+        env.b_pool.clear()
+    await env.cycles(cycles)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    if memory_too:
+        for part in env._memory_parts():
+            part.assert_reset(False)
+    dut.s_axil_araddr.value = kltb.ID
+    dut.s_axil_arprot.value = 0
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    env.block.reset()
+    for ring in env.rings.values():
+        ring.forget()
+    env.rings.clear()
+    accepted = None
+    for cycle in range(1, 40):
+        await RisingEdge(dut.clk)
+        if accepted is None and str(dut.s_axil_arready.value) == "1":
+            accepted = cycle
+            dut.s_axil_arvalid.value = 0
+        elif str(dut.s_axil_rvalid.value) == "1" and accepted is not None:
+            check(str(dut.s_axil_rresp.value) == "00", "first read after reset not OKAY")
+            data = int(dut.s_axil_rdata.value)
+            check(data == kltb.ID_VALUE, f"first read after reset gave 0x{data:08x}")
+            dut.s_axil_rready.value = 0
+            break
+    else:
+        raise kltb.TestFailure(f"read presented in the first cycle after reset never completed "
+                               f"(AR accepted in cycle {accepted})")
+    check(accepted == 1, f"read presented in the first cycle after reset accepted in cycle {accepted}")
+
+    # The register port's own R sink saw the handshake too, so its queue is emptied.
+    await RisingEdge(dut.clk)
+    env.axil.read_if.r_channel.clear()

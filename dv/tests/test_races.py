@@ -1,0 +1,245 @@
+"""Requests that meet on one ring: doorbells and aborts against fetches and records."""
+
+import cocotb
+
+import kltb
+import kltraffic
+from kltb import check
+from klmodel import formats
+from kltraffic import descriptor_address, record_address
+
+
+async def setup(env, number, slot, **ring_options):
+    ring = env.ring(number, **ring_options)
+    await ring.program()
+    profile, _, _, data = kltraffic.small_profile(env)
+    await kltb.load_profile(env, ring, slot, data)
+    await ring.collect()
+    return ring, profile
+
+
+@cocotb.test()
+async def prod_during_fetch(dut):
+    """DESC_PROD written while the memory holds a descriptor's first or second beat."""
+    env = await kltb.start(dut, "races_prod_fetch", delays=0.2)
+
+    async def body():
+        ring, profile = await setup(env, 1, 0, size=4, cpl_size=8)
+        since = len(env.reads_seen)
+        wanted = []
+        for round_number, (beat, more) in enumerate(((0, 2), (1, 2), (0, 0), (1, 1))):
+            index = ring.prod
+            gate = kltraffic.hold_reads(env, descriptor_address(ring, index) + 16 * beat, 16)
+            await kltb.post_decode(env, ring, 0, profile, kltraffic.samples(env, profile),
+                                   max_iter=2, label=f"round {round_number} fetched")
+            await gate.wait()
+            consumed = await env.read(ring.reg(kltb.DESC_CONS))
+            check(consumed == index, f"round {round_number}: DESC_CONS {consumed} while descriptor "
+                                     f"{index} is still being fetched")
+
+            # more descriptors, or the same producer index written again
+            for number in range(more):
+                await kltb.post_decode(env, ring, 0, profile, kltraffic.samples(env, profile),
+                                       max_iter=2, label=f"round {round_number} posted {number}",
+                                       doorbell=False)
+            await ring.doorbell()
+            await env.cycles(int(env.rng.integers(0, 24)))
+            consumed = await env.read(ring.reg(kltb.DESC_CONS))
+            check(consumed == index, f"round {round_number}: DESC_CONS {consumed} before the held "
+                                     f"beat of descriptor {index} arrived")
+            gate.release()
+            wanted += [(index + offset) % ring.size for offset in range(more + 1)]
+            await ring.collect()
+            await env.cycles(100)
+
+        fetched = kltraffic.descriptor_fetches(env, ring, since)
+        env.log.info("descriptor fetches: %s", fetched)
+        check(fetched == wanted, f"descriptor fetch order {fetched}, expected {wanted}")
+        await env.finish()
+
+    await env.run(body(), 200000)
+
+
+@cocotb.test()
+async def abort_during_fetch(dut):
+    """ABORT while the memory holds a beat of the ring's descriptor fetch."""
+    env = await kltb.start(dut, "races_abort_fetch", delays=0.2)
+
+    async def body():
+        ring, profile = await setup(env, 2, 1, size=8)
+        since = len(env.reads_seen)
+        for round_number, (beat, control) in enumerate(((1, kltb.RING_ABORT),
+                                                        (0, kltb.RING_ABORT | kltb.RING_ENABLE))):
+            index = ring.prod
+            gate = kltraffic.hold_reads(env, descriptor_address(ring, index) + 16 * beat, 16)
+            job = await kltb.post_decode(env, ring, 1, profile, kltraffic.samples(env, profile),
+                                         max_iter=3, label=f"round {round_number} fetched",
+                                         doorbell=False)
+            later = await kltb.post_decode(env, ring, 1, profile, kltraffic.samples(env, profile),
+                                           max_iter=3, label=f"round {round_number} not fetched")
+            await gate.wait()
+            await env.write(ring.reg(kltb.RING_CTRL), control)
+            seen = await env.read(ring.reg(kltb.RING_CTRL))
+            check(seen == kltb.RING_ABORT,
+                  f"round {round_number}: RING_CTRL 0x{seen:x} during the fetch, expected ABORT only")
+            gate.release()
+
+            # the fetched job is accepted and aborted, the next one stays on the ring
+            kltraffic.expect_aborted(job)
+            await kltraffic.poll(env, ring.reg(kltb.RING_CTRL), 0x3, 0)
+            consumed = await env.read(ring.reg(kltb.DESC_CONS))
+            check(consumed == (index + 1) % ring.size,
+                  f"round {round_number}: DESC_CONS {consumed} after the abort, expected {index + 1}")
+            await ring.collect(count=1)
+            await env.cycles(200)
+            check(await env.read(ring.reg(kltb.DESC_CONS)) == consumed,
+                  f"round {round_number}: the aborted ring fetched again")
+            status = await env.read(ring.reg(kltb.RING_STATUS))
+            check(status & 0xFF0002 == 0, f"round {round_number}: RING_STATUS 0x{status:08x} "
+                                          "after the abort completed")
+
+            # enabled again, the ring goes on from the descriptor after the aborted one
+            await env.write(ring.reg(kltb.RING_CTRL), kltb.RING_ENABLE)
+            await ring.collect()
+            check(later.record.status != formats.ABORTED, "job after the abort was aborted")
+
+        fetched = kltraffic.descriptor_fetches(env, ring, since)
+        check(fetched == [1, 2, 3, 4], f"descriptor fetch order {fetched}, expected [1, 2, 3, 4]")
+        await env.finish()
+
+    await env.run(body(), 200000)
+
+
+@cocotb.test()
+async def abort_during_record_write(dut):
+    """ABORT while one record waits for its write response and the next job has completed."""
+    env = await kltb.start(dut, "races_abort_record", delays=0.2)
+
+    async def body():
+        ring, profile = await setup(env, 3, 2, size=8, cpl_size=8)
+        other, other_profile = await setup(env, 0, 3)
+        irq_before = await env.read(kltb.IRQ_STATUS)
+        await env.write(kltb.IRQ_STATUS, irq_before)
+
+        gate = kltraffic.ResponseGate(env, record_address(ring, ring.cpl_cons), 16)
+        written = await kltb.post_decode(env, ring, 2, profile, kltraffic.samples(env, profile),
+                                         max_iter=1, label="record being written", doorbell=False)
+        waiting = await kltb.post_decode(env, ring, 2, profile, kltraffic.samples(env, profile),
+                                         max_iter=2, label="record not yet written", doorbell=False)
+        running = await kltb.post_decode(env, ring, 2, profile, kltraffic.samples(env, profile),
+                                         max_iter=32, label="still running", doorbell=False)
+        await ring.doorbell()
+        unaffected = await kltb.post_decode(env, other, 3, other_profile,
+                                            kltraffic.samples(env, other_profile),
+                                            max_iter=4, label="other ring")
+        await gate.wait()
+
+        # the second job's result is in memory, so its completion waits behind the held record
+        result = waiting.descriptor.dst
+        await kltraffic.wait_until(
+            env, lambda: any(result <= address < result + 16 for _, address, _ in env.write_log),
+            what="result write of the second job")
+        await env.cycles(150)
+        produced = await env.read(ring.reg(kltb.CPL_PROD))
+        check(produced == ring.cpl_cons, f"CPL_PROD {produced} advanced before the write response")
+        in_flight = (await env.read(ring.reg(kltb.RING_STATUS))) >> 16 & 0xFF
+        check(in_flight == 3, f"{in_flight} jobs in flight before the abort, expected 3")
+
+        env.log.info("ABORT written at cycle %d, record response held since %d", env.cycle(),
+                     gate.cycle_reached)
+        await env.write(ring.reg(kltb.RING_CTRL), kltb.RING_ENABLE | kltb.RING_ABORT)
+        seen = await env.read(ring.reg(kltb.RING_CTRL))
+        check(seen == kltb.RING_ABORT, f"RING_CTRL 0x{seen:x} with the abort pending")
+        gate.release()
+
+        # the record already in memory stands, the others say ABORTED
+        kltraffic.expect_aborted(waiting)
+        kltraffic.expect_aborted(running)
+        await ring.collect()
+        await kltraffic.poll(env, ring.reg(kltb.RING_CTRL), 0x3, 0)
+        check(written.record.status != formats.ABORTED, "the job whose record was being written became ABORTED")
+        status = await env.read(ring.reg(kltb.RING_STATUS))
+        check(status & 0xFF0003 == 0, f"RING_STATUS 0x{status:08x} after the abort")
+        await other.collect()
+        check(unaffected.record.status != formats.ABORTED, "a job of another ring was aborted")
+
+        # the ring runs again after ENABLE
+        await env.write(ring.reg(kltb.RING_CTRL), kltb.RING_ENABLE)
+        await kltb.post_decode(env, ring, 2, profile, kltraffic.samples(env, profile), max_iter=2,
+                               label="after the abort")
+        await env.finish()
+
+    await env.run(body(), 200000)
+
+
+@cocotb.test()
+async def completion_ring_full(dut):
+    """A full completion ring stops its own fetches only."""
+    env = await kltb.start(dut, "races_completion_full", delays=0.2)
+
+    async def body():
+        full, profile = await setup(env, 0, 0, size=8, cpl_size=4)
+        other = env.ring(2)
+        await other.program()
+        for number in range(5):
+            await kltb.post_decode(env, full, 0, profile, kltraffic.samples(env, profile),
+                                   max_iter=2, label=f"full ring {number}", doorbell=False)
+        await full.doorbell()
+
+        # three records fill the ring (room is CPL_SIZE - 1), and then nothing is fetched
+        await kltraffic.poll(env, full.reg(kltb.CPL_PROD), 0xFFFF, 3)
+        since = len(env.reads_seen)
+        for number in range(2):
+            await kltb.post_decode(env, other, 0, profile, kltraffic.samples(env, profile),
+                                   max_iter=2, label=f"other ring {number}")
+        await other.collect()
+        await env.cycles(200)
+        consumed = await env.read(full.reg(kltb.DESC_CONS))
+        check(consumed == 4, f"DESC_CONS {consumed} with the completion ring full, expected 4")
+        fetched = kltraffic.descriptor_fetches(env, full, since)
+        check(not fetched, f"descriptors {fetched} fetched while the completion ring was full")
+        check(await env.read(full.reg(kltb.CPL_PROD)) == 3, "record written into a full ring")
+
+        # software frees the records and the rest follow
+        await full.collect()
+        await env.finish()
+
+    await env.run(body(), 200000)
+
+
+@cocotb.test()
+async def counter_clear_while_adding(dut):
+    """COUNTER_CLEAR during a decode restarts every counter from 0."""
+    env = await kltb.start(dut, "races_counter_clear", delays=0.1)
+
+    async def body():
+        ring, profile = await setup(env, 1, 0)
+        job = await kltb.post_decode(env, ring, 0, profile, kltraffic.samples(env, profile),
+                                     max_iter=32, label="long decode")
+        counters = (kltb.CN_ACTIVE, kltb.VN_ACTIVE, kltb.SYN_ACTIVE)
+        cleared = 0
+        for _ in range(3):
+            before = await env.read(kltb.CN_ACTIVE)
+            start = env.cycle()
+            await env.write(kltb.COUNTER_CLEAR, 1)
+            for address in counters:
+                seen = await env.read(address)
+                bound = env.lanes * (env.cycle() - start)
+                check(seen <= bound, f"counter 0x{address:03x} reads {seen} {env.cycle() - start} "
+                                     f"cycles after COUNTER_CLEAR, at most {bound} possible")
+            if before > env.lanes * (env.cycle() - start):
+                cleared += 1
+            await env.cycles(int(env.rng.integers(100, 400)))
+        check(cleared, "the decode never counted past the bound, so no clear was tested")
+        await ring.collect()
+        check(job.record is not None, "no record")
+
+        # idle: cleared counters stay 0
+        await env.write(kltb.COUNTER_CLEAR, 1)
+        await env.cycles(100)
+        for address in counters + (kltb.TABLE_LOADS,):
+            seen = await env.read(address)
+            check(seen == 0, f"counter 0x{address:03x} reads {seen} after a clear while idle")
+        await env.finish()
+
+    await env.run(body(), 200000)
