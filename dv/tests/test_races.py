@@ -9,10 +9,10 @@ from klmodel import formats
 from kltraffic import descriptor_address, record_address
 
 
-async def setup(env, number, slot, **ring_options):
+async def setup(env, number, slot, z=16, **ring_options):
     ring = env.ring(number, **ring_options)
     await ring.program()
-    profile, _, _, data = kltraffic.small_profile(env)
+    profile, _, _, data = kltraffic.small_profile(env, z=z)
     await kltb.load_profile(env, ring, slot, data)
     await ring.collect()
     return ring, profile
@@ -187,7 +187,8 @@ async def completion_ring_full(dut):
         await full.doorbell()
 
         # three records fill the ring (room is CPL_SIZE - 1), and then nothing is fetched
-        await kltraffic.poll(env, full.reg(kltb.CPL_PROD), 0xFFFF, 3)
+        filled = (full.cpl_cons + 3) % full.cpl_size
+        await kltraffic.poll(env, full.reg(kltb.CPL_PROD), 0xFFFF, filled)
         since = len(env.reads_seen)
         for number in range(2):
             await kltb.post_decode(env, other, 0, profile, kltraffic.samples(env, profile),
@@ -198,7 +199,7 @@ async def completion_ring_full(dut):
         check(consumed == 4, f"DESC_CONS {consumed} with the completion ring full, expected 4")
         fetched = kltraffic.descriptor_fetches(env, full, since)
         check(not fetched, f"descriptors {fetched} fetched while the completion ring was full")
-        check(await env.read(full.reg(kltb.CPL_PROD)) == 3, "record written into a full ring")
+        check(await env.read(full.reg(kltb.CPL_PROD)) == filled, "record written into a full ring")
 
         # software frees the records and the rest follow
         await full.collect()
@@ -213,13 +214,17 @@ async def counter_clear_while_adding(dut):
     env = await kltb.start(dut, "races_counter_clear", delays=0.1)
 
     async def body():
-        ring, profile = await setup(env, 1, 0)
+        ring, profile = await setup(env, 1, 0, z=64)
         job = await kltb.post_decode(env, ring, 0, profile, kltraffic.samples(env, profile),
                                      max_iter=32, label="long decode")
         counters = (kltb.CN_ACTIVE, kltb.VN_ACTIVE, kltb.SYN_ACTIVE)
         cleared = 0
         for _ in range(3):
-            before = await env.read(kltb.CN_ACTIVE)
+            for _ in range(200):
+                before = await env.read(kltb.CN_ACTIVE)
+                if before > 1500:
+                    break
+                await env.cycles(20)
             start = env.cycle()
             await env.write(kltb.COUNTER_CLEAR, 1)
             for address in counters:
