@@ -851,27 +851,40 @@ Where requests meet
 
    * - case
      - outcome
+     - covering test
    * - ``DESC_PROD`` written while a descriptor of the ring is being fetched
      - the fetch completes; the new index is seen at the next fetch decision
+     - ``top_races`` (``prod_during_fetch``)
    * - ``ABORT`` written while a job of the ring is completing
      - if its record has not been written, the record says ``ABORTED``;
        otherwise the job already completed and is not affected
+     - ``top_races`` (``abort_during_record_write``)
    * - ``ABORT`` while a descriptor fetch of the ring is in flight
      - the fetch completes and the job is accepted and completes with
        ``ABORTED``
+     - ``top_races`` (``abort_during_fetch``), unit ``regs_jobq_flow``
    * - LOAD_PROFILE and jobs on one slot
      - as in Jobs and ordering
+     - ``top_profile_order``, ``top_errors`` (``abort_profile_load``)
    * - completion ring full
      - the ring fetches nothing until software advances ``CPL_CONS``; other
        rings go on
+     - ``top_races`` (``completion_ring_full``), ``top_back_to_back``
+       (``one_ring``)
    * - write to a protected ring register while the ring is enabled or has
        jobs in flight
      - ignored, ``OKAY`` response
+     - ``top_registers`` (``protected_ring_registers``)
    * - two rings ready at one fetch decision
      - the lower ring number is fetched
+     - ``top_back_to_back`` (``two_rings_priority``)
    * - ``HALT`` set while a job runs
      - the job pauses at its next burst and resumes when ``HALT`` clears
+     - ``top_errors`` (``halt_and_resume``)
    * - ``COUNTER_CLEAR`` in a cycle in which a counter adds
      - the counter reads 0 afterwards; that cycle's count is lost
+     - ``top_races`` (``counter_clear_while_adding``), which clears while
+       the counters add but aims at no particular cycle
    * - a symbol repeated in a transmission within a few symbols
      - every occurrence is combined in order, as specified above
+     - ``top_rate_match`` (case T = 3, E = 12)
