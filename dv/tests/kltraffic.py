@@ -219,12 +219,13 @@ def expect_aborted(job):
 
 
 # reset with an access in the first cycle after it
-async def reset_and_access(env, memory_too, cycles=6):
-    """Reset the block (and the memory with it when memory_too) and read ID in the first cycle.
+async def reset_and_access(env, memory_too, write=False, cycles=6):
+    """Reset the block (and the memory with it when memory_too) and access it in the first cycle.
 
-    The read is presented with rst_n high in the first clock edge after the
-    reset, and must complete with the identifier. The ring drivers and the
-    model forget every job, as after kltb.Env.reset.
+    The access is presented with rst_n high at the first clock edge after the
+    reset and must be taken at that edge: a read of ID, or a write of
+    IRQ_ENABLE that is read back. The ring drivers and the model forget every
+    job, as after kltb.Env.reset.
     """
     dut = env.dut
     env.no_delays()
@@ -239,31 +240,58 @@ async def reset_and_access(env, memory_too, cycles=6):
     if memory_too:
         for part in env._memory_parts():
             part.assert_reset(False)
-    dut.s_axil_araddr.value = kltb.ID
-    dut.s_axil_arprot.value = 0
-    dut.s_axil_arvalid.value = 1
-    dut.s_axil_rready.value = 1
+    if write:
+        dut.s_axil_awaddr.value = kltb.IRQ_ENABLE
+        dut.s_axil_awprot.value = 0
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wdata.value = 0x1A5
+        dut.s_axil_wstrb.value = 0xF
+        dut.s_axil_wvalid.value = 1
+        dut.s_axil_bready.value = 1
+        requests = ("awvalid", "wvalid")
+        response = "bvalid"
+    else:
+        dut.s_axil_araddr.value = kltb.ID
+        dut.s_axil_arprot.value = 0
+        dut.s_axil_arvalid.value = 1
+        dut.s_axil_rready.value = 1
+        requests = ("arvalid",)
+        response = "rvalid"
     env.block.reset()
     for ring in env.rings.values():
         ring.forget()
     env.rings.clear()
-    accepted = None
+
+    # every request channel must be taken at the first edge
+    taken = {}
     for cycle in range(1, 40):
         await RisingEdge(dut.clk)
-        if accepted is None and str(dut.s_axil_arready.value) == "1":
-            accepted = cycle
-            dut.s_axil_arvalid.value = 0
-        elif str(dut.s_axil_rvalid.value) == "1" and accepted is not None:
-            check(str(dut.s_axil_rresp.value) == "00", "first read after reset not OKAY")
-            data = int(dut.s_axil_rdata.value)
-            check(data == kltb.ID_VALUE, f"first read after reset gave 0x{data:08x}")
-            dut.s_axil_rready.value = 0
+        if taken and str(getattr(dut, f"s_axil_{response}").value) == "1":
             break
+        for name in requests:
+            ready = getattr(dut, f"s_axil_{name.replace('valid', 'ready')}")
+            if name not in taken and str(ready.value) == "1":
+                taken[name] = cycle
+                getattr(dut, f"s_axil_{name}").value = 0
     else:
-        raise kltb.TestFailure(f"read presented in the first cycle after reset never completed "
-                               f"(AR accepted in cycle {accepted})")
-    check(accepted == 1, f"read presented in the first cycle after reset accepted in cycle {accepted}")
+        raise kltb.TestFailure(f"access presented in the first cycle after reset never completed "
+                               f"(taken {taken})")
+    check(all(taken.get(name) == 1 for name in requests),
+          f"access presented in the first cycle after reset taken at edges {taken}")
+    if write:
+        check(str(dut.s_axil_bresp.value) == "00", "first write after reset not OKAY")
+        dut.s_axil_bready.value = 0
+    else:
+        check(str(dut.s_axil_rresp.value) == "00", "first read after reset not OKAY")
+        data = int(dut.s_axil_rdata.value)
+        check(data == kltb.ID_VALUE, f"first read after reset gave 0x{data:08x}")
+        dut.s_axil_rready.value = 0
 
-    # The register port's own R sink saw the handshake too, so its queue is emptied.
+    # The register port's own sinks saw the handshake too, so their queues are emptied.
     await RisingEdge(dut.clk)
     env.axil.read_if.r_channel.clear()
+    env.axil.write_if.b_channel.clear()
+    if write:
+        seen = await env.read(kltb.IRQ_ENABLE)
+        check(seen == 0x1A5, f"IRQ_ENABLE reads 0x{seen:x} after the write in the first cycle")
+        await env.write(kltb.IRQ_ENABLE, 0)

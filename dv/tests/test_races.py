@@ -227,15 +227,19 @@ async def counter_clear_while_adding(dut):
                 await env.cycles(20)
             start = env.cycle()
             await env.write(kltb.COUNTER_CLEAR, 1)
+            after = {}
             for address in counters:
-                seen = await env.read(address)
+                after[address] = await env.read(address)
                 bound = env.lanes * (env.cycle() - start)
-                check(seen <= bound, f"counter 0x{address:03x} reads {seen} {env.cycle() - start} "
-                                     f"cycles after COUNTER_CLEAR, at most {bound} possible")
-            if before > env.lanes * (env.cycle() - start):
+                check(after[address] <= bound,
+                      f"counter 0x{address:03x} reads {after[address]} {env.cycle() - start} "
+                      f"cycles after COUNTER_CLEAR, at most {bound} possible")
+
+            # a round counts when CN_ACTIVE was past the bound before and counting after
+            if before > env.lanes * (env.cycle() - start) and after[kltb.CN_ACTIVE]:
                 cleared += 1
             await env.cycles(int(env.rng.integers(100, 400)))
-        check(cleared, "the decode never counted past the bound, so no clear was tested")
+        check(cleared, "no clear fell between two counting cycles of CN_ACTIVE")
         await ring.collect()
         check(job.record is not None, "no record")
 

@@ -73,7 +73,7 @@ async def during_sample_read(dut):
         gate = kltraffic.hold_reads(env, job.descriptor.src + 16 * (beats // 2), 16)
         await ring.doorbell()
         await gate.wait()
-        await kltraffic.reset_and_access(env, memory_too=True)
+        await kltraffic.reset_and_access(env, memory_too=True, write=True)
         gate.release()
         await after_reset(env, "during the sample read", 2, 3)
 
@@ -117,7 +117,7 @@ async def during_table_load(dut):
             env, lambda: any(address >= middle for _, address, _, _ in env.reads_seen),
             what="image read past its middle")
         await env.cycles(int(env.rng.integers(0, 40)))
-        await kltraffic.reset_and_access(env, memory_too=True)
+        await kltraffic.reset_and_access(env, memory_too=True, write=True)
         await after_reset(env, "during a table load", 3, 2)
 
     await env.run(body(), 150000)
@@ -140,7 +140,7 @@ async def after_halt_in_result_write(dut):
         writes = len(env.writes_seen)
         await env.cycles(100)
         check(len(env.writes_seen) == writes, "write burst issued while HALT was set and IDLE read 1")
-        await kltraffic.reset_and_access(env, memory_too=False)
+        await kltraffic.reset_and_access(env, memory_too=False, write=True)
         check(await env.read(kltb.CTRL) == 0, "CTRL.HALT survived the reset")
         await after_reset(env, "after HALT reached IDLE", 1, 2)
 
