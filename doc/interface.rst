@@ -858,7 +858,8 @@ Where requests meet
    * - ``ABORT`` written while a job of the ring is completing
      - if its record has not been written, the record says ``ABORTED``;
        otherwise the job already completed and is not affected
-     - ``top_races`` (``abort_during_record_write``)
+     - ``top_races`` (``abort_during_record_write``,
+       ``abort_between_record_address_and_data``)
    * - ``ABORT`` while a descriptor fetch of the ring is in flight
      - the fetch completes and the job is accepted and completes with
        ``ABORTED``

@@ -157,7 +157,8 @@ async def abort_during_record_write(dut):
         kltraffic.expect_aborted(running)
         await ring.collect()
         await kltraffic.poll(env, ring.reg(kltb.RING_CTRL), 0x3, 0)
-        check(written.record.status != formats.ABORTED, "the job whose record was being written became ABORTED")
+        check(written.record.status != formats.ABORTED,
+              "the job whose record was being written became ABORTED")
         status = await env.read(ring.reg(kltb.RING_STATUS))
         check(status & 0xFF0003 == 0, f"RING_STATUS 0x{status:08x} after the abort")
         await other.collect()
@@ -167,6 +168,59 @@ async def abort_during_record_write(dut):
         await env.write(ring.reg(kltb.RING_CTRL), kltb.RING_ENABLE)
         await kltb.post_decode(env, ring, 2, profile, kltraffic.samples(env, profile), max_iter=2,
                                label="after the abort")
+        await env.finish()
+
+    await env.run(body(), 200000)
+
+
+@cocotb.test()
+async def abort_between_record_address_and_data(dut):
+    """ABORT after a record's AW request has been taken and before its W beat is.
+
+    The specification does not say whether such a record counts as written,
+    so either its unit's status or ABORTED is taken, and the test logs which.
+    Everything else about the abort is checked as usual.
+    """
+    env = await kltb.start(dut, "races_abort_record_data", delays=0.2)
+
+    async def body():
+        ring, profile = await setup(env, 2, 0, size=8, cpl_size=8)
+        completing = await kltb.post_decode(env, ring, 0, profile, kltraffic.samples(env, profile),
+                                            max_iter=1, label="completing", doorbell=False)
+        running = await kltb.post_decode(env, ring, 0, profile, kltraffic.samples(env, profile),
+                                         max_iter=32, label="still running", doorbell=False)
+        result_gate = kltraffic.ResponseGate(env, completing.descriptor.dst, 16)
+        await ring.doorbell()
+        await result_gate.wait()
+
+        # no W beat is taken from here, so the record's AW arrives alone
+        beats = env.ram.write_if.w_channel
+        beats.clear_pause_generator()
+        beats.pause = True
+        record = record_address(ring, ring.cpl_cons)
+        count = len(env.writes_seen)
+        result_gate.release()
+        await kltraffic.wait_until(
+            env, lambda: any(address == record for _, address, _, _ in env.writes_seen[count:]),
+            what="AW request of the record")
+        await env.cycles(int(env.rng.integers(0, 20)))
+        check(env.ram.read(record, 16) == env.mirror.read(record, 16), "record data taken early")
+        await env.write(ring.reg(kltb.RING_CTRL), kltb.RING_ABORT)
+        seen = await env.read(ring.reg(kltb.RING_CTRL))
+        check(seen == kltb.RING_ABORT, f"RING_CTRL 0x{seen:x} with the abort pending")
+        beats.pause = False
+        env.delays(0.2)
+
+        await kltraffic.poll(env, ring.reg(kltb.CPL_PROD), 0xFFFF, (ring.cpl_cons + 1) % ring.cpl_size)
+        status = env.ram.read(record + 4, 1)[0]
+        env.log.info("record whose data was held when ABORT came says status %d", status)
+        if status == formats.ABORTED:
+            kltraffic.expect_aborted(completing)
+        kltraffic.expect_aborted(running)
+        await ring.collect()
+        await kltraffic.poll(env, ring.reg(kltb.RING_CTRL), 0x3, 0)
+        status = await env.read(ring.reg(kltb.RING_STATUS))
+        check(status & 0xFF0003 == 0, f"RING_STATUS 0x{status:08x} after the abort")
         await env.finish()
 
     await env.run(body(), 200000)

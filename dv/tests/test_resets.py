@@ -82,10 +82,15 @@ async def during_sample_read(dut):
 
 @cocotb.test()
 async def during_decode(dut):
+    """Reset in the first iterations, where a phase switch every iteration keeps a bank loading."""
     env = await kltb.start(dut, "resets_decode", delays=DELAYS)
 
     async def body():
-        ring, profile = await setup(env, 0, 1)
+        ring = env.ring(0, size=8, cpl_size=8)
+        await ring.program()
+        profile, _, _, data = kltraffic.small_profile(env, phase_start=(1, 2, 3, 4))
+        await kltb.load_profile(env, ring, 1, data)
+        await ring.collect()
         job = await kltb.post_decode(env, ring, 1, profile, kltraffic.samples(env, profile),
                                      max_iter=32)
         end = job.descriptor.src + 16 * ((profile.n * profile.m + 31) // 32)
@@ -93,7 +98,9 @@ async def during_decode(dut):
             env, lambda: any(address < end <= address + 16 * length
                              for _, address, length, _ in env.reads_seen),
             what="last sample burst")
-        await env.cycles(int(env.rng.integers(200, 800)))
+        await env.cycles(int(env.rng.integers(100, 500)))
+        loads = await env.read(kltb.TABLE_LOADS)
+        env.log.info("reset with %d phase images loaded into the lanes", loads)
         result = job.descriptor.dst
         written = [address for _, address, _ in env.write_log if result <= address < result + 64]
         check(not written, "the decode had already written its result, so the reset did not hit it")
