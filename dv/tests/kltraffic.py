@@ -9,14 +9,14 @@ from klmodel import formats
 
 
 # small codes, so that a job takes hundreds of cycles rather than thousands
-def small_profile(env, mb=4, z=16, phase_start=(1, 3, 6, 10)):
-    """A GF(4) code of Mb rows with row degree 4 and column degree 2."""
+def small_profile(env, mb=4, z=16, m=2, phase_start=(1, 3, 6, 10)):
+    """A GF(2^m) code of Mb rows with row degree 4 and column degree 2."""
     columns = []
     for row in range(0, mb, 2):
         columns.append([row, (row + 1) % mb])
     for row in range(0, mb, 2):
         columns.append(sorted([(row + 1) % mb, (row + 2) % mb]))
-    profile = kltb.make_profile(env.rng, m=2, z=z, mb=mb, info_rows=columns,
+    profile = kltb.make_profile(env.rng, m=m, z=z, mb=mb, info_rows=columns,
                                 phase_start=phase_start)
     return kltb.image_for(env, profile=profile, designed=False)
 

@@ -70,28 +70,36 @@ async def decode_passes_long_encodes(dut):
         decodes = env.ring(3, size=8, cpl_size=8)
         await encodes.program()
         await decodes.program()
-        code, _, _, data = kltraffic.small_profile(env)
-        await kltb.load_profile(env, encodes, 1, data, label="load")
+        long_code, _, _, data = kltraffic.small_profile(env, mb=8, z=128, m=4)
+        await kltb.load_profile(env, encodes, 1, data, label="load for encodes")
+        short_code, _, _, data = kltraffic.small_profile(env)
+        await kltb.load_profile(env, decodes, 2, data, label="load for the decode")
+        await kltb.post_decode(env, decodes, 2, short_code, kltraffic.samples(env, short_code),
+                               max_iter=1, label="decode that loads the tables")
         await env.wait_all()
 
-        # the encoder is busy with a long transmission and one more encode waits for it
-        first = await kltb.post_encode(env, encodes, 1, code, kltraffic.information(env, code),
-                                       e=8192, label="long encode", doorbell=False)
-        await kltb.post_encode(env, encodes, 1, code, kltraffic.information(env, code), e=4096,
-                               label="encode waiting for the encoder", doorbell=False)
+        # one long encode runs and two more wait for the encoder; the decode
+        # is fetched after them, because ring 0 wins every fetch decision
+        queued = []
+        for number in range(3):
+            queued.append(await kltb.post_encode(env, encodes, 1, long_code,
+                                                 kltraffic.information(env, long_code), e=8192,
+                                                 label=f"long encode {number}", doorbell=False))
         await encodes.doorbell()
-        await kltraffic.wait_consumed(env, encodes, encodes.prod)
         posted = env.cycle()
-        decode = await kltb.post_decode(env, decodes, 1, code, kltraffic.samples(env, code),
-                                        max_iter=2, label="short decode")
+        decode = await kltb.post_decode(env, decodes, 2, short_code,
+                                        kltraffic.samples(env, short_code), max_iter=1,
+                                        label="short decode")
         await env.wait_all()
 
-        encode_done = kltraffic.record_cycles(env, encodes)[first.record_slot][-1]
+        cycles = kltraffic.record_cycles(env, encodes)
+        encode_done = [cycles[job.record_slot][-1] for job in queued]
         decode_done = kltraffic.record_cycles(env, decodes)[decode.record_slot][-1]
-        env.log.info("decode posted at cycle %d, long encode record at %d, decode record at %d",
-                     posted, encode_done, decode_done)
-        check(decode_done < encode_done, f"the decode completed at cycle {decode_done}, after the "
-                                         f"long encode at {encode_done}, so it waited for the encoder")
+        env.log.info("decode posted at cycle %d, its record at %d, encode records at %s", posted,
+                     decode_done, encode_done)
+        check(decode_done < encode_done[0],
+              f"the decode completed at cycle {decode_done}, after the running encode at "
+              f"{encode_done[0]}, so it waited for the encoder")
         await env.finish()
 
     await env.run(body(), 200000)
