@@ -462,6 +462,18 @@ Encode jobs and profile loads run in their own units beside them, each in
 acceptance order. Completion order across rings is free. Within a ring it is
 acceptance order, whatever order the units finish in.
 
+A job is dispatched to its unit once its fields have been checked. Each unit
+takes its own jobs in acceptance order over all rings, except that later jobs
+pass a job held by a profile load (below). There is no order between units: a
+job waits for its unit, for earlier jobs of the same unit and for the profile
+rules below, never for a job of another unit. For example,
+while a long decode runs and the next decode waits for the decoder, encodes
+and a LOAD_PROFILE for another slot, on the same ring or another, start as
+soon as the encoder and the profile unit are free, and they complete while
+the first decode still runs. Their completion records are still written in
+ring order, so on the ring that holds the decodes a record waits for the
+decodes accepted before it.
+
 Profile loads are ordered by acceptance:
 
 * A LOAD_PROFILE for slot s is not accepted (the ring waits at that
@@ -851,27 +863,43 @@ Where requests meet
 
    * - case
      - outcome
+     - covering test
    * - ``DESC_PROD`` written while a descriptor of the ring is being fetched
      - the fetch completes; the new index is seen at the next fetch decision
+     - ``top_races`` (``prod_during_fetch``)
    * - ``ABORT`` written while a job of the ring is completing
-     - if its record has not been written, the record says ``ABORTED``;
-       otherwise the job already completed and is not affected
+     - if the write of its record has not begun, the record says
+       ``ABORTED``. The write begins when the block builds the record, two
+       cycles before it issues the record's AW request, and from then until
+       the write response the record keeps the unit's status
+     - ``top_races`` (``abort_during_record_write``,
+       ``abort_between_record_address_and_data``)
    * - ``ABORT`` while a descriptor fetch of the ring is in flight
      - the fetch completes and the job is accepted and completes with
        ``ABORTED``
+     - ``top_races`` (``abort_during_fetch``), unit ``regs_jobq_flow``
    * - LOAD_PROFILE and jobs on one slot
      - as in Jobs and ordering
+     - ``top_profile_order``, ``top_errors`` (``abort_profile_load``)
    * - completion ring full
      - the ring fetches nothing until software advances ``CPL_CONS``; other
        rings go on
+     - ``top_races`` (``completion_ring_full``), ``top_back_to_back``
+       (``one_ring``)
    * - write to a protected ring register while the ring is enabled or has
        jobs in flight
      - ignored, ``OKAY`` response
+     - ``top_registers`` (``protected_ring_registers``)
    * - two rings ready at one fetch decision
      - the lower ring number is fetched
+     - ``top_back_to_back`` (``two_rings_priority``)
    * - ``HALT`` set while a job runs
      - the job pauses at its next burst and resumes when ``HALT`` clears
+     - ``top_errors`` (``halt_and_resume``)
    * - ``COUNTER_CLEAR`` in a cycle in which a counter adds
      - the counter reads 0 afterwards; that cycle's count is lost
+     - ``top_races`` (``counter_clear_while_adding``), which clears while
+       the counters add but aims at no particular cycle
    * - a symbol repeated in a transmission within a few symbols
      - every occurrence is combined in order, as specified above
+     - ``top_rate_match`` (case T = 3, E = 12)
