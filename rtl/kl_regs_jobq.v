@@ -508,22 +508,22 @@ module kl_regs_jobq #(
   end
 
   // descriptor fields, words 0 to 3 in the first beat and 4 to 6 in the second
-  reg [`KL_OPCODE_W-1:0] d_opcode;
-  reg [  `KL_SLOT_W-1:0] d_slot;
-  reg                    d_harq_in;
-  reg                    d_harq_out;
-  reg [  `KL_ITER_W-1:0] d_max_iter;
-  reg [            31:0] d_cookie;
-  reg [          LW-1:0] d_e;
-  reg [          LW-1:0] d_k0;
-  reg [          LW-1:0] d_s;
-  reg [          LW-1:0] d_p;
-  reg [          AW-1:0] d_src;
-  reg [          AW-1:0] d_dst;
-  reg [          AW-1:0] d_harq;
+  reg  [`KL_OPCODE_W-1:0] d_opcode;
+  reg  [  `KL_SLOT_W-1:0] d_slot;
+  reg                     d_harq_in;
+  reg                     d_harq_out;
+  reg  [  `KL_ITER_W-1:0] d_max_iter;
+  reg  [            31:0] d_cookie;
+  reg  [          LW-1:0] d_e;
+  reg  [          LW-1:0] d_k0;
+  reg  [          LW-1:0] d_s;
+  reg  [          LW-1:0] d_p;
+  reg  [          AW-1:0] d_src;
+  reg  [          AW-1:0] d_dst;
+  reg  [          AW-1:0] d_harq;
 
-  wire first_beat_clk;
-  wire second_beat_clk;
+  wire                    first_beat_clk;
+  wire                    second_beat_clk;
 
   kl_clock_gate u_first_beat_gate (
       .clk    (clk),

@@ -118,11 +118,11 @@ module kl_regs_jobq_ring (
   // control and status
   always @(posedge clk) begin
     if (!rst_n) begin
-      enable_reg      <= 1'b0;
-      aborting_reg    <= 1'b0;
-      halted_reg      <= 1'b0;
-      cause_reg       <= `KL_ST_OK;
-      drop_count_reg  <= {IDX_W{1'b0}};
+      enable_reg     <= 1'b0;
+      aborting_reg   <= 1'b0;
+      halted_reg     <= 1'b0;
+      cause_reg      <= `KL_ST_OK;
+      drop_count_reg <= {IDX_W{1'b0}};
     end else begin
       if (enable_rise) begin
         halted_reg     <= 1'b0;

@@ -82,32 +82,32 @@ module kl_regs_jobq_chk (
     input logic [2:0] unit_choice,
 
     // job accounting
-    input logic                                 accept,
-    input logic [             `KL_JOBS_MAX-1:0] free_pick,
-    input logic [                          2:0] fetch_state_reg,
-    input logic [               `KL_RING_W-1:0] fetch_ring_reg,
-    input logic [                `KL_LEN_W-1:0] fetch_index_reg,
-    input logic                                 fetch_err_reg,
-    input logic                                 beat_reg,
-    input logic                                 rreq_valid_reg,
-    input logic [                         31:0] d_cookie,
-    input logic [                         31:0] desc_cookie,
-    input logic                                 m_desc_rdata_err,
-    input logic                                 m_cpl_wdone_err,
-    input logic [                `KL_RINGS-1:0] ring_cpl_written,
-    input logic [                `KL_RINGS-1:0] ring_drop,
-    input logic [                `KL_TAG_W-1:0] cpl_tag_reg,
-    input logic [               `KL_RING_W-1:0] cpl_ring_reg,
-    input logic [                         31:0] record_cookie,
-    input logic [                `KL_LEN_W-1:0] record_index,
-    input logic                                 cpl_wreq_valid_reg,
-    input logic                                 cpl_wdata_valid_reg,
-    input logic [             `KL_JOBS_MAX-1:0] in_held,
-    input logic [             `KL_JOBS_MAX-1:0] in_check,
-    input logic [             `KL_JOBS_MAX-1:0] in_done,
-    input logic [               `KL_RING_W-1:0] e_ring        [`KL_JOBS_MAX],
-    input logic [                         31:0] e_cookie      [`KL_JOBS_MAX],
-    input logic [                `KL_LEN_W-1:0] e_index       [`KL_JOBS_MAX]
+    input logic                    accept,
+    input logic [`KL_JOBS_MAX-1:0] free_pick,
+    input logic [             2:0] fetch_state_reg,
+    input logic [  `KL_RING_W-1:0] fetch_ring_reg,
+    input logic [   `KL_LEN_W-1:0] fetch_index_reg,
+    input logic                    fetch_err_reg,
+    input logic                    beat_reg,
+    input logic                    rreq_valid_reg,
+    input logic [            31:0] d_cookie,
+    input logic [            31:0] desc_cookie,
+    input logic                    m_desc_rdata_err,
+    input logic                    m_cpl_wdone_err,
+    input logic [   `KL_RINGS-1:0] ring_cpl_written,
+    input logic [   `KL_RINGS-1:0] ring_drop,
+    input logic [   `KL_TAG_W-1:0] cpl_tag_reg,
+    input logic [  `KL_RING_W-1:0] cpl_ring_reg,
+    input logic [            31:0] record_cookie,
+    input logic [   `KL_LEN_W-1:0] record_index,
+    input logic                    cpl_wreq_valid_reg,
+    input logic                    cpl_wdata_valid_reg,
+    input logic [`KL_JOBS_MAX-1:0] in_held,
+    input logic [`KL_JOBS_MAX-1:0] in_check,
+    input logic [`KL_JOBS_MAX-1:0] in_done,
+    input logic [  `KL_RING_W-1:0] e_ring             [`KL_JOBS_MAX],
+    input logic [            31:0] e_cookie           [`KL_JOBS_MAX],
+    input logic [   `KL_LEN_W-1:0] e_index            [`KL_JOBS_MAX]
 );
 
   default clocking cb @(posedge clk);
@@ -282,7 +282,7 @@ module kl_regs_jobq_chk (
   logic [`KL_TAG_W-1:0] accept_tag;
   always_comb begin
     accept_tag = '0;
-    for (int tag = 0; tag < JOBS; tag++) if (free_pick[tag]) accept_tag = `KL_TAG_W'(tag);
+    for (int tag = 0; tag < JOBS; tag++) if (free_pick[tag]) accept_tag = tag[`KL_TAG_W-1:0];
   end
 
   wire [RINGS-1:0] ring_ended = ring_cpl_written | ring_drop;
@@ -290,7 +290,8 @@ module kl_regs_jobq_chk (
   logic [`KL_RING_W-1:0] record_ring;
   always_comb begin
     record_ring = '0;
-    for (int ring = 0; ring < RINGS; ring++) if (ring_ended[ring]) record_ring = `KL_RING_W'(ring);
+    for (int ring = 0; ring < RINGS; ring++)
+    if (ring_ended[ring]) record_ring = ring[`KL_RING_W-1:0];
   end
 
   logic [JOBS-1:0] flight_reg;
@@ -331,12 +332,12 @@ module kl_regs_jobq_chk (
 
   // jobs in flight per ring, and the place of each job in its ring
   logic [SEQ_W-1:0] ring_count[RINGS];
-  logic [SEQ_W-1:0] place_of[JOBS];
+  logic [SEQ_W-1:0] place_of  [ JOBS];
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
       ring_count[ring] = '0;
       for (int tag = 0; tag < JOBS; tag++)
-      if (flight_reg[tag] && ring_of_reg[tag] == `KL_RING_W'(ring))
+      if (flight_reg[tag] && ring_of_reg[tag] == ring[`KL_RING_W-1:0])
         ring_count[ring] = ring_count[ring] + 1'b1;
     end
     for (int tag = 0; tag < JOBS; tag++)
@@ -347,8 +348,10 @@ module kl_regs_jobq_chk (
   assert property (accept |-> free_pick != '0 && !flight_reg[accept_tag]);
 
   a_record_in_flight :
-  assert property (record_end |-> $onehot(ring_ended) && (ring_cpl_written & ring_drop) == '0 &&
-                   flight_reg[cpl_tag_reg] && ring_of_reg[cpl_tag_reg] == record_ring);
+  assert property (record_end |-> $onehot(
+      ring_ended
+  ) && (ring_cpl_written & ring_drop) == '0 && flight_reg[cpl_tag_reg] &&
+      ring_of_reg[cpl_tag_reg] == record_ring);
 
   a_record_in_order :
   assert property (record_end |-> seq_of_reg[cpl_tag_reg] == recorded_reg[record_ring]);
