@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -146,7 +147,7 @@ def passed_sv(log):
     return any(line.strip() == "TEST PASSED" for line in log.splitlines())
 
 
-def passed_cocotb(results):
+def passed_cocotb(results, words=()):
     if not results.is_file():
         return False, "no results.xml"
     try:
@@ -154,6 +155,14 @@ def passed_cocotb(results):
     except ElementTree.ParseError as error:
         return False, f"results.xml unreadable: {error}"
     cases = root.findall(".//testcase")
+    # Every alternative of a test filter must select a test, so a misspelt
+    # name cannot drop a test without notice.
+    names = [f"{c.get('classname')}.{c.get('name')}" for c in cases]
+    for word in words:
+        if word.startswith("COCOTB_TEST_FILTER="):
+            for pattern in word.split("=", 1)[1].split("|"):
+                if not any(re.search(pattern, name) for name in names):
+                    return False, f"test filter '{pattern}' selects no test"
     failed = [c.get("name") for c in cases if c.find("failure") is not None
               or c.find("error") is not None]
     run = [c for c in cases if c.find("skipped") is None]
@@ -210,7 +219,7 @@ def run_one(test, seed, timeout):
             return Result(test, False, f"no TEST PASSED line, see {where}", seconds)
         return Result(test, True, "", seconds)
 
-    ok, detail = passed_cocotb(out / "results.xml")
+    ok, detail = passed_cocotb(out / "results.xml", test.words)
     if status != 0 and ok:
         ok, detail = False, f"exit {status}"
     if not ok:
