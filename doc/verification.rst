@@ -55,7 +55,8 @@ Test plan
      - top ``profile_order``; unit ``regs_jobq_*``, ``profile_tbl_*``
      - load then decode on one slot, a load between decodes, loads on two
        rings for one slot, a decode on an invalid slot, one refused image per
-       validation rule, a held job after a refused load
+       validation rule, a held job after a refused load, profiles at the Z
+       and C Z limits of the build
    * - decoding
      - top ``load_decode``, ``encode_decode``; unit ``cnp_*``,
        ``vnp_*``, ``msgmem_perm_*``, ``iter_ctl_*``
@@ -72,7 +73,7 @@ Test plan
        a load
    * - rate matching and HARQ
      - top ``rate_match``; unit ``frontend_*``, ``encoder_*``
-     - S and P mod 16 of 13, 14 and 15, K0 near the end, E much larger than
+     - S and P at the last three residues modulo ``LANES``, K0 near the end, E much larger than
        T, T = 1, T = 3 with E = 12, three symbols of one group in one bank,
        a fully punctured parity column, a third HARQ transmission
    * - output and CRC
@@ -87,6 +88,58 @@ Test plan
      - top ``targets``
      - latency at 20 iterations, throughput on back-to-back jobs, lane
        activity, table loads per job
+
+Builds
+------
+
+Every top-level file runs on the default build, and once more from a random
+register state. The ``_rs`` runs in ``dv/tests.txt`` start every register of
+``kl_top`` from a random two-state value (``KL_RANDOM_STATE``), so logic that
+relies on a value it was never reset to shows up as a mismatch with the model.
+
+The other shipped builds run the files below. The runner passes the build's
+parameters to the testbench, and where a whole file would take too long on a
+large build, ``COCOTB_TEST_FILTER`` picks its tests by name. A test whose
+designed image does not fit the build uses the same profile with Z reduced
+until it fits, and random tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``LANES``, ``EDGES``, ``MSG_W``
+     - top-level tests
+   * - default
+     - 16, 6,144, 5
+     - every file, and every file from a random register state
+   * - l8
+     - 8, 2,048, 4
+     - every file except ``targets``
+   * - m4
+     - 16, 2,048, 4
+     - every file except ``targets``
+   * - m6
+     - 16, 6,144, 6
+     - ``registers`` (reset values, access types, first-cycle access),
+       ``load_decode``, ``encode_decode``, ``rate_match`` (puncture mask,
+       HARQ, invalid fields), ``errors`` (read and write errors, HALT and
+       resume), ``phase_switch``
+   * - l32
+     - 32, 12,288, 6
+     - ``registers`` (as on m6), ``profile_order`` (build limits),
+       ``load_decode`` (designed tables, converging), ``encode_decode``
+       (GF(16)), ``rate_match`` (shortening and puncturing, HARQ, invalid
+       fields), ``errors`` (read errors, completion write error, abort),
+       ``degree_drop``, ``phase_switch``
+
+Profiles that a build must refuse are loaded as refusals and checked for
+``PROFILE_REFUSED``, followed by jobs on the slot that must complete with
+``PROFILE_INVALID``. ``profile_order`` loads profiles with Z = 16, 48 and
+112, with 16 and 17 circulants at Z = 128, and the default and ``z16``
+profiles on every build that runs it. The 32-lane build must refuse every Z
+that is not a multiple of 32, and the 2,048-edge builds every C Z above
+2,048. On the 32-lane build ``degree_drop`` also loads its Z = 16 profile as
+a refusal.
 
 Targets
 -------
