@@ -141,6 +141,11 @@ that is not a multiple of 32, and the 2,048-edge builds every C Z above
 2,048. On the 32-lane build ``degree_drop`` also loads its Z = 16 profile as
 a refusal.
 
+Note that no legal profile has more than 5,632 edges (44 circulants at
+Z = 128, with 12 circulants a row at most), so no top-level test fills more
+than 5,632 of the 6,144 edges of the default build or of the 12,288 edges of
+the l32 build.
+
 Targets
 -------
 
