@@ -80,16 +80,17 @@ async def abort_during_fetch(dut):
             await gate.wait()
             await env.write(ring.reg(kltb.RING_CTRL), control)
             seen = await env.read(ring.reg(kltb.RING_CTRL))
-            check(seen == kltb.RING_ABORT,
-                  f"round {round_number}: RING_CTRL 0x{seen:x} during the fetch, expected ABORT only")
+            check(seen == kltb.RING_ABORT, f"round {round_number}: RING_CTRL 0x{seen:x} during "
+                                           "the fetch, expected ABORT only")
             gate.release()
 
             # the fetched job is accepted and aborted, the next one stays on the ring
             kltraffic.expect_aborted(job)
             await kltraffic.poll(env, ring.reg(kltb.RING_CTRL), 0x3, 0)
             consumed = await env.read(ring.reg(kltb.DESC_CONS))
-            check(consumed == (index + 1) % ring.size,
-                  f"round {round_number}: DESC_CONS {consumed} after the abort, expected {index + 1}")
+            wanted = (index + 1) % ring.size
+            check(consumed == wanted, f"round {round_number}: DESC_CONS {consumed} after the "
+                                      f"abort, expected {wanted}")
             await ring.collect(count=1)
             await env.cycles(200)
             check(await env.read(ring.reg(kltb.DESC_CONS)) == consumed,

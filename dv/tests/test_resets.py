@@ -27,7 +27,8 @@ async def setup(env, number, slot):
 async def after_reset(env, where, number, slot):
     """Reset values, then a load, a decode and an encode checked against the model."""
     status = await env.read(kltb.STATUS)
-    check(status == kltb.STATUS_IDLE | kltb.STATUS_QUIET, f"{where}: STATUS 0x{status:x} after reset")
+    check(status == kltb.STATUS_IDLE | kltb.STATUS_QUIET,
+          f"{where}: STATUS 0x{status:x} after reset")
     state = await env.read(kltb.PROFILE_STATUS)
     check(state == 0, f"{where}: PROFILE_STATUS 0x{state:08x} after reset")
     for ring_number in range(4):
@@ -140,13 +141,15 @@ async def after_halt_in_result_write(dut):
                                      max_iter=4, harq_out=True)
         result = job.descriptor.dst
         await kltraffic.wait_until(
-            env, lambda: any(result <= address < result + 64 for _, address, _, _ in env.writes_seen),
+            env,
+            lambda: any(result <= address < result + 64 for _, address, _, _ in env.writes_seen),
             what="result write")
         await env.write(kltb.CTRL, 1)
         await kltraffic.poll(env, kltb.STATUS, kltb.STATUS_IDLE, kltb.STATUS_IDLE, step=4)
         writes = len(env.writes_seen)
         await env.cycles(100)
-        check(len(env.writes_seen) == writes, "write burst issued while HALT was set and IDLE read 1")
+        check(len(env.writes_seen) == writes,
+              "write burst issued while HALT was set and IDLE read 1")
         await kltraffic.reset_and_access(env, memory_too=False, write=True)
         check(await env.read(kltb.CTRL) == 0, "CTRL.HALT survived the reset")
         await after_reset(env, "after HALT reached IDLE", 1, 2)
