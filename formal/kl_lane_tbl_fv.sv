@@ -206,6 +206,7 @@ module kl_lane_tbl_fv #(
       .MSG_W(MSG_W)
   ) u_lane_tbl (
       .clk           (clk),
+      .test_en       (1'b0),
       .rst_n         (rst_n),
       .sel_bank      (sel_bank),
       .load_valid    (load_valid),

@@ -5,6 +5,10 @@
 // design.
 lint_off -rule UNUSEDSIGNAL -file "*common/kl_ram_*.v" -match "*_wide'*"
 
+// A RAM wrapper built from macros has no clock gate, so it leaves the scan
+// test enable unused.
+lint_off -rule UNUSEDSIGNAL -file "*common/kl_ram_*.v" -match "*'test_en'*"
+
 // The clock gate's simulation model is a latch that opens while the clock is
 // low. Synthesis replaces it with the PDK's clock gate cell.
 lint_off -rule LATCH -file "*common/kl_clock_gate.v"

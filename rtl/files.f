@@ -1,6 +1,7 @@
 +incdir+.
 +incdir+common
 common/kl_clock_gate.v
+common/kl_ram_flops.v
 common/kl_ram_1p.v
 common/kl_ram_1r1w.v
 common/kl_ram_dp.v

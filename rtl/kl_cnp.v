@@ -14,6 +14,7 @@ module kl_cnp #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
     input wire [`KL_GF_M_W-1:0] gf_m,
 
     // edges in, reverse edge order within a row group
@@ -59,6 +60,7 @@ module kl_cnp #(
   `include "kl_params.vh"
 
   localparam integer LABEL_MSG_W = `KL_LABEL_W + MSG_W;
+  localparam integer STORE_DEPTH = 2 * `KL_DEG_MAX;
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANES[LANE_CNT_W-1:0];
 
   // Input stage
@@ -131,10 +133,15 @@ module kl_cnp #(
   reg t_valid_reg;
   reg t_start_reg;
   reg t_end_reg;
-  reg [`KL_DEG_W-1:0] t_edge_reg;
   reg [`KL_DEG_W-1:0] t_degree_reg;
   reg t_group_reg;
   reg [`KL_LABEL_W-1:0] t_label_reg;
+  reg [STORE_DEPTH:0] t_entry_reg;
+
+  // The store entry of the edge is decoded one stage early, so that the store
+  // gates take their enables straight from flops.
+  wire [4:0] y_entry = (y_group_reg ? `KL_DEG_MAX : 0) + {1'b0, y_edge_reg};
+  wire [31:0] y_entry_onehot = 32'd1 << y_entry;
 
   always @(posedge clk) begin
     if (!rst_n) t_valid_reg <= 1'b0;
@@ -143,9 +150,9 @@ module kl_cnp #(
 
   always @(posedge clk) begin
     if (y_valid_reg) begin
+      t_entry_reg <= y_entry_onehot[STORE_DEPTH:0];
       t_start_reg <= y_start_reg;
       t_end_reg <= y_end_reg;
-      t_edge_reg <= y_edge_reg;
       t_degree_reg <= y_degree_reg;
       t_group_reg <= y_group_reg;
       t_label_reg <= y_label_reg;
@@ -154,14 +161,66 @@ module kl_cnp #(
 
   wire chain_en = t_valid_reg && !t_end_reg;
 
-  // labels and degree per row group, shared by all lanes
-  reg [`KL_LABEL_W-1:0] label_store[0:2*`KL_DEG_MAX-1];
-  reg [`KL_DEG_W-1:0] degree_store[0:1];
-  wire [4:0] label_write_index = (t_group_reg ? `KL_DEG_MAX : 0) + {1'b0, t_edge_reg};
+  // Store gates, one per entry and shared by all lanes, under one gate for
+  // each store. Entry k of the t store and of the labels is written by edge k,
+  // and b_k goes to entry k - 1 of the b store because b_0 is never used.
+  wire [STORE_DEPTH-1:0] t_store_clk;
+  wire [STORE_DEPTH-1:0] b_store_clk;
+  wire [`KL_LABEL_W-1:0] label_view[0:31];
+  wire t_clk;
+  wire b_clk;
 
-  always @(posedge clk) begin
-    if (t_valid_reg) label_store[label_write_index] <= t_label_reg;
-  end
+  kl_clock_gate u_t_gate (
+      .clk    (clk),
+      .en     (t_valid_reg),
+      .test_en(test_en),
+      .gclk   (t_clk)
+  );
+
+  kl_clock_gate u_b_gate (
+      .clk    (clk),
+      .en     (chain_en),
+      .test_en(test_en),
+      .gclk   (b_clk)
+  );
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 32; entry = entry + 1) begin : g_store
+      if (entry < STORE_DEPTH) begin : g_used
+        reg [`KL_LABEL_W-1:0] label_reg;
+        wire t_entry_clk;
+        wire b_entry_clk;
+
+        kl_clock_gate u_t_entry_gate (
+            .clk    (t_clk),
+            .en     (t_valid_reg && t_entry_reg[entry]),
+            .test_en(test_en),
+            .gclk   (t_entry_clk)
+        );
+
+        kl_clock_gate u_b_entry_gate (
+            .clk    (b_clk),
+            .en     (chain_en && t_entry_reg[entry+1]),
+            .test_en(test_en),
+            .gclk   (b_entry_clk)
+        );
+
+        always @(posedge t_entry_clk) begin
+          label_reg <= t_label_reg;
+        end
+
+        assign t_store_clk[entry] = t_entry_clk;
+        assign b_store_clk[entry] = b_entry_clk;
+        assign label_view[entry]  = label_reg;
+      end else begin : g_pad
+        assign label_view[entry] = {`KL_LABEL_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // degree per row group
+  reg [`KL_DEG_W-1:0] degree_store[0:1];
 
   always @(posedge clk) begin
     if (t_valid_reg && t_start_reg) degree_store[t_group_reg] <= t_degree_reg;
@@ -220,20 +279,6 @@ module kl_cnp #(
   reg read_group_reg;
   reg [`KL_LABEL_W-1:0] read_label_reg;
   wire [4:0] label_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
-
-  // label reads through a 32-entry view, zero past the store
-  wire [`KL_LABEL_W-1:0] label_view[0:31];
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < 32; entry = entry + 1) begin : g_label_view
-      if (entry < 2 * `KL_DEG_MAX) begin : g_used
-        assign label_view[entry] = label_store[entry];
-      end else begin : g_pad
-        assign label_view[entry] = {`KL_LABEL_W{1'b0}};
-      end
-    end
-  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) read_valid_reg <= 1'b0;
@@ -314,9 +359,8 @@ module kl_cnp #(
           .t_en        (y_valid_reg),
           .chain_en    (chain_en),
           .chain_start (t_start_reg),
-          .store_en    (t_valid_reg),
-          .store_slot  (t_group_reg),
-          .store_edge  (t_edge_reg),
+          .t_store_clk (t_store_clk),
+          .b_store_clk (b_store_clk),
           .read_en     (depart_active_reg),
           .read_slot   (depart_slot_reg),
           .read_edge   (depart_edge_reg),

@@ -19,15 +19,14 @@ module kl_cnp_lane #(
     input wire                 in_dec_en,
 
     // arrival
-    input wire                   first_pass,
-    input wire                   y_en,
-    input wire [`KL_LABEL_W-1:0] mul_label,
-    input wire                   t_en,
-    input wire                   chain_en,
-    input wire                   chain_start,
-    input wire                   store_en,
-    input wire                   store_slot,
-    input wire [  `KL_DEG_W-1:0] store_edge,
+    input wire                     first_pass,
+    input wire                     y_en,
+    input wire [  `KL_LABEL_W-1:0] mul_label,
+    input wire                     t_en,
+    input wire                     chain_en,
+    input wire                     chain_start,
+    input wire [2*`KL_DEG_MAX-1:0] t_store_clk,
+    input wire [2*`KL_DEG_MAX-1:0] b_store_clk,
 
     // departure
     input wire                   read_en,
@@ -71,8 +70,6 @@ module kl_cnp_lane #(
   reg [MSG_W-1:0] y_reg;
   reg [MSG_W-1:0] t_reg;
   reg [MSG_W-1:0] backward_reg;
-  reg [MSG_W-1:0] t_store[0:STORE_DEPTH-1];
-  reg [MSG_W-1:0] b_store[0:STORE_DEPTH-1];
   reg [MSG_W-1:0] read_t_reg;
   reg [MSG_W-1:0] read_b_reg;
   reg [MSG_W-1:0] forward_reg;
@@ -112,40 +109,40 @@ module kl_cnp_lane #(
     if (chain_en) backward_reg <= backward_next;
   end
 
-  // Per-edge stores. b_k goes to entry k - 1 because b_0 is never used.
-  wire [4:0] store_base = store_slot ? EDGE_SLOTS[4:0] : 5'd0;
-  wire [4:0] t_write_index = store_base + {1'b0, store_edge};
-  wire [4:0] b_write_index = t_write_index - 5'd1;
-
-  always @(posedge clk) begin
-    if (store_en) t_store[t_write_index] <= t_reg;
-  end
-
-  always @(posedge clk) begin
-    if (chain_en) b_store[b_write_index] <= backward_next;
-  end
-
-  // departure reads, t_k and b_(k+1)
-  wire [4:0] read_base = read_slot ? EDGE_SLOTS[4:0] : 5'd0;
-  wire [4:0] read_index = read_base + {1'b0, read_edge};
-
-  // Reads go through a 32-entry view with zeros past the stores, so an index
-  // past the end reads the same in simulation and in every netlist.
+  // Per-edge stores, one gated clock per entry from kl_cnp. b_k goes to entry
+  // k - 1 because b_0 is never used. Reads go through a 32-entry view with
+  // zeros past the stores, so an index past the end reads the same in
+  // simulation and in every netlist.
   wire [MSG_W-1:0] t_view[0:31];
   wire [MSG_W-1:0] b_view[0:31];
 
   genvar entry;
   generate
-    for (entry = 0; entry < 32; entry = entry + 1) begin : g_view
+    for (entry = 0; entry < 32; entry = entry + 1) begin : g_store
       if (entry < STORE_DEPTH) begin : g_used
-        assign t_view[entry] = t_store[entry];
-        assign b_view[entry] = b_store[entry];
+        reg [MSG_W-1:0] t_entry_reg;
+        reg [MSG_W-1:0] b_entry_reg;
+
+        always @(posedge t_store_clk[entry]) begin
+          t_entry_reg <= t_reg;
+        end
+
+        always @(posedge b_store_clk[entry]) begin
+          b_entry_reg <= backward_next;
+        end
+
+        assign t_view[entry] = t_entry_reg;
+        assign b_view[entry] = b_entry_reg;
       end else begin : g_pad
         assign t_view[entry] = {MSG_W{1'b0}};
         assign b_view[entry] = {MSG_W{1'b0}};
       end
     end
   endgenerate
+
+  // departure reads, t_k and b_(k+1)
+  wire [4:0] read_base = read_slot ? EDGE_SLOTS[4:0] : 5'd0;
+  wire [4:0] read_index = read_base + {1'b0, read_edge};
 
   always @(posedge clk) begin
     if (read_en) begin

@@ -12,6 +12,7 @@ module kl_encoder #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // ENCODE jobs
     input  wire                    job_valid,
@@ -312,6 +313,7 @@ module kl_encoder #(
           .DEPTH(BUF_DEPTH)
       ) u_buffer (
           .clk    (clk),
+          .test_en(test_en),
           .rd_en  (buf_rd_en),
           .rd_addr({buf_rd_col, word}),
           .rd_data(buf_rd_data[bank*SYM_W+:SYM_W]),
@@ -396,6 +398,7 @@ module kl_encoder #(
   ) u_synd (
       .clk         (clk),
       .rst_n       (rst_n),
+      .test_en     (test_en),
       .clear       (state_reg == ST_UNPACK),
       .start       (synd_start),
       .field_m     (gf_m_reg),

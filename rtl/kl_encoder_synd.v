@@ -14,6 +14,7 @@ module kl_encoder_synd #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     input wire                               clear,
     input wire                               start,
@@ -231,6 +232,7 @@ module kl_encoder_synd #(
       .DEPTH(PS_DEPTH)
   ) u_partial (
       .clk    (clk),
+      .test_en(test_en),
       .rd_en  (ps_rd_en),
       .rd_addr(ps_rd_addr),
       .rd_data(ps_rd_data),

@@ -14,6 +14,7 @@ module kl_frontend #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // DECODE jobs
     input  wire                  job_valid,
@@ -552,6 +553,7 @@ module kl_frontend #(
   ) u_chan (
       .clk         (clk),
       .rst_n       (rst_n),
+      .test_en     (test_en),
       .start       (prep_start_reg || flush),
       .gf_m        (gf_m_reg),
       .groups      (flush ? {`KL_LEN_W{1'b0}} : groups_reg),
@@ -575,6 +577,7 @@ module kl_frontend #(
   ) u_combine (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .flush           (flush),
       .load_en         (table_load),
       .load_index      (ft_word_index),
@@ -742,6 +745,7 @@ module kl_frontend #(
   ) u_chmem (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .fill_active(state_reg != ST_IDLE),
       .fill_half  (fill_half_reg),
       .fe_rd_en   (fe_rd_select ? rb_rd_en : comb_rd_en),

@@ -11,6 +11,7 @@ module kl_frontend_chan #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // job setup
     input wire                  start,
@@ -218,49 +219,50 @@ module kl_frontend_chan #(
         end
       end
     end
-
-    // two dual-port copies of each channel table
-    for (sym = 0; sym < SYMS; sym = sym + 2) begin : g_copy
-      kl_frontend_table #(
-          .ENTRY_W   (CH_W),
-          .ENTRIES   (256),
-          .READ_PORTS(2)
-      ) u_t1 (
-          .clk      (clk),
-          .load_en  (load_t1),
-          .load_word(load_index[2:0]),
-          .load_data(load_data),
-          .rd_addr  (t1_addr[sym*8+:16]),
-          .rd_data  (t1_data[sym*CH_W+:2*CH_W])
-      );
-
-      kl_frontend_table #(
-          .ENTRY_W   (CH_W),
-          .ENTRIES   (1024),
-          .READ_PORTS(2)
-      ) u_t2 (
-          .clk      (clk),
-          .load_en  (load_t2),
-          .load_word(t2_word),
-          .load_data(load_data),
-          .rd_addr  (t2_addr[sym*10+:20]),
-          .rd_data  (t2_data[sym*CH_W+:2*CH_W])
-      );
-
-      kl_frontend_table #(
-          .ENTRY_W   (CH_W),
-          .ENTRIES   (1024),
-          .READ_PORTS(2)
-      ) u_t3 (
-          .clk      (clk),
-          .load_en  (load_t3),
-          .load_word(t3_word),
-          .load_data(load_data),
-          .rd_addr  (t3_addr[sym*10+:20]),
-          .rd_data  (t3_data[sym*CH_W+:2*CH_W])
-      );
-    end
   endgenerate
+
+  // channel tables, one read port per symbol
+  kl_frontend_table #(
+      .ENTRY_W   (CH_W),
+      .ENTRIES   (256),
+      .READ_PORTS(SYMS)
+  ) u_t1 (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (load_t1),
+      .load_word(load_index[2:0]),
+      .load_data(load_data),
+      .rd_addr  (t1_addr),
+      .rd_data  (t1_data)
+  );
+
+  kl_frontend_table #(
+      .ENTRY_W   (CH_W),
+      .ENTRIES   (1024),
+      .READ_PORTS(SYMS)
+  ) u_t2 (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (load_t2),
+      .load_word(t2_word),
+      .load_data(load_data),
+      .rd_addr  (t2_addr),
+      .rd_data  (t2_data)
+  );
+
+  kl_frontend_table #(
+      .ENTRY_W   (CH_W),
+      .ENTRIES   (1024),
+      .READ_PORTS(SYMS)
+  ) u_t3 (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (load_t3),
+      .load_word(t3_word),
+      .load_data(load_data),
+      .rd_addr  (t3_addr),
+      .rd_data  (t3_data)
+  );
 
   assign m_valid = stage3_valid_reg;
   assign m_index = index3_reg;

@@ -9,6 +9,7 @@ module kl_frontend_chmem #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // frontend side
     input  wire                      fill_active,
@@ -66,6 +67,7 @@ module kl_frontend_chmem #(
             .DEPTH(SYM_DEPTH)
         ) u_bank (
             .clk    (clk),
+            .test_en(test_en),
             .rd_en  (read_en),
             .rd_addr(read_addr),
             .rd_data(half_rd_data[(half*LANES+bank)*`KL_CH_W+:`KL_CH_W]),

@@ -16,6 +16,7 @@ module kl_frontend_combine #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
     input wire flush,
 
     // table load
@@ -235,23 +236,22 @@ module kl_frontend_combine #(
         end
       end
     end
-
-    // two dual-port copies of the combine table
-    for (slot = 0; slot < SLOTS; slot = slot + 2) begin : g_copy
-      kl_frontend_table #(
-          .ENTRY_W   (CH_W),
-          .ENTRIES   (4096),
-          .READ_PORTS(2)
-      ) u_comb (
-          .clk      (clk),
-          .load_en  (load_comb),
-          .load_word(comb_word),
-          .load_data(load_data),
-          .rd_addr  (comb_addr[slot*2*CH_W+:4*CH_W]),
-          .rd_data  (comb_data[slot*CH_W+:2*CH_W])
-      );
-    end
   endgenerate
+
+  // combine table, one read port per slot
+  kl_frontend_table #(
+      .ENTRY_W   (CH_W),
+      .ENTRIES   (4096),
+      .READ_PORTS(SLOTS)
+  ) u_comb (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (load_comb),
+      .load_word(comb_word),
+      .load_data(load_data),
+      .rd_addr  (comb_addr),
+      .rd_data  (comb_data)
+  );
 
   // bank crossbars, at most one slot per bank and cycle
   integer bank;

@@ -1,4 +1,5 @@
-// Frontend working table in flops, loaded a word at a time
+// Frontend working table in flops, loaded a word at a time behind one clock
+// gate per word under a table gate
 `include "kl_defs.vh"
 
 module kl_frontend_table #(
@@ -11,6 +12,7 @@ module kl_frontend_table #(
     parameter integer ENTRY_AW = $clog2(ENTRIES)
 ) (
     input  wire                           clk,
+    input  wire                           test_en,
     input  wire                           load_en,
     input  wire [            WORD_AW-1:0] load_word,
     input  wire [             WORD_W-1:0] load_data,
@@ -18,25 +20,46 @@ module kl_frontend_table #(
     output wire [ READ_PORTS*ENTRY_W-1:0] rd_data
 );
 
-  reg  [WORDS*WORD_W-1:0] table_reg;
+  wire [WORDS*WORD_W-1:0] stored;
   wire [     ENTRY_W-1:0] entry     [0:ENTRIES-1];
+
+  // table gate
+  wire                    table_clk;
+
+  kl_clock_gate u_table_gate (
+      .clk    (clk),
+      .en     (load_en),
+      .test_en(test_en),
+      .gclk   (table_clk)
+  );
 
   genvar word;
   genvar index;
   genvar port;
   generate
 
-    // word-enabled loads
+    // word loads, each behind its own gate
     for (word = 0; word < WORDS; word = word + 1) begin : g_word
       localparam [WORD_AW-1:0] WORD_ID = word;
+      wire word_clk;
+      reg [WORD_W-1:0] word_reg;
 
-      always @(posedge clk) begin
-        if (load_en && load_word == WORD_ID) table_reg[word*WORD_W+:WORD_W] <= load_data;
+      kl_clock_gate u_gate (
+          .clk    (table_clk),
+          .en     (load_en && load_word == WORD_ID),
+          .test_en(test_en),
+          .gclk   (word_clk)
+      );
+
+      always @(posedge word_clk) begin
+        word_reg <= load_data;
       end
+
+      assign stored[word*WORD_W+:WORD_W] = word_reg;
     end
 
     for (index = 0; index < ENTRIES; index = index + 1) begin : g_entry
-      assign entry[index] = table_reg[index*ENTRY_W+:ENTRY_W];
+      assign entry[index] = stored[index*ENTRY_W+:ENTRY_W];
     end
 
     // read ports

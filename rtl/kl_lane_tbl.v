@@ -1,8 +1,8 @@
 `include "kl_defs.vh"
 
-// Phase tables of the decoder lanes, one copy per lane pair with two banks each.
-// A phase image is broadcast one 256-bit word a cycle into the idle bank of every
-// pair while the lanes read the active bank through combinational ports. Each bank
+// Phase tables of the decoder lanes, one copy with two banks and a read port per
+// lookup. A phase image is broadcast one 256-bit word a cycle into the idle bank
+// while the lanes read the active bank through combinational ports. Each bank
 // carries a tag (slot, generation, phase) that is valid only after a complete load
 // and is dropped as soon as its profile slot is being rewritten.
 module kl_lane_tbl #(
@@ -12,6 +12,7 @@ module kl_lane_tbl #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // bank control from kl_iter_ctl
     input  wire                     sel_bank,
@@ -42,7 +43,7 @@ module kl_lane_tbl #(
     input  wire [  `KL_TBL_DW-1:0] tl_word_data,
     input  wire                    tl_done,
 
-    // check-node lookups, lane i on port i mod 2 of pair i / 2, active bank
+    // check-node lookups, lane i on port i, active bank
     input  wire [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_mul_addr,
     output wire [              LANES*MSG_W-1:0] cn_mul_data,
     input  wire [            LANES*6*MSG_W-1:0] cn_conv_addr,
@@ -62,11 +63,6 @@ module kl_lane_tbl #(
 );
 
   `include "kl_params.vh"
-
-  localparam integer PAIRS = LANES / 2;
-  localparam integer LABEL_MSG_W = `KL_LABEL_W + MSG_W;
-  localparam integer CH_MSG_W = `KL_CH_W + MSG_W;
-  localparam integer PAIR_MSG_W = 2 * MSG_W;
 
   // word address widths of each table, as the flop table computes them
   localparam integer MUL_WORD_W = (TBL_MUL_WORDS > 1) ? $clog2(TBL_MUL_WORDS) : 1;
@@ -215,117 +211,119 @@ module kl_lane_tbl #(
   wire vnb_load = word_valid_reg && word_index_reg >= VNB_BASE && word_index_reg < DEC_BASE;
   wire dec_load = word_valid_reg && word_index_reg >= DEC_BASE && word_index_reg < IMAGE_END;
 
-  // lane pairs
-  genvar pair;
-  generate
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+  // One table of each kind, shared by all lanes. Every lane loads the same
+  // broadcast, so one set of stored bits and clock gates feeds all read trees.
+  kl_flop_table #(
+      .ENTRY_W   (MSG_W),
+      .ENTRIES   (LABEL_N * MSG_N),
+      .READ_PORTS(LANES)
+  ) u_mul (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (mul_load),
+      .load_bank(current_bank_reg),
+      .load_word(mul_word),
+      .load_data(word_data_reg),
+      .read_bank(sel_bank),
+      .rd_addr  (cn_mul_addr),
+      .rd_data  (cn_mul_data)
+  );
 
-      kl_flop_table #(
-          .ENTRY_W   (MSG_W),
-          .ENTRIES   (LABEL_N * MSG_N),
-          .READ_PORTS(2)
-      ) u_mul (
-          .clk      (clk),
-          .load_en  (mul_load),
-          .load_bank(current_bank_reg),
-          .load_word(mul_word),
-          .load_data(word_data_reg),
-          .read_bank(sel_bank),
-          .rd_addr  (cn_mul_addr[pair*2*LABEL_MSG_W+:2*LABEL_MSG_W]),
-          .rd_data  (cn_mul_data[pair*PAIR_MSG_W+:PAIR_MSG_W])
-      );
+  kl_flop_table #(
+      .ENTRY_W   (MSG_W),
+      .ENTRIES   (MSG_N * MSG_N),
+      .READ_PORTS(3 * LANES)
+  ) u_conv (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (conv_load),
+      .load_bank(current_bank_reg),
+      .load_word(conv_word),
+      .load_data(word_data_reg),
+      .read_bank(sel_bank),
+      .rd_addr  (cn_conv_addr),
+      .rd_data  (cn_conv_data)
+  );
 
-      kl_flop_table #(
-          .ENTRY_W   (MSG_W),
-          .ENTRIES   (MSG_N * MSG_N),
-          .READ_PORTS(6)
-      ) u_conv (
-          .clk      (clk),
-          .load_en  (conv_load),
-          .load_bank(current_bank_reg),
-          .load_word(conv_word),
-          .load_data(word_data_reg),
-          .read_bank(sel_bank),
-          .rd_addr  (cn_conv_addr[pair*12*MSG_W+:12*MSG_W]),
-          .rd_data  (cn_conv_data[pair*6*MSG_W+:6*MSG_W])
-      );
+  kl_flop_table #(
+      .ENTRY_W   (MSG_W),
+      .ENTRIES   (LABEL_N * MSG_N),
+      .READ_PORTS(LANES)
+  ) u_inv (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (inv_load),
+      .load_bank(current_bank_reg),
+      .load_word(inv_word),
+      .load_data(word_data_reg),
+      .read_bank(sel_bank),
+      .rd_addr  (cn_inv_addr),
+      .rd_data  (cn_inv_data)
+  );
 
-      kl_flop_table #(
-          .ENTRY_W   (MSG_W),
-          .ENTRIES   (LABEL_N * MSG_N),
-          .READ_PORTS(2)
-      ) u_inv (
-          .clk      (clk),
-          .load_en  (inv_load),
-          .load_bank(current_bank_reg),
-          .load_word(inv_word),
-          .load_data(word_data_reg),
-          .read_bank(sel_bank),
-          .rd_addr  (cn_inv_addr[pair*2*LABEL_MSG_W+:2*LABEL_MSG_W]),
-          .rd_data  (cn_inv_data[pair*PAIR_MSG_W+:PAIR_MSG_W])
-      );
+  kl_flop_table #(
+      .ENTRY_W   (MSG_W),
+      .ENTRIES   (CH_N),
+      .READ_PORTS(LANES)
+  ) u_ch2msg (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (ch2msg_load),
+      .load_bank(current_bank_reg),
+      .load_word(ch2msg_word),
+      .load_data(word_data_reg),
+      .read_bank(sel_bank),
+      .rd_addr  (cn_ch2msg_addr),
+      .rd_data  (cn_ch2msg_data)
+  );
 
-      kl_flop_table #(
-          .ENTRY_W   (MSG_W),
-          .ENTRIES   (CH_N),
-          .READ_PORTS(2)
-      ) u_ch2msg (
-          .clk      (clk),
-          .load_en  (ch2msg_load),
-          .load_bank(current_bank_reg),
-          .load_word(ch2msg_word),
-          .load_data(word_data_reg),
-          .read_bank(sel_bank),
-          .rd_addr  (cn_ch2msg_addr[pair*2*`KL_CH_W+:2*`KL_CH_W]),
-          .rd_data  (cn_ch2msg_data[pair*PAIR_MSG_W+:PAIR_MSG_W])
-      );
+  kl_flop_table #(
+      .ENTRY_W   (MSG_W),
+      .ENTRIES   (CH_N * MSG_N),
+      .READ_PORTS(LANES)
+  ) u_vn_a (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (vna_load),
+      .load_bank(current_bank_reg),
+      .load_word(vna_word),
+      .load_data(word_data_reg),
+      .read_bank(sel_bank),
+      .rd_addr  (vn_a_addr),
+      .rd_data  (vn_a_data)
+  );
 
-      kl_flop_table #(
-          .ENTRY_W   (MSG_W),
-          .ENTRIES   (CH_N * MSG_N),
-          .READ_PORTS(2)
-      ) u_vn_a (
-          .clk      (clk),
-          .load_en  (vna_load),
-          .load_bank(current_bank_reg),
-          .load_word(vna_word),
-          .load_data(word_data_reg),
-          .read_bank(sel_bank),
-          .rd_addr  (vn_a_addr[pair*2*CH_MSG_W+:2*CH_MSG_W]),
-          .rd_data  (vn_a_data[pair*PAIR_MSG_W+:PAIR_MSG_W])
-      );
+  kl_flop_table #(
+      .ENTRY_W   (MSG_W),
+      .ENTRIES   (MSG_N * MSG_N),
+      .READ_PORTS(LANES)
+  ) u_vn_b (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (vnb_load),
+      .load_bank(current_bank_reg),
+      .load_word(vnb_word),
+      .load_data(word_data_reg),
+      .read_bank(sel_bank),
+      .rd_addr  (vn_b_addr),
+      .rd_data  (vn_b_data)
+  );
 
-      kl_flop_table #(
-          .ENTRY_W   (MSG_W),
-          .ENTRIES   (MSG_N * MSG_N),
-          .READ_PORTS(2)
-      ) u_vn_b (
-          .clk      (clk),
-          .load_en  (vnb_load),
-          .load_bank(current_bank_reg),
-          .load_word(vnb_word),
-          .load_data(word_data_reg),
-          .read_bank(sel_bank),
-          .rd_addr  (vn_b_addr[pair*4*MSG_W+:4*MSG_W]),
-          .rd_data  (vn_b_data[pair*PAIR_MSG_W+:PAIR_MSG_W])
-      );
-
-      kl_flop_table #(
-          .ENTRY_W   (`KL_SYM_W),
-          .ENTRIES   (MSG_N * MSG_N),
-          .READ_PORTS(2)
-      ) u_vn_dec (
-          .clk      (clk),
-          .load_en  (dec_load),
-          .load_bank(current_bank_reg),
-          .load_word(dec_word),
-          .load_data(word_data_reg),
-          .read_bank(sel_bank),
-          .rd_addr  (vn_dec_addr[pair*4*MSG_W+:4*MSG_W]),
-          .rd_data  (vn_dec_data[pair*2*`KL_SYM_W+:2*`KL_SYM_W])
-      );
-    end
-  endgenerate
+  kl_flop_table #(
+      .ENTRY_W   (`KL_SYM_W),
+      .ENTRIES   (MSG_N * MSG_N),
+      .READ_PORTS(LANES)
+  ) u_vn_dec (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (dec_load),
+      .load_bank(current_bank_reg),
+      .load_word(dec_word),
+      .load_data(word_data_reg),
+      .read_bank(sel_bank),
+      .rd_addr  (vn_dec_addr),
+      .rd_data  (vn_dec_data)
+  );
 
   // outputs
   assign load_ready = (state_reg == ST_IDLE);

@@ -15,6 +15,7 @@ module kl_msgmem_perm #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // step stream from kl_iter_ctl
     input  wire                   step_valid,
@@ -355,6 +356,7 @@ module kl_msgmem_perm #(
           .DEPTH(EDGE_DEPTH)
       ) u_edge_ram (
           .clk    (clk),
+          .test_en(test_en),
           .rd_en  (p2_edge_read),
           .rd_addr(edge_rd_addr[bank*EDGE_AW+:EDGE_AW]),
           .rd_data(edge_rd_data[bank*MSG_W+:MSG_W]),
@@ -368,6 +370,7 @@ module kl_msgmem_perm #(
           .DEPTH(SYM_DEPTH)
       ) u_dec_ram (
           .clk    (clk),
+          .test_en(test_en),
           .rd_en  (dec_mem_rd_en[bank]),
           .rd_addr(dec_mem_rd_addr[bank*SYM_AW+:SYM_AW]),
           .rd_data(dec_mem_rd_data[bank*`KL_SYM_W+:`KL_SYM_W]),

@@ -14,6 +14,7 @@ module kl_profile_tbl #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // LOAD_PROFILE jobs
     input  wire                    job_valid,
@@ -471,6 +472,7 @@ module kl_profile_tbl #(
 
   kl_profile_tbl_lists u_lists (
       .clk              (clk),
+      .test_en          (test_en),
       .load_slot        (slot_reg),
       .fields_we        (row_beat),
       .fields_base      (row_beat_base),
@@ -586,6 +588,7 @@ module kl_profile_tbl #(
       .DEPTH(PH_STORE_DEPTH)
   ) u_phase_store (
       .clk  (clk),
+      .test_en(test_en),
       .en   (tl_rd_en || ph_write),
       .we   (ph_write),
       .addr (tl_rd_en ? tl_rd_addr : head_addr[PH_STORE_AW-1:0]),
@@ -598,6 +601,7 @@ module kl_profile_tbl #(
       .DEPTH(FE_STORE_DEPTH)
   ) u_frontend_store (
       .clk  (clk),
+      .test_en(test_en),
       .en   (ft_rd_en || fe_write),
       .we   (fe_write),
       .addr (ft_rd_en ? ft_rd_addr : head_addr[FE_STORE_AW-1:0]),

@@ -5,11 +5,13 @@
 // A load writes the slot being loaded: the row-order fields four at a time as
 // header beats arrive, then the row flags, the column-order entries and the
 // degrees one entry a cycle as the checks pass over the lists. Every entry has
-// its own write enables. Three read ports serve the checks, and list ports A
+// its own clock gates for the row fields, the column fields and the degrees,
+// under one gate for the slot, and its flags keep plain enables. Three read ports serve the checks, and list ports A
 // and B read any slot combinationally, with entries past the last one read
 // as 0.
 module kl_profile_tbl_lists (
     input wire clk,
+    input wire test_en,
 
     // writes into the slot being loaded
     input wire [                     `KL_SLOT_W-1:0] load_slot,
@@ -70,6 +72,14 @@ module kl_profile_tbl_lists (
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       localparam [`KL_SLOT_W-1:0] SLOT_ID = slot;
       wire here = (load_slot == SLOT_ID);
+      wire slot_clk;
+
+      kl_clock_gate u_slot_gate (
+          .clk    (clk),
+          .en     (here && (fields_we || col_we || degree_we)),
+          .test_en(test_en),
+          .gclk   (slot_clk)
+      );
 
       for (index = 0; index < SPAN; index = index + 1) begin : g_entry
         if (index < CIRC) begin : g_used
@@ -91,18 +101,52 @@ module kl_profile_tbl_lists (
           wire col_here = col_we && here && (col_index == INDEX_ID);
           wire col_next = col_we && here && (col_index == NEXT_ID);
           wire degree_here = degree_we && here && (degree_index == INDEX_ID);
+          wire fields_clk;
+          wire col_clk;
+          wire degree_clk;
 
+          kl_clock_gate u_fields_gate (
+              .clk    (slot_clk),
+              .en     (fields_here),
+              .test_en(test_en),
+              .gclk   (fields_clk)
+          );
+
+          kl_clock_gate u_col_gate (
+              .clk    (slot_clk),
+              .en     (col_here),
+              .test_en(test_en),
+              .gclk   (col_clk)
+          );
+
+          kl_clock_gate u_degree_gate (
+              .clk    (slot_clk),
+              .en     (degree_here),
+              .test_en(test_en),
+              .gclk   (degree_clk)
+          );
+
+          always @(posedge fields_clk) begin
+            row_field_reg <= fields_data[(index%4)*ROW_FIELD_W+:ROW_FIELD_W];
+          end
+
+          always @(posedge col_clk) begin
+            col_field_reg <= col_data;
+            col_first_reg <= col_first;
+          end
+
+          always @(posedge degree_clk) begin
+            row_deg_reg <= row_degree;
+            col_deg_reg <= col_degree;
+          end
+
+          // flags
           always @(posedge clk) begin
-            if (fields_here) row_field_reg <= fields_data[(index%4)*ROW_FIELD_W+:ROW_FIELD_W];
             if (row_here) row_first_reg <= row_first;
             if (row_here) row_last_reg <= row_last;
             else if (row_next) row_last_reg <= row_prev_last;
-            if (col_here) col_field_reg <= col_data;
-            if (col_here) col_first_reg <= col_first;
             if (col_here) col_last_reg <= col_last;
             else if (col_next) col_last_reg <= col_prev_last;
-            if (degree_here) row_deg_reg <= row_degree;
-            if (degree_here) col_deg_reg <= col_degree;
           end
 
           assign row_entry[slot*SPAN+index] = {

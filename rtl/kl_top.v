@@ -9,6 +9,7 @@ module kl_top #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // register port
     input  wire [ `KL_AXIL_AW-1:0] s_axil_awaddr,
@@ -493,6 +494,7 @@ module kl_top #(
   ) u_profile_tbl (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .job_valid         (job_load_valid),
       .job_ready         (job_load_ready),
       .job_tag           (job_tag),
@@ -559,6 +561,7 @@ module kl_top #(
   ) u_frontend (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .job_valid        (job_dec_valid),
       .job_ready        (job_dec_ready),
       .job_tag          (job_tag),
@@ -647,6 +650,7 @@ module kl_top #(
   ) u_encoder (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .job_valid         (job_enc_valid),
       .job_ready         (job_enc_ready),
       .job_tag           (job_tag),
@@ -783,6 +787,7 @@ module kl_top #(
   ) u_msgmem_perm (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .step_valid      (step_valid),
       .step_ready      (step_ready),
       .step_kind       (step_kind),
@@ -847,6 +852,7 @@ module kl_top #(
   ) u_lane_tbl (
       .clk           (clk),
       .rst_n         (rst_n),
+      .test_en       (test_en),
       .sel_bank      (tbl_sel_bank),
       .load_valid    (tbl_load_valid),
       .load_ready    (tbl_load_ready),
@@ -895,6 +901,7 @@ module kl_top #(
   ) u_cnp (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .gf_m            (gf_m),
       .cn_in_valid     (cn_in_valid),
       .cn_in_first_pass(cn_in_first_pass),

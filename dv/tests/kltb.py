@@ -141,6 +141,7 @@ class Env:
         self.clock = Clock(dut.clk, PERIOD_PS, unit="ps")
         self.clock.start()
         dut.rst_n.value = 0
+        dut.test_en.value = 0
         self._idle_inputs()
         self.axil = AxiLiteMaster(
             AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False

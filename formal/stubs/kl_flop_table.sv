@@ -7,6 +7,7 @@ module kl_flop_table #(
     parameter LOAD_W = 256
 ) (
     input clk,
+    input test_en,
     input load_en,
     input load_bank,
     input [((ENTRY_W * ENTRIES + LOAD_W - 1) / LOAD_W > 1 ? $clog2(

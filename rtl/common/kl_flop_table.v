@@ -1,9 +1,12 @@
 // Ping-pong lookup table in flops with combinational read ports
 //
-// Each of the two banks is a flat bit vector loaded one LOAD_W word at a time,
-// and only the flops of the loaded word are enabled. The bank select sits at
-// the stored bits, one 2:1 mux per bit, so each read port is a single mux tree
-// over the selected entries.
+// Each of the two banks is a flat bit vector loaded one LOAD_W word at a time.
+// Every word of every bank has its own clock gate, opened by the write that
+// loads it, so the stored bits have no hold mux and see no clock between
+// loads. The word gates of a bank hang under one bank gate, so their clock
+// pins only toggle while that bank loads. The bank select sits at the stored
+// bits, one 2:1 mux per bit, so each read port is a single mux tree over the
+// selected entries.
 module kl_flop_table #(
     parameter ENTRY_W = 5,
     parameter ENTRIES = 1024,
@@ -11,6 +14,7 @@ module kl_flop_table #(
     parameter LOAD_W = 256
 ) (
     input clk,
+    input test_en,
     input load_en,
     input load_bank,
     input [((ENTRY_W * ENTRIES + LOAD_W - 1) / LOAD_W > 1 ? $clog2(
@@ -27,31 +31,72 @@ module kl_flop_table #(
   localparam BITS = ENTRY_W * ENTRIES;
   localparam ENTRY_AW = $clog2(ENTRIES);
 
-  reg [BITS - 1 : 0] bank0_reg;
-  reg [BITS - 1 : 0] bank1_reg;
-  wire [BITS - 1 : 0] selected = read_bank ? bank1_reg : bank0_reg;
+  wire [BITS - 1 : 0] bank0;
+  wire [BITS - 1 : 0] bank1;
+  wire [BITS - 1 : 0] selected = read_bank ? bank1 : bank0;
   wire [ENTRY_W - 1 : 0] entry[0 : (1 << ENTRY_AW) - 1];
+
+  // bank gates
+  wire bank0_load = load_en && !load_bank;
+  wire bank1_load = load_en && load_bank;
+  wire bank0_clk;
+  wire bank1_clk;
+
+  kl_clock_gate u_bank0_gate (
+      .clk    (clk),
+      .en     (bank0_load),
+      .test_en(test_en),
+      .gclk   (bank0_clk)
+  );
+
+  kl_clock_gate u_bank1_gate (
+      .clk    (clk),
+      .en     (bank1_load),
+      .test_en(test_en),
+      .gclk   (bank1_clk)
+  );
 
   genvar word;
   genvar index;
   genvar port;
   generate
 
-    // word-enabled loads
+    // word gates under the bank gates
     for (word = 0; word < WORDS; word = word + 1) begin : g_word
       localparam [WORD_AW - 1 : 0] WORD_ID = word;
       localparam LOW = word * LOAD_W;
       localparam SPAN = (BITS - LOW < LOAD_W) ? BITS - LOW : LOAD_W;
-      wire hit = load_en && (load_word == WORD_ID);
+      wire hit = (load_word == WORD_ID);
+      wire word0_clk;
+      wire word1_clk;
+      reg [SPAN - 1 : 0] bank0_reg;
+      reg [SPAN - 1 : 0] bank1_reg;
+
+      kl_clock_gate u_word0_gate (
+          .clk    (bank0_clk),
+          .en     (bank0_load && hit),
+          .test_en(test_en),
+          .gclk   (word0_clk)
+      );
+
+      kl_clock_gate u_word1_gate (
+          .clk    (bank1_clk),
+          .en     (bank1_load && hit),
+          .test_en(test_en),
+          .gclk   (word1_clk)
+      );
 
       // the padding of the last word is not stored
-      always @(posedge clk) begin
-        if (hit && !load_bank) bank0_reg[LOW+:SPAN] <= load_data[SPAN-1:0];
+      always @(posedge word0_clk) begin
+        bank0_reg <= load_data[SPAN-1:0];
       end
 
-      always @(posedge clk) begin
-        if (hit && load_bank) bank1_reg[LOW+:SPAN] <= load_data[SPAN-1:0];
+      always @(posedge word1_clk) begin
+        bank1_reg <= load_data[SPAN-1:0];
       end
+
+      assign bank0[LOW+:SPAN] = bank0_reg;
+      assign bank1[LOW+:SPAN] = bank1_reg;
     end
 
     // entries of the selected bank, zero past ENTRIES

@@ -1,15 +1,16 @@
 // One-port RAM wrapper
 //
 // Arrays over 4,096 bits are tiled from the ASAP7 fakeram7 macro shape that
-// gives the smallest total macro area, the rest are built from flops. A read
-// returns data the cycle after it and the data holds until the next read,
-// whatever is written meanwhile. Only the macros of the addressed row see a
-// chip select.
+// gives the smallest total macro area, the rest are built from flops with one
+// clock gate per word (kl_ram_flops). A read returns data the cycle after
+// it and the data holds until the next read, whatever is written meanwhile.
+// Only the macros of the addressed row see a chip select.
 module kl_ram_1p #(
     parameter WIDTH = 32,
     parameter DEPTH = 256
 ) (
     input                                              clk,
+    input                                              test_en,
     input                                              en,
     input                                              we,
     input  [((DEPTH > 1) ? $clog2(DEPTH) : 1) - 1 : 0] addr,
@@ -89,24 +90,32 @@ module kl_ram_1p #(
 
   generate
     if (SHAPE < 0) begin : g_flops
-      reg [WIDTH - 1 : 0] memory[0 : DEPTH - 1];
       reg [WIDTH - 1 : 0] rdata_reg;
 
       // Reads go through a power-of-two view with zero words past DEPTH, so
       // an address past the end reads 0 in every tool.
       wire [WIDTH - 1 : 0] stored[0 : (1 << AW) - 1];
+      wire [DEPTH * WIDTH - 1 : 0] words;
       genvar word;
+
+      kl_ram_flops #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) u_words (
+          .clk    (clk),
+          .test_en(test_en),
+          .wr_en  (en && we),
+          .wr_addr(addr),
+          .wr_data(wdata),
+          .words  (words)
+      );
 
       for (word = 0; word < (1 << AW); word = word + 1) begin : g_word
         if (word < DEPTH) begin : g_used
-          assign stored[word] = memory[word];
+          assign stored[word] = words[word*WIDTH+:WIDTH];
         end else begin : g_pad
           assign stored[word] = {WIDTH{1'b0}};
         end
-      end
-
-      always @(posedge clk) begin
-        if (en && we) memory[addr] <= wdata;
       end
 
       always @(posedge clk) begin

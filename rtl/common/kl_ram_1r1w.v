@@ -1,14 +1,16 @@
 // One-read one-write RAM wrapper
 //
 // Arrays over 4,096 bits are tiled from the ASAP7 fakeregfile macro shape that
-// gives the smallest total macro area, the rest are built from flops. Read
-// data is registered and holds between reads. A read and a write of one
-// address in the same cycle return the old data.
+// gives the smallest total macro area, the rest are built from flops with one
+// clock gate per word (kl_ram_flops). Read data is registered and holds
+// between reads. A read and a write of one address in the same cycle return
+// the old data.
 module kl_ram_1r1w #(
     parameter WIDTH = 32,
     parameter DEPTH = 256
 ) (
     input                                              clk,
+    input                                              test_en,
     input                                              rd_en,
     input  [((DEPTH > 1) ? $clog2(DEPTH) : 1) - 1 : 0] rd_addr,
     output [                            WIDTH - 1 : 0] rd_data,
@@ -71,24 +73,32 @@ module kl_ram_1r1w #(
 
   generate
     if (SHAPE < 0) begin : g_flops
-      reg [WIDTH - 1 : 0] memory[0 : DEPTH - 1];
       reg [WIDTH - 1 : 0] rd_data_reg;
 
       // Reads go through a power-of-two view with zero words past DEPTH, so
       // an address past the end reads 0 in every tool.
       wire [WIDTH - 1 : 0] stored[0 : (1 << AW) - 1];
+      wire [DEPTH * WIDTH - 1 : 0] words;
       genvar word;
+
+      kl_ram_flops #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) u_words (
+          .clk    (clk),
+          .test_en(test_en),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .words  (words)
+      );
 
       for (word = 0; word < (1 << AW); word = word + 1) begin : g_word
         if (word < DEPTH) begin : g_used
-          assign stored[word] = memory[word];
+          assign stored[word] = words[word*WIDTH+:WIDTH];
         end else begin : g_pad
           assign stored[word] = {WIDTH{1'b0}};
         end
-      end
-
-      always @(posedge clk) begin
-        if (wr_en) memory[wr_addr] <= wr_data;
       end
 
       always @(posedge clk) begin

@@ -1,9 +1,13 @@
 // Dual-port flop RAM for small tables
+//
+// Every word has its own clock gate, under a write gate shared by both ports.
+// When both ports write one word in a cycle, port B wins.
 module kl_ram_dp #(
     parameter WIDTH = 8,
     parameter DEPTH = 64
 ) (
     input                                              clk,
+    input                                              test_en,
     input                                              a_en,
     input                                              a_we,
     input  [((DEPTH > 1) ? $clog2(DEPTH) : 1) - 1 : 0] a_addr,
@@ -16,7 +20,6 @@ module kl_ram_dp #(
     output [                            WIDTH - 1 : 0] b_rdata
 );
 
-  reg [WIDTH - 1 : 0] memory[0 : DEPTH - 1];
   reg [WIDTH - 1 : 0] a_rdata_reg;
   reg [WIDTH - 1 : 0] b_rdata_reg;
 
@@ -27,21 +30,42 @@ module kl_ram_dp #(
   wire [WIDTH - 1 : 0] stored[0 : (1 << AW) - 1];
   genvar word;
 
+  // one gate per word under a write gate
+  wire write_clk;
+
+  kl_clock_gate u_write_gate (
+      .clk    (clk),
+      .en     ((a_en && a_we) || (b_en && b_we)),
+      .test_en(test_en),
+      .gclk   (write_clk)
+  );
+
   generate
     for (word = 0; word < (1 << AW); word = word + 1) begin : g_word
       if (word < DEPTH) begin : g_used
-        assign stored[word] = memory[word];
+        localparam [AW - 1 : 0] WORD_ID = word;
+        wire a_hit = a_en && a_we && a_addr == WORD_ID;
+        wire b_hit = b_en && b_we && b_addr == WORD_ID;
+        reg [WIDTH - 1 : 0] word_reg;
+        wire word_clk;
+
+        kl_clock_gate u_gate (
+            .clk    (write_clk),
+            .en     (a_hit || b_hit),
+            .test_en(test_en),
+            .gclk   (word_clk)
+        );
+
+        always @(posedge word_clk) begin
+          word_reg <= b_hit ? b_wdata : a_wdata;
+        end
+
+        assign stored[word] = word_reg;
       end else begin : g_pad
         assign stored[word] = {WIDTH{1'b0}};
       end
     end
   endgenerate
-
-  // writes
-  always @(posedge clk) begin
-    if (a_en && a_we) memory[a_addr] <= a_wdata;
-    if (b_en && b_we) memory[b_addr] <= b_wdata;
-  end
 
   // registered reads
   always @(posedge clk) begin

@@ -81,6 +81,7 @@ module tb;
       .MSG_W(MSG_W)
   ) u_lane_tbl (
       .clk           (clk),
+      .test_en       (1'b0),
       .rst_n         (rst_n),
       .sel_bank      (sel_bank),
       .load_valid    (load_valid),
@@ -128,6 +129,7 @@ module tb;
       .MSG_W(MSG_W)
   ) dut (
       .clk             (clk),
+      .test_en         (1'b0),
       .rst_n           (rst_n),
       .gf_m            (gf_m),
       .cn_in_valid     (cn_in_valid),

@@ -1,2 +1,3 @@
+../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_flop_table.v
 tb.sv

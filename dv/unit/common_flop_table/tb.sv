@@ -29,6 +29,7 @@ module tb;
       .LOAD_W    (LOAD_W)
   ) dut (
       .clk      (clk),
+      .test_en  (1'b0),
       .load_en  (load_en),
       .load_bank(load_bank),
       .load_word(load_word),

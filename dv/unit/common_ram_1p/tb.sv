@@ -19,6 +19,7 @@ module tb;
       .DEPTH(DEPTH)
   ) dut (
       .clk  (clk),
+      .test_en(1'b0),
       .en   (en),
       .we   (we),
       .addr (addr),

@@ -21,6 +21,7 @@ module tb;
       .DEPTH(DEPTH)
   ) dut (
       .clk    (clk),
+      .test_en(1'b0),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_data),

@@ -24,6 +24,7 @@ module tb;
       .DEPTH(DEPTH)
   ) dut (
       .clk    (clk),
+      .test_en(1'b0),
       .a_en   (a_en),
       .a_we   (a_we),
       .a_addr (a_addr),

@@ -2,7 +2,9 @@
 +incdir+../../../rtl/common
 +incdir+../profile_tbl_load
 -F ../../../rtl/models.f
+../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_fifo.v
+../../../rtl/common/kl_ram_flops.v
 ../../../rtl/common/kl_ram_1r1w.v
 ../../../rtl/common/kl_rotate.v
 ../../../rtl/kl_encoder_unpack.v

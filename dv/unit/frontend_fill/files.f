@@ -1,5 +1,7 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
+../../../rtl/common/kl_clock_gate.v
+../../../rtl/common/kl_ram_flops.v
 ../../../rtl/common/kl_ram_1r1w.v
 ../../../rtl/common/kl_fifo.v
 ../../../rtl/models/fakeregfile_128x64.v

@@ -97,6 +97,7 @@ module tb;
       .MSG_W(MSG_W)
   ) dut (
       .clk              (clk),
+      .test_en          (1'b0),
       .rst_n            (rst_n),
       .job_valid        (job_valid),
       .job_ready        (job_ready),

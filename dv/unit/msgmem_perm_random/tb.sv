@@ -95,6 +95,7 @@ module tb;
       .MSG_W(MSG_W)
   ) dut (
       .clk             (clk),
+      .test_en         (1'b0),
       .rst_n           (rst_n),
       .step_valid      (step_valid),
       .step_ready      (step_ready),

@@ -2,7 +2,9 @@
 +incdir+../../../rtl/common
 +incdir+.
 -F ../../../rtl/models.f
+../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_fifo.v
+../../../rtl/common/kl_ram_flops.v
 ../../../rtl/common/kl_ram_1p.v
 ../../../rtl/kl_profile_tbl_bcast.v
 ../../../rtl/kl_profile_tbl_lists.v
