@@ -15,3 +15,7 @@
 // kl_gf.vh gives every including module both GF functions, and most units
 // call only one of them.
 --suppress-warnings ../rtl/common/kl_gf.vh
+
+// The quiescing checkers bound into the clock gates, RAM wrappers and lanes
+// read the flag of the top-level checker by an upward name.
+-Wno-upward-name

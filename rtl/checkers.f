@@ -12,3 +12,5 @@ checkers/kl_dma_chk.sv
 checkers/kl_regs_jobq_chk.sv
 checkers/kl_encoder_chk.sv
 checkers/kl_cnp_lane_chk.sv
+checkers/kl_quiet_chk.sv
+checkers/kl_top_chk.sv

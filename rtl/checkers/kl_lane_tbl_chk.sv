@@ -24,6 +24,8 @@ module kl_lane_tbl_chk (
     input logic       tl_word_valid,
     input logic [8:0] tl_word_index,
     input logic       tl_done,
+    input logic       word_valid,
+    input logic       word_bank,
     input logic [8:0] image_words
 );
 
@@ -31,6 +33,10 @@ module kl_lane_tbl_chk (
   a_load_not_active_bank :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> load_bank != sel_bank)
   else $error("kl_lane_tbl: load requested into the active bank %0d", sel_bank);
+
+  a_word_not_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> word_bank != sel_bank)
+  else $error("kl_lane_tbl: table word written into the active bank %0d", sel_bank);
 
   a_active_bank_not_loading :
   assert property (@(posedge clk) disable iff (!rst_n) !loading[sel_bank])
@@ -145,5 +151,7 @@ bind kl_lane_tbl kl_lane_tbl_chk u_kl_lane_tbl_chk (
     .tl_word_valid(tl_word_valid),
     .tl_word_index(tl_word_index),
     .tl_done      (tl_done),
+    .word_valid   (word_valid_reg),
+    .word_bank    (current_bank_reg),
     .image_words  (IMAGE_END)
 );
