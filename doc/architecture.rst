@@ -205,8 +205,7 @@ start symbol by walking the base columns and then generates four codeword
 positions a cycle. ``kl_frontend_combine`` splits a group over as many
 cycles as its fullest bank needs, reads, combines and writes each symbol, and
 forwards a symbol that recurs within three cycles from the pipeline. The
-working tables keep two two-port copies of each table
-(``kl_frontend_table``), and the channel memory (``kl_frontend_chmem``) has
+working tables (``kl_frontend_table``) have one read port per symbol, and the channel memory (``kl_frontend_chmem``) has
 ``LANES`` one-read-one-write banks per half. A job with HARQ_OUT is handed to
 the decoder only after its HARQ write has been acknowledged, which also
 keeps the HARQ read-after-write order. A fill of 2,048 symbols at m = 2 takes
@@ -234,10 +233,9 @@ RAM read, rotate, lane register. Its write-back records sit in a ring of
 eight nodes of sixteen edges, addressed by node and edge number, and each
 lane bus has its own group parity.
 
-``kl_lane_tbl`` holds seven ``kl_flop_table`` instances per lane pair. All
-pairs load the same broadcast, and synthesis merges the identical copies into
-one set of stored bits feeding every lane's read trees (about 60,000 table
-flops at the default build in place of eight copies). ``kl_cnp`` has one
+``kl_lane_tbl`` holds seven ``kl_flop_table`` instances, one per table, each
+with two banks and a read port per lookup of every lane, so one set of stored
+bits feeds all read trees (about 60,000 table flops at the default build). ``kl_cnp`` has one
 shared control and ``LANES`` datapaths (``kl_cnp_lane``). A check-node output
 leaves seven cycles after the row's last arriving edge, and the syndrome
 flag two cycles after it. ``kl_vnp`` has the same structure
@@ -253,6 +251,119 @@ toward the DMA. A second FIFO feeds a byte-serial CRC. Zero bits are placed
 in front of the stream so that the payload ends on a byte boundary, which
 leaves an init-0 CRC unchanged, and the received CRC field then fills whole
 bytes. Reads stop while either FIFO lacks room for two beats.
+
+Clock gating and power
+----------------------
+
+Every register bank that holds its contents over many cycles is clocked
+through ``kl_clock_gate``, which synthesis maps to the ASAP7 integrated clock
+gate (ICG). The gate's enable is exactly the write enable it replaces, so
+the stored flops take their data input straight from the write data, with no
+hold mux. This removes the short flop-to-mux-to-flop loops that needed most
+of the hold buffers of the first layout, and a bank that is not written sees
+no clock at all.
+
+The gates sit one per loaded word. Tables are loaded a word at a time and
+memories are written a word at a time, so a word is the natural unit, and
+one ICG (0.26 um2) replaces a hold mux on every bit of the word. That pays
+from about three bits up, and the narrowest gated word has four. Word gates
+hang under a gate on the write enable of the whole bank, so the clock pins
+of an idle table or memory stay still. The flop RAMs add a row gate per 16
+words between the two, because the edge memory is written almost every
+cycle and a write should only toggle the gates of its own row. An example
+is one bank of the edge memory at the default build: a write gate, 24 row
+gates and 384 word gates, of which one write toggles 1 + 24 + 16.
+
+.. list-table:: Gated banks at the default build
+   :header-rows: 1
+
+   * - bank
+     - storage
+     - gates
+     - structure
+   * - lane tables (``kl_lane_tbl``, ``kl_flop_table``)
+     - 7 tables, 2 banks of 118 words of 256 bits in all
+     - 250
+     - bank gate, word gate
+   * - frontend working tables (``kl_frontend_table``)
+     - 4 tables, 150 words of 256 bits
+     - 154
+     - table gate, word gate
+   * - channel memory (``kl_frontend_chmem``)
+     - 32 banks of 128 x 6
+     - 4,384
+     - write, row and word gates (``kl_ram_flops``)
+   * - edge memory (``kl_msgmem_perm``)
+     - 16 banks of 384 x 5
+     - 6,544
+     - write, row and word gates
+   * - decision memory (``kl_msgmem_perm``)
+     - 16 banks of 128 x 4
+     - 2,192
+     - write, row and word gates
+   * - encoder information buffer (``kl_encoder``)
+     - 16 banks of 128 x 4
+     - 2,192
+     - write, row and word gates
+   * - encoder partial syndromes (``kl_encoder_synd``)
+     - 64 x 64
+     - 69
+     - write, row and word gates
+   * - circulant lists (``kl_profile_tbl_lists``)
+     - 4 slots of 48 entries
+     - 580
+     - slot gate, then row fields, column fields and degrees per entry
+   * - check-node edge stores (``kl_cnp``, ``kl_cnp_lane``)
+     - t, b and label per entry, 24 entries, shared by all lanes
+     - 50
+     - store gate, entry gate
+
+That is 16,415 gates in all. The macro RAMs (the phase and frontend table
+stores, and the macros of any larger build) are not gated further, because
+their chip selects are already low whenever they are not accessed.
+
+These stay on plain enables, as they are short or small:
+
+* pipeline and stage registers, which hold a value for a few cycles;
+* FIFOs (``kl_fifo``, at most 16 entries);
+* the per-slot profile records in ``kl_profile_tbl`` (about 100 bits a slot);
+* the list copies in ``kl_iter_ctl_steps`` (208 bits), which the formal
+  harnesses read with the clock gate model left out;
+* the two-group stores of ``kl_vnp_lane`` and the degree store of ``kl_cnp``;
+* the one- and two-bit flags of the circulant lists;
+* the read data registers of the flop RAMs, one word each;
+* the job entries and descriptor fields of ``kl_regs_jobq``, which that unit
+  gates itself.
+
+No gated bank is reset. Whether a table or memory holds valid data is kept
+in reset control state (bank tags, slot valid flags, job state), so no gate
+has to open in reset.
+
+The enables must meet the ICG's setup time to the rising edge at its own
+clock pin, which comes earlier than at the flops. Every enable comes from
+registers through a few levels of logic: a table's word index from the
+broadcast register compared with the word number, or a RAM's write address
+after its caller's bank select (the frontend's crossbar, the edge memory's
+wrap select) compared with the row and word numbers. The check-node store
+decodes its entry one stage early, so its entry gates take their enables
+straight from flops.
+
+``test_en`` opens every gate for scan test and is held low in functional
+operation. The simulation model of the gate is a latch that is transparent
+while the clock is low, so it starts correctly from any initial state once
+the clock has been low.
+
+Quiescing
+~~~~~~~~~
+
+``STATUS.QUIET`` is ``kl_regs_jobq``'s no-job flag ANDed with the idle
+flags of every unit. The bound checker ``kl_top_chk`` counts the cycles
+since the queue emptied (``STATUS.IDLE`` set and ``STATUS.BUSY`` clear).
+After 16 such cycles, and in every cycle in which ``STATUS.QUIET`` reads 1,
+the checkers that it binds into every clock gate, RAM wrapper and lane
+require each gate enable, RAM enable and lane enable to be low. They read
+the flag of ``kl_top_chk`` by an upward name, so the binds only apply to the
+top-level build.
 
 Budgets as measured
 -------------------

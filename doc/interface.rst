@@ -56,6 +56,10 @@ One clock and one synchronous active-low reset drive the whole block.
      - in
      - 1
      - synchronous reset, active low
+   * - ``test_en``
+     - in
+     - 1
+     - scan test mode, opens every clock gate; held low in functional operation
    * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
      - slave
      - 32-bit data, 12-bit address
@@ -131,7 +135,8 @@ clear, W1S write one to set (reads return the current state), WO write-only
      - RO
      - 0x5
      - ``IDLE``: no burst outstanding and none can start; ``BUSY``: a job is
-       in flight; ``QUIET``: no job in flight, every lane and memory disabled
+       in flight; ``QUIET``: no job in flight and every unit idle (see
+       Quiescing)
    * - 0x010
      - ``IRQ_STATUS``
      - 3:0 ring completion, 7:4 ring error, 8 idle reached
@@ -771,6 +776,24 @@ bank. The counters wrap at 2^32.
 
 For a run of decodes of the default profile, ``CN_ACTIVE`` must stay within
 1.05 × (edges of the code) × (iterations run), and ``VN_ACTIVE`` the same.
+
+Quiescing
+---------
+
+The block stops every clock and memory access it does not need. Consider the
+cycle in which the write response of the last completion record arrives,
+when no job is in flight, no descriptor is being fetched and no burst is
+outstanding. Within 16 cycles of it, every lane's datapath and syndrome
+enable, every clock gate enable and every memory enable (SRAM chip select
+and flop RAM read and write enables) is low, and ``STATUS.QUIET`` reads 1.
+They stay so until a descriptor is fetched again.
+
+``STATUS.QUIET`` reads 1 only while no job is in flight and every unit is
+idle, and all the enables named above are then low. It drops as soon as a
+job is dispatched.
+
+``test_en`` opens every clock gate for scan test. It must be held low in
+functional operation, where the quiescing rule applies.
 
 Interrupts
 ----------
