@@ -141,7 +141,7 @@ module kl_cnp #(
   // The store entry of the edge is decoded one stage early, so that the store
   // gates take their enables straight from flops.
   wire [4:0] y_entry = (y_group_reg ? `KL_DEG_MAX : 0) + {1'b0, y_edge_reg};
-  wire [31:0] y_entry_onehot = 32'd1 << y_entry;
+  wire [STORE_DEPTH:0] y_entry_onehot = {{STORE_DEPTH{1'b0}}, 1'b1} << y_entry;
 
   always @(posedge clk) begin
     if (!rst_n) t_valid_reg <= 1'b0;
@@ -150,7 +150,7 @@ module kl_cnp #(
 
   always @(posedge clk) begin
     if (y_valid_reg) begin
-      t_entry_reg <= y_entry_onehot[STORE_DEPTH:0];
+      t_entry_reg <= y_entry_onehot;
       t_start_reg <= y_start_reg;
       t_end_reg <= y_end_reg;
       t_degree_reg <= y_degree_reg;

@@ -439,6 +439,7 @@ module kl_encoder #(
   ) u_solve (
       .clk         (clk),
       .rst_n       (rst_n),
+      .test_en     (test_en),
       .clear       (state_reg == ST_SYND),
       .run         (state_reg == ST_PARITY),
       .field_m     (gf_m_reg),

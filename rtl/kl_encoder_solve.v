@@ -14,6 +14,7 @@ module kl_encoder_solve #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     input wire                               clear,
     input wire                               run,
@@ -96,7 +97,7 @@ module kl_encoder_solve #(
   reg [GROUP_BITS-1:0] scaled_reg;
   reg [GROUP_BITS-1:0] first_reg;
   reg [GROUP_BITS-1:0] a_last_reg;
-  reg [GROUP_BITS-1:0] a_reg[0:ROWS-1];
+  wire [GROUP_BITS-1:0] a_reg[0:ROWS-1];
   reg [GROUP_BITS-1:0] p0_reg;
 
   wire [`KL_ROW_W-1:0] row_prev = row_reg - 1'b1;
@@ -206,14 +207,34 @@ module kl_encoder_solve #(
     if (scaled_valid_reg) begin
       if (scaled_row_reg == {`KL_ROW_W{1'b0}}) begin
         first_reg  <= scaled_reg;
-        a_reg[0]   <= {GROUP_BITS{1'b0}};
         a_last_reg <= {GROUP_BITS{1'b0}};
       end else begin
-        a_reg[scaled_row_reg] <= a_next;
         a_last_reg <= a_next;
       end
     end
   end
+
+  // a_r rows, each behind its own gate, with row 0 held at 0
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_a_row
+      localparam [`KL_ROW_W-1:0] ROW_ID = row;
+      reg [GROUP_BITS-1:0] a_row_reg;
+      wire a_row_clk;
+
+      kl_clock_gate u_gate (
+          .clk    (clk),
+          .en     (scaled_valid_reg && scaled_row_reg == ROW_ID),
+          .test_en(test_en),
+          .gclk   (a_row_clk)
+      );
+
+      always @(posedge a_row_clk) begin
+        a_row_reg <= (row == 0) ? {GROUP_BITS{1'b0}} : a_next;
+      end
+
+      assign a_reg[row] = a_row_reg;
+    end
+  endgenerate
 
   // p_0 = s_0 / den + (l_(Mb-1) / den) a_(Mb-1), then p_r = a_r + b_r p_0
   always @(posedge clk) begin

@@ -297,20 +297,33 @@ module kl_msgmem_perm #(
   wire p2_ch_read = p2_valid_reg && (p2_is_vn || (p2_is_cn && p2_first_pass_reg));
   wire p2_dec_read = p2_valid_reg && (p2_is_check || (p2_is_cn && p2_syn_reg));
 
-  // node records
-  reg [REC_W-1:0] edge_record_mem[0:REC_ENTRIES-1];
+  // Node records. The edge records are written almost every cycle, so they
+  // sit in a gated word store.
+  wire [REC_ENTRIES*REC_W-1:0] edge_record_words;
+  wire [REC_W-1:0] edge_record_mem[0:REC_ENTRIES-1];
   reg [`KL_DEG_W-1:0] node_degree_mem[0:NODE_SLOTS-1];
   reg [SYM_AW-1:0] dec_record_mem[0:NODE_SLOTS-1];
 
   wire [REC_AW-1:0] p2_record_index = record_index(p2_slot_reg, p2_edge_reg);
 
-  always @(posedge clk) begin
-    if (p2_valid_reg && !p2_is_check) begin
-      edge_record_mem[p2_record_index] <= {
-        p2_edge_addr_high_reg, p2_edge_addr_low_reg, p2_shift_lo_reg
-      };
+  kl_ram_flops #(
+      .WIDTH(REC_W),
+      .DEPTH(REC_ENTRIES)
+  ) u_edge_records (
+      .clk    (clk),
+      .test_en(test_en),
+      .wr_en  (p2_valid_reg && !p2_is_check),
+      .wr_addr(p2_record_index),
+      .wr_data({p2_edge_addr_high_reg, p2_edge_addr_low_reg, p2_shift_lo_reg}),
+      .words  (edge_record_words)
+  );
+
+  genvar record;
+  generate
+    for (record = 0; record < REC_ENTRIES; record = record + 1) begin : g_record
+      assign edge_record_mem[record] = edge_record_words[record*REC_W+:REC_W];
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (p2_valid_reg && !p2_is_check && p2_node_start_reg) begin

@@ -180,16 +180,16 @@ module kl_profile_tbl #(
   reg [SLOTS-1:0] valid_reg;
   reg [SLOTS-1:0] busy_reg;
   reg [`KL_GEN_W-1:0] gen_reg[0:SLOTS-1];
-  reg [`KL_GF_M_W-1:0] gf_m_reg[0:SLOTS-1];
-  reg [`KL_Z_W-1:0] z_reg[0:SLOTS-1];
-  reg [`KL_MB_W-1:0] mb_reg[0:SLOTS-1];
-  reg [`KL_NB_W-1:0] nb_reg[0:SLOTS-1];
-  reg [`KL_CIRC_W-1:0] ncirc_reg[0:SLOTS-1];
-  reg [`KL_CRC_TYPE_W-1:0] crc_reg[0:SLOTS-1];
-  reg [`KL_NB_MAX-1:0] punct_reg[0:SLOTS-1];
-  reg [`KL_CH_W-1:0] erase_reg[0:SLOTS-1];
-  reg [`KL_CH_W-1:0] zero_reg[0:SLOTS-1];
-  reg [`KL_PHASES*8-1:0] phase_start_reg[0:SLOTS-1];
+  wire [`KL_GF_M_W-1:0] gf_m_slot[0:SLOTS-1];
+  wire [`KL_Z_W-1:0] z_slot[0:SLOTS-1];
+  wire [`KL_MB_W-1:0] mb_slot[0:SLOTS-1];
+  wire [`KL_NB_W-1:0] nb_slot[0:SLOTS-1];
+  wire [`KL_CIRC_W-1:0] ncirc_slot[0:SLOTS-1];
+  wire [`KL_CRC_TYPE_W-1:0] crc_slot[0:SLOTS-1];
+  wire [`KL_NB_MAX-1:0] punct_slot[0:SLOTS-1];
+  wire [`KL_CH_W-1:0] erase_slot[0:SLOTS-1];
+  wire [`KL_CH_W-1:0] zero_slot[0:SLOTS-1];
+  wire [`KL_PHASES*8-1:0] phase_start_slot[0:SLOTS-1];
 
   wire [7:0] col_order[0:ORDER_SPAN-1];
   wire [ROW_FIELD_W-1:0] check_row_fields;
@@ -340,26 +340,33 @@ module kl_profile_tbl #(
 
   always @(posedge clk) begin
     if (scalar_beat) begin
-      image_m_reg <= head_m;
-      image_z_reg <= head_z;
-      image_mb_reg <= head_mb;
-      image_nb_reg <= head_nb;
-      image_c_reg <= head_c;
+      image_m_reg   <= head_m;
+      image_z_reg   <= head_z;
+      image_mb_reg  <= head_mb;
+      image_nb_reg  <= head_nb;
+      image_c_reg   <= head_c;
       info_cols_reg <= head_nb[`KL_COL_W:0] - head_mb[`KL_COL_W:0];
-      gf_m_reg[slot_reg] <= head_m[`KL_GF_M_W-1:0];
-      z_reg[slot_reg] <= head_z[`KL_Z_W-1:0];
-      mb_reg[slot_reg] <= head_mb[`KL_MB_W-1:0];
-      nb_reg[slot_reg] <= head_nb[`KL_NB_W-1:0];
-      ncirc_reg[slot_reg] <= head_c[`KL_CIRC_W-1:0];
-      crc_reg[slot_reg] <= header_byte[7][`KL_CRC_TYPE_W-1:0];
-      phase_start_reg[slot_reg] <= {
-        header_byte[11], header_byte[10], header_byte[9], header_byte[8]
-      };
-      erase_reg[slot_reg] <= header_byte[12][`KL_CH_W-1:0];
-      zero_reg[slot_reg] <= header_byte[13][`KL_CH_W-1:0];
-      punct_reg[slot_reg] <= head_punct;
     end
   end
+
+  // slot record fields, stored behind one gate per slot
+  localparam integer RECORD_W = `KL_GF_M_W + `KL_Z_W + `KL_MB_W + `KL_NB_W + `KL_CIRC_W +
+      `KL_CRC_TYPE_W + `KL_NB_MAX + 2 * `KL_CH_W + `KL_PHASES * 8;
+  wire [RECORD_W-1:0] record_next = {
+    head_m[`KL_GF_M_W-1:0],
+    head_z[`KL_Z_W-1:0],
+    head_mb[`KL_MB_W-1:0],
+    head_nb[`KL_NB_W-1:0],
+    head_c[`KL_CIRC_W-1:0],
+    header_byte[7][`KL_CRC_TYPE_W-1:0],
+    head_punct,
+    header_byte[12][`KL_CH_W-1:0],
+    header_byte[13][`KL_CH_W-1:0],
+    header_byte[11],
+    header_byte[10],
+    header_byte[9],
+    header_byte[8]
+  };
 
   // row-order entries, four a beat, with their range rules
   wire [`KL_CIRC_W-1:0] row_beat_base = {header_index_reg - 4'd1, 2'b00};
@@ -684,17 +691,45 @@ module kl_profile_tbl #(
   genvar slot_id;
   generate
     for (slot_id = 0; slot_id < SLOTS; slot_id = slot_id + 1) begin : g_slot
+      localparam [`KL_SLOT_W-1:0] SLOT_ID = slot_id;
+      reg [RECORD_W-1:0] record_reg;
+      wire record_clk;
+
+      kl_clock_gate u_record_gate (
+          .clk    (clk),
+          .en     (scalar_beat && slot_reg == SLOT_ID),
+          .test_en(test_en),
+          .gclk   (record_clk)
+      );
+
+      always @(posedge record_clk) begin
+        record_reg <= record_next;
+      end
+
+      assign {
+        gf_m_slot[slot_id],
+        z_slot[slot_id],
+        mb_slot[slot_id],
+        nb_slot[slot_id],
+        ncirc_slot[slot_id],
+        crc_slot[slot_id],
+        punct_slot[slot_id],
+        erase_slot[slot_id],
+        zero_slot[slot_id],
+        phase_start_slot[slot_id]
+      } = record_reg;
+
       assign prof_gen[slot_id*`KL_GEN_W+:`KL_GEN_W] = gen_reg[slot_id];
-      assign prof_gf_m[slot_id*`KL_GF_M_W+:`KL_GF_M_W] = gf_m_reg[slot_id];
-      assign prof_z[slot_id*`KL_Z_W+:`KL_Z_W] = z_reg[slot_id];
-      assign prof_mb[slot_id*`KL_MB_W+:`KL_MB_W] = mb_reg[slot_id];
-      assign prof_nb[slot_id*`KL_NB_W+:`KL_NB_W] = nb_reg[slot_id];
-      assign prof_ncirc[slot_id*`KL_CIRC_W+:`KL_CIRC_W] = ncirc_reg[slot_id];
-      assign prof_crc[slot_id*`KL_CRC_TYPE_W+:`KL_CRC_TYPE_W] = crc_reg[slot_id];
-      assign prof_punct[slot_id*`KL_NB_MAX+:`KL_NB_MAX] = punct_reg[slot_id];
-      assign prof_erase_idx[slot_id*`KL_CH_W+:`KL_CH_W] = erase_reg[slot_id];
-      assign prof_zero_idx[slot_id*`KL_CH_W+:`KL_CH_W] = zero_reg[slot_id];
-      assign prof_phase_start[slot_id*`KL_PHASES*8+:`KL_PHASES*8] = phase_start_reg[slot_id];
+      assign prof_gf_m[slot_id*`KL_GF_M_W+:`KL_GF_M_W] = gf_m_slot[slot_id];
+      assign prof_z[slot_id*`KL_Z_W+:`KL_Z_W] = z_slot[slot_id];
+      assign prof_mb[slot_id*`KL_MB_W+:`KL_MB_W] = mb_slot[slot_id];
+      assign prof_nb[slot_id*`KL_NB_W+:`KL_NB_W] = nb_slot[slot_id];
+      assign prof_ncirc[slot_id*`KL_CIRC_W+:`KL_CIRC_W] = ncirc_slot[slot_id];
+      assign prof_crc[slot_id*`KL_CRC_TYPE_W+:`KL_CRC_TYPE_W] = crc_slot[slot_id];
+      assign prof_punct[slot_id*`KL_NB_MAX+:`KL_NB_MAX] = punct_slot[slot_id];
+      assign prof_erase_idx[slot_id*`KL_CH_W+:`KL_CH_W] = erase_slot[slot_id];
+      assign prof_zero_idx[slot_id*`KL_CH_W+:`KL_CH_W] = zero_slot[slot_id];
+      assign prof_phase_start[slot_id*`KL_PHASES*8+:`KL_PHASES*8] = phase_start_slot[slot_id];
     end
   endgenerate
 
