@@ -317,8 +317,20 @@ gates and 384 word gates, of which one write toggles 1 + 24 + 16.
      - t, b and label per entry, 24 entries, shared by all lanes
      - 50
      - store gate, entry gate
+   * - edge records of the message memory (``kl_msgmem_perm``)
+     - 128 x 22
+     - 137
+     - write, row and word gates
+   * - staircase rows a_r (``kl_encoder_solve``)
+     - 8 x 64
+     - 8
+     - row gate
+   * - slot records (``kl_profile_tbl``)
+     - 4 slots of 88 bits
+     - 4
+     - slot gate
 
-That is 16,415 gates in all. The macro RAMs (the phase and frontend table
+That is 16,564 gates in all (12,078 at the 8-lane build). The macro RAMs (the phase and frontend table
 stores, and the macros of any larger build) are not gated further, because
 their chip selects are already low whenever they are not accessed.
 
@@ -326,10 +338,13 @@ These stay on plain enables, as they are short or small:
 
 * pipeline and stage registers, which hold a value for a few cycles;
 * FIFOs (``kl_fifo``, at most 16 entries);
-* the per-slot profile records in ``kl_profile_tbl`` (about 100 bits a slot);
 * the list copies in ``kl_iter_ctl_steps`` (208 bits), which the formal
   harnesses read with the clock gate model left out;
-* the two-group stores of ``kl_vnp_lane`` and the degree store of ``kl_cnp``;
+* the two-group stores of ``kl_vnp_lane``, the degree store of ``kl_cnp``,
+  and the node degrees and decision records of ``kl_msgmem_perm`` (8 entries
+  each);
+* the label and scalar registers of the encoder (at most 8 labels each) and
+  the count registers of the profile checks;
 * the one- and two-bit flags of the circulant lists;
 * the read data registers of the flop RAMs, one word each;
 * the job entries and descriptor fields of ``kl_regs_jobq``, which that unit
