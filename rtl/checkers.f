@@ -15,3 +15,5 @@ checkers/kl_cnp_lane_chk.sv
 checkers/kl_ram_chk.sv
 checkers/kl_ram_1p_chk.sv
 checkers/kl_ram_1r1w_chk.sv
+checkers/kl_quiet_chk.sv
+checkers/kl_top_chk.sv
