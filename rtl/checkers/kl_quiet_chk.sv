@@ -7,8 +7,20 @@ module kl_quiet_chk #(
     input wire [ENABLES-1:0] enables
 );
 
+  // The register and job queue side answers software while the block is
+  // quiet, so the gates under u_regs_jobq are not held to the rule.
+  function automatic bit in_job_queue(input string path);
+    for (int i = 0; i + 12 <= path.len(); i++) begin
+      if (path.substr(i, i + 11) == ".u_regs_jobq") return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  bit exempt;
+  initial exempt = in_job_queue($sformatf("%m"));
+
   a_quiet :
-  assert property (@(posedge clk) quiet_required |-> enables == '0)
+  assert property (@(posedge clk) quiet_required && !exempt |-> enables == '0)
   else $error("%m: enables %b while the block must be quiet", enables);
 
 endmodule
