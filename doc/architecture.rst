@@ -398,25 +398,26 @@ gates and 384 word gates, of which one write toggles 1 + 24 + 16.
      - 4
      - slot gate
 
-That is 16,564 gates in all (12,078 at the 8-lane build). The macro RAMs (the phase and frontend table
+That is 16,564 gates in all (12,078 at the 8-lane build). ``kl_regs_jobq``
+gates its ring registers, descriptor beats and job entries itself, with 41
+more gates at the default build. The macro RAMs (the phase and frontend table
 stores, and the macros of any larger build) are not gated further, because
 their chip selects are already low whenever they are not accessed.
 
-These stay on plain enables, as they are short or small:
+These stay on plain enables, because they hold a value for a few cycles or
+are small, or for the reason given:
 
-* pipeline and stage registers, which hold a value for a few cycles;
-* FIFOs (``kl_fifo``, at most 16 entries);
+* pipeline and stage registers, which hold a value for a few cycles
+* FIFOs (``kl_fifo``, at most 16 entries)
 * the list copies in ``kl_iter_ctl_steps`` (208 bits), which the formal
-  harnesses read with the clock gate model left out;
+  harnesses read with the clock gate model left out
 * the two-group stores of ``kl_vnp_lane``, the degree store of ``kl_cnp``,
   and the node degrees and decision records of ``kl_msgmem_perm`` (8 entries
-  each);
+  each)
 * the label and scalar registers of the encoder (at most 8 labels each) and
-  the count registers of the profile checks;
-* the one- and two-bit flags of the circulant lists;
-* the read data registers of the flop RAMs, one word each;
-* the job entries and descriptor fields of ``kl_regs_jobq``, which that unit
-  gates itself.
+  the count registers of the profile checks
+* the one- and two-bit flags of the circulant lists
+* the read data registers of the flop RAMs, one word each
 
 No gated bank is reset. Whether a table or memory holds valid data is kept
 in reset control state (bank tags, slot valid flags, job state), so no gate
@@ -444,9 +445,11 @@ flags of every unit. The bound checker ``kl_top_chk`` counts the cycles
 since the queue emptied (``STATUS.IDLE`` set and ``STATUS.BUSY`` clear).
 After 16 such cycles, and in every cycle in which ``STATUS.QUIET`` reads 1,
 the checkers that it binds into every clock gate, RAM wrapper and lane
-require each gate enable, RAM enable and lane enable to be low. They read
-the flag of ``kl_top_chk`` by an upward name, so the binds only apply to the
-top-level build.
+require each gate enable, RAM enable and lane enable to be low. The gates
+under ``u_regs_jobq`` are exempt, since register writes and descriptor
+fetches open them while the block is quiet. The checkers read the flag of
+``kl_top_chk`` by an upward name, so the binds only apply to the top-level
+build.
 
 Budgets as measured
 -------------------

@@ -796,13 +796,17 @@ The block stops every clock and memory access it does not need. Consider the
 cycle in which the write response of the last completion record arrives,
 when no job is in flight, no descriptor is being fetched and no burst is
 outstanding. Within 16 cycles of it, every lane's datapath and syndrome
-enable, every clock gate enable and every memory enable (SRAM chip select
-and flop RAM read and write enables) is low, and ``STATUS.QUIET`` reads 1.
-They stay so until a descriptor is fetched again.
+enable, every memory enable (SRAM chip select and flop RAM read and write
+enables) and every clock gate enable of the decoder, encoder, frontend and
+profile units is low, and ``STATUS.QUIET`` reads 1. They stay so until a
+descriptor is fetched again.
 
 ``STATUS.QUIET`` reads 1 only while no job is in flight and every unit is
 idle, and all the enables named above are then low. It drops as soon as a
-job is dispatched.
+job is dispatched. The register port and the job queue are not bound by
+this rule, because they answer software at any time: a register write or a
+descriptor fetch may open their own clock gates while ``STATUS.QUIET`` reads
+1.
 
 ``test_en`` opens every clock gate for scan test. It must be held low in
 functional operation, where the quiescing rule applies.
