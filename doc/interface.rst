@@ -466,13 +466,12 @@ A job is dispatched to its unit once its fields have been checked. Each unit
 takes its own jobs in acceptance order over all rings, except that later jobs
 pass a job held by a profile load (below). There is no order between units: a
 job waits for its unit, for earlier jobs of the same unit and for the profile
-rules below, never for a job of another unit. For example,
-while a long decode runs and the next decode waits for the decoder, encodes
-and a LOAD_PROFILE for another slot, on the same ring or another, start as
-soon as the encoder and the profile unit are free, and they complete while
-the first decode still runs. Their completion records are still written in
-ring order, so on the ring that holds the decodes a record waits for the
-decodes accepted before it.
+rules below, never for a job of another unit. For example, while a long decode
+runs and the next decode waits for the decoder, encodes and a LOAD_PROFILE for
+another slot, on the same ring or another, start as soon as the encoder and
+the profile unit are free, and they can complete while the first decode still
+runs. Their completion records are still written in ring order, so on the ring
+that holds the decodes a record waits for the decodes accepted before it.
 
 Profile loads are ordered by acceptance:
 
