@@ -533,6 +533,34 @@ module kl_regs_jobq_fv #(
   assert property (@(posedge clk) !(live && fetch_state == F_DATA && !dut.beat_reg) ||
                    (fetch_err_reg == dut.fetch_err_reg && !dut.fetch_err_reg));
 
+`ifdef READY_RULE
+  // Units keep ready until they take a job. Under that rule every job is
+  // offered only to a ready unit and taken in the cycle it is offered, so
+  // the shared dispatch fields never wait on a busy unit.
+  logic [2:0] ready_past_reg;
+  logic [2:0] valid_past_reg;
+  logic live_past_reg;
+  wire [2:0] unit_valid = {job_dec_valid, job_enc_valid, job_load_valid};
+  wire [2:0] unit_ready = {job_dec_ready, job_enc_ready, job_load_ready};
+
+  always_ff @(posedge clk) begin
+    ready_past_reg <= unit_ready;
+    valid_past_reg <= unit_valid;
+    live_past_reg  <= live;
+  end
+
+  a_ready_hold :
+  assume property (@(posedge clk) !(live && live_past_reg) ||
+                   (unit_ready & ready_past_reg & ~valid_past_reg) == (ready_past_reg & ~valid_past_reg));
+
+  p_job_taken :
+  assert property (@(posedge clk) !live || (unit_valid & ~unit_ready) == '0);
+
+  p_launch_to_ready :
+  assert property (@(posedge clk) !(live && dut.disp_launch) ||
+                   (dut.unit_choice & ~(dut.unit_go & dut.unit_ready_now)) == '0);
+`endif
+
   // reachability
   c_four_in_flight :
   cover property (@(posedge clk) live && record_end && flight_reg == 4'b1111);
