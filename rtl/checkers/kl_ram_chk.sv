@@ -10,10 +10,12 @@ module kl_ram_chk #(
     input [PORTS*WIDTH - 1:0] read_data
 );
 
-  // read data holds between reads, however the storage is clocked
+  // Read data holds between reads, however the storage is clocked. The check
+  // starts from a sampled cycle, so $past never sees a value from before the
+  // first clock.
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     a_read_data_hold :
-    assert property (@(posedge clk) !$past(read[port]) |-> $stable(read_data[port*WIDTH+:WIDTH]))
+    assert property (@(posedge clk) !read[port] |=> $stable(read_data[port*WIDTH+:WIDTH]))
     else $error("%s: read data of port %0d changed without a read", WRAPPER, port);
   end
 
