@@ -9,6 +9,7 @@ module kl_top #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // register port
     input  wire [ `KL_AXIL_AW-1:0] s_axil_awaddr,
@@ -327,7 +328,7 @@ module kl_top #(
   ) u_regs_jobq (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .test_en             (1'b0),
+      .test_en             (test_en),
       .s_axil_awaddr       (s_axil_awaddr),
       .s_axil_awprot       (s_axil_awprot),
       .s_axil_awvalid      (s_axil_awvalid),
@@ -494,6 +495,7 @@ module kl_top #(
   ) u_profile_tbl (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .job_valid         (job_load_valid),
       .job_ready         (job_load_ready),
       .job_tag           (job_tag),
@@ -560,6 +562,7 @@ module kl_top #(
   ) u_frontend (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .job_valid        (job_dec_valid),
       .job_ready        (job_dec_ready),
       .job_tag          (job_tag),
@@ -648,6 +651,7 @@ module kl_top #(
   ) u_encoder (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .job_valid         (job_enc_valid),
       .job_ready         (job_enc_ready),
       .job_tag           (job_tag),
@@ -784,6 +788,7 @@ module kl_top #(
   ) u_msgmem_perm (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .step_valid      (step_valid),
       .step_ready      (step_ready),
       .step_kind       (step_kind),
@@ -848,6 +853,7 @@ module kl_top #(
   ) u_lane_tbl (
       .clk           (clk),
       .rst_n         (rst_n),
+      .test_en       (test_en),
       .sel_bank      (tbl_sel_bank),
       .load_valid    (tbl_load_valid),
       .load_ready    (tbl_load_ready),
@@ -896,6 +902,7 @@ module kl_top #(
   ) u_cnp (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .gf_m            (gf_m),
       .cn_in_valid     (cn_in_valid),
       .cn_in_first_pass(cn_in_first_pass),
