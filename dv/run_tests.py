@@ -39,6 +39,27 @@ class Result:
     seconds: float
 
 
+def build_words(build, words):
+    """The test's words with KL_<PARAMETER> for every -G of the build list.
+
+    The testbench learns the build from these, so a test line that names a
+    different value for one of them is refused.
+    """
+    given = dict(word.split("=", 1) for word in words)
+    added = []
+    for text in build.read_text().splitlines():
+        text = text.split("//", 1)[0].strip()
+        if not text.startswith("-G") or "=" not in text:
+            continue
+        name, value = text[2:].split("=", 1)
+        key = f"KL_{name}"
+        if key in given and given[key] != value:
+            return None, f"{key}={given[key]} disagrees with {build.name} ({name}={value})"
+        if key not in given:
+            added.append(f"{key}={value}")
+    return words + added, None
+
+
 def parse_list(path):
     tests = []
     errors = []
@@ -65,6 +86,12 @@ def parse_list(path):
             if bad:
                 errors.append(f"{path.name}:{number}: expected NAME=VALUE, got {bad}")
                 continue
+            build = ROOT / "rtl" / f"build_{words[3]}.f"
+            if build.is_file():
+                extra, problem = build_words(build, extra)
+                if problem:
+                    errors.append(f"{path.name}:{number}: {problem}")
+                    continue
             tests.append(
                 Test("cocotb", words[1], number, target=words[2], build=words[3], words=extra)
             )
@@ -112,35 +139,11 @@ def command_for(test, seed, out):
     build = ROOT / "rtl" / f"build_{test.build}.f"
     if not build.is_file():
         return None, f"no rtl/build_{test.build}.f"
-    words, problem = build_words(build, test.words)
-    if problem:
-        return None, problem
     command = [str(SIM), "cocotb", "--dir", str(out), "--top", "kl_top"]
     command += ["--module", test.target, "--seed", str(seed)]
     command += ["-F", str(ROOT / "rtl" / "models.f"), "-F", str(build)]
     command += ["-F", str(ROOT / "rtl" / "checkers.f")]
-    return command + words, None
-
-
-def build_words(build, words):
-    """The test's words with KL_<PARAMETER> for every -G of the build list.
-
-    The testbench learns the build from these, so a test line that names a
-    different value for one of them is refused.
-    """
-    given = dict(word.split("=", 1) for word in words)
-    added = []
-    for text in build.read_text().splitlines():
-        text = text.split("//", 1)[0].strip()
-        if not text.startswith("-G") or "=" not in text:
-            continue
-        name, value = text[2:].split("=", 1)
-        key = f"KL_{name}"
-        if key in given and given[key] != value:
-            return None, f"{key}={given[key]} disagrees with {build.name} ({name}={value})"
-        if key not in given:
-            added.append(f"{key}={value}")
-    return words + added, None
+    return command + test.words, None
 
 
 def passed_sv(log):
