@@ -9,7 +9,7 @@ from klmodel import formats
 
 
 # small codes, so that a job takes hundreds of cycles rather than thousands
-def small_profile(env, mb=4, z=16, m=2, phase_start=(1, 3, 6, 10)):
+def small_code(env, mb=4, z=16, m=2, phase_start=(1, 3, 6, 10)):
     """A GF(2^m) code of Mb rows with row degree 4 and column degree 2."""
     columns = []
     for row in range(0, mb, 2):
@@ -18,6 +18,12 @@ def small_profile(env, mb=4, z=16, m=2, phase_start=(1, 3, 6, 10)):
         columns.append(sorted([(row + 1) % mb, (row + 2) % mb]))
     profile = kltb.make_profile(env.rng, m=m, z=z, mb=mb, info_rows=columns,
                                 phase_start=phase_start)
+    return kltb.fit_profile(profile, env.lanes, env.edges)
+
+
+def small_profile(env, mb=4, z=16, m=2, phase_start=(1, 3, 6, 10)):
+    """(profile, phase tables, frontend tables, image) of a small code with random tables."""
+    profile = small_code(env, mb, z, m, phase_start)
     return kltb.image_for(env, profile=profile, designed=False)
 
 

@@ -5,6 +5,9 @@ import cocotb
 import kltb
 import kltraffic
 from kltb import check
+from klmodel import formats
+from klmodel.formats import Descriptor
+from klmodel.job import Block, Memory
 
 
 @cocotb.test()
@@ -100,6 +103,62 @@ async def decode_passes_long_encodes(dut):
         check(decode_done < encode_done[0],
               f"the decode completed at cycle {decode_done}, after the running encode at "
               f"{encode_done[0]}, so it waited for the encoder")
+        await env.finish()
+
+    await env.run(body(), 200000)
+
+
+def old_tables_outcome(env, descriptor, index, slot, old_image):
+    """The model's record and writes if the decode ran on the slot's earlier tables."""
+    block = Block(env.lanes, env.edges, env.msg_w)
+    memory = Memory()
+    memory.write(descriptor.src & ~0xF, env.mirror.read(descriptor.src & ~0xF, 4096))
+    memory.write(0, old_image)
+    block.run(Descriptor(formats.OP_LOAD_PROFILE, slot=slot, src=0), memory.read)
+    return block.run(descriptor, memory.read, index)
+
+
+@cocotb.test()
+async def decode_behind_queued_loads(dut):
+    """A decode fetched behind two loads waits for the second one, on one ring and on two."""
+    env = await kltb.start(dut, "dispatch_loads", delays=0.1)
+
+    async def body():
+        first = env.ring(0, size=8, cpl_size=8)
+        second = env.ring(1, size=8, cpl_size=8)
+        await first.program()
+        await second.program()
+        profile = kltraffic.small_code(env)
+        old = kltb.image_for(env, profile=profile, designed=False)[3]
+        await kltb.load_profile(env, first, 1, old, label="old tables of slot 1")
+        await env.wait_all()
+
+        for where, decode_ring in (("one ring", first), ("two rings", second)):
+            other = kltb.image_for(env, profile=profile, designed=False)[3]
+            new = kltb.image_for(env, profile=profile, designed=False)[3]
+            since = len(env.reads_seen)
+            busy = await kltb.load_profile(env, first, 2, other, label=f"{where}: load of slot 2",
+                                           doorbell=False)
+            await kltb.load_profile(env, first, 1, new, label=f"{where}: new tables of slot 1",
+                                    doorbell=decode_ring is not first)
+            if decode_ring is not first:
+                await kltraffic.wait_consumed(env, first, first.prod)
+            decode = await kltb.post_decode(env, decode_ring, 1, profile,
+                                            kltraffic.samples(env, profile), max_iter=6,
+                                            label=f"{where}: decode on slot 1")
+            stale = old_tables_outcome(env, decode.descriptor, decode.index, 1, old)
+            check(stale.record != decode.expected.record or stale.writes != decode.expected.writes,
+                  f"{where}: the old and new tables give the same decode, so the test cannot tell")
+            await env.wait_all()
+
+            # the decode was fetched before the profile unit had finished the first load
+            address = kltraffic.descriptor_address(decode_ring, decode.index)
+            fetched = [cycle for cycle, start, _, _ in env.reads_seen[since:] if start == address]
+            busy_done = kltraffic.record_cycles(env, first)[busy.record_slot][-1]
+            check(fetched and fetched[0] < busy_done,
+                  f"{where}: decode fetched at {fetched[:1]}, after the first load ended at "
+                  f"{busy_done}")
+            old = new
         await env.finish()
 
     await env.run(body(), 200000)

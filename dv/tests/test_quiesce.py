@@ -113,3 +113,68 @@ async def quiet_after_each_kind_of_job(dut):
         await env.finish()
 
     await env.run(body(), 200000)
+
+
+async def quiet_after_record(env, ring, responses, identifier, count, where):
+    """Time STATUS from the write response of the ring's next record, with nothing held."""
+    await kltraffic.wait_until(
+        env, lambda: len([1 for _, bid in responses.seen if bid == identifier]) > count,
+        what=f"{where}: record response")
+    taken = responses.last(identifier)
+    await env.cycles(max(0, taken + QUIET_CYCLES - env.cycle()))
+    status = await env.read(kltb.STATUS)
+    check(status & (kltb.STATUS_BUSY | kltb.STATUS_QUIET) == kltb.STATUS_QUIET,
+          f"{where}: STATUS 0x{status:x} read from {QUIET_CYCLES} cycles after the record "
+          f"response (cycle {taken}), expected QUIET and not BUSY")
+    await ring.collect()
+
+
+@cocotb.test()
+async def quiet_after_stop_in_table_load(dut):
+    """Early stops and an abort while the lanes load the next phase's tables."""
+    env = await kltb.start(dut, "quiesce_table_load", delays=0.1)
+
+    async def body():
+        responses = kltraffic.WriteResponses(env)
+        ring = env.ring(2, size=8, cpl_size=8)
+        await ring.program()
+
+        # a new phase every iteration, so that a bank load runs in every pass
+        profile = kltraffic.small_code(env, phase_start=(1, 2, 3, 4))
+        _, _, _, data = kltb.hard_image(env, profile)
+        await kltb.load_profile(env, ring, 0, data)
+        await ring.collect()
+        identifier = responses.record_id(ring)
+
+        for max_iter in (8, 8, 2):
+            codeword = kltb.random_codeword(env, profile)
+            count = len([1 for _, bid in responses.seen if bid == identifier])
+            job = await kltb.post_decode(env, ring, 0, profile,
+                                         kltb.transmission_samples(env, profile, codeword),
+                                         max_iter=max_iter, label=f"early stop, MAX_ITER {max_iter}")
+            check(job.expected.record.status == formats.OK, "model: the clean codeword fails")
+            env.log.info("decode stops after %d of %d iterations",
+                         job.expected.record.iterations, max_iter)
+            await quiet_after_record(env, ring, responses, identifier, count,
+                                     f"decode stopping at iteration {job.expected.record.iterations}")
+            env.log.info("phase images loaded so far: %d", await env.read(kltb.TABLE_LOADS))
+
+        # aborted in the first iterations, where the phase loads follow each other
+        for _ in range(2):
+            count = len([1 for _, bid in responses.seen if bid == identifier])
+            job = await kltb.post_decode(env, ring, 0, profile, kltraffic.samples(env, profile),
+                                         max_iter=32, label="aborted")
+            kltraffic.expect_aborted(job)
+            end = job.descriptor.src + 16 * ((profile.n * profile.m + 31) // 32)
+            await kltraffic.wait_until(
+                env, lambda: any(address < end <= address + 16 * length
+                                 for _, address, length, _ in env.reads_seen[-8:]),
+                what="last sample burst")
+            await env.cycles(int(env.rng.integers(50, 400)))
+            await env.write(ring.reg(kltb.RING_CTRL), kltb.RING_ENABLE | kltb.RING_ABORT)
+            await quiet_after_record(env, ring, responses, identifier, count, "aborted decode")
+            await kltraffic.poll(env, ring.reg(kltb.RING_CTRL), 0x3, 0)
+            await env.write(ring.reg(kltb.RING_CTRL), kltb.RING_ENABLE)
+        await env.finish()
+
+    await env.run(body(), 200000)
