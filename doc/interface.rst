@@ -906,7 +906,8 @@ Where requests meet
      - ``top_races`` (``abort_during_fetch``), unit ``regs_jobq_flow``
    * - LOAD_PROFILE and jobs on one slot
      - as in Jobs and ordering
-     - ``top_profile_order``, ``top_errors`` (``abort_profile_load``)
+     - ``top_profile_order``, ``top_errors`` (``abort_profile_load``),
+       ``top_dispatch`` (``decode_behind_queued_loads``)
    * - completion ring full
      - the ring fetches nothing until software advances ``CPL_CONS``; other
        rings go on
