@@ -1,12 +1,11 @@
 // Ping-pong lookup table in flops with combinational read ports
 //
-// Each of the two banks is a flat bit vector loaded one LOAD_W word at a time.
-// Every word of every bank has its own clock gate, opened by the write that
-// loads it, so the stored bits have no hold mux and see no clock between
-// loads. The word gates of a bank hang under one bank gate, so their clock
-// pins only toggle while that bank loads. The bank select sits at the stored
-// bits, one 2:1 mux per bit, so each read port is a single mux tree over the
-// selected entries.
+// Each of the two banks is loaded one LOAD_W word at a time, and every word
+// has its own clock gate, opened by the write that loads it, so the stored
+// bits have no hold mux. The word gates of a bank hang under one bank gate,
+// so their clock pins only toggle while that bank loads. The bank select sits
+// at the stored bits, one 2:1 mux per bit, so each read port is a single mux
+// tree over the selected entries.
 module kl_flop_table #(
     parameter ENTRY_W = 5,
     parameter ENTRIES = 1024,
