@@ -333,14 +333,15 @@ no clock at all.
 
 The gates sit one per loaded word. Tables are loaded a word at a time and
 memories are written a word at a time, so a word is the natural unit, and
-one ICG (0.26 um2) replaces a hold mux on every bit of the word. That pays
-from about three bits up, and the narrowest gated word has four. Word gates
-hang under a gate on the write enable of the whole bank, so the clock pins
-of an idle table or memory stay still. The flop RAMs add a row gate per 16
-words between the two, because the edge memory is written almost every
-cycle and a write should only toggle the gates of its own row. An example
-is one bank of the edge memory at the default build: a write gate, 24 row
-gates and 384 word gates, of which one write toggles 1 + 24 + 16.
+one ICG (0.26 um2) replaces a hold mux on every bit of the word (an AO22
+cell is 0.13 um2). That pays from two bits up, and the narrowest gated word
+has four. Word gates hang under a gate on the write enable of the whole
+bank, so the clock pins of an idle table or memory stay still. The flop RAMs
+add a row gate per 16 words between the two, because the edge memory is
+written almost every cycle and a write should only toggle the gates of its
+own row. An example is one bank of the edge memory at the default build: a
+write gate, 24 row gates and 384 word gates, of which one write toggles
+1 + 24 + 16.
 
 .. list-table:: Gated banks at the default build
    :header-rows: 1
