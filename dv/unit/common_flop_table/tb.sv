@@ -60,12 +60,13 @@ module tb;
     if (load_en) bank[load_bank][load_word*LOAD_W+:LOAD_W] <= load_data;
   end
 
-  // reads are combinational: check every port just before the edge
+  // Reads are combinational: check every port just before the edge. An entry
+  // that was never loaded is skipped, as the table may start from any state.
   always @(negedge clk) begin
     for (int port = 0; port < READ_PORTS; port++) begin
       automatic int entry = rd_addr[port*ENTRY_AW+:ENTRY_AW];
       automatic logic [ENTRY_W-1:0] expected = bank[read_bank][entry*ENTRY_W+:ENTRY_W];
-      if (entry < ENTRIES) begin
+      if (entry < ENTRIES && !$isunknown(expected)) begin
         checks++;
         if (rd_data[port*ENTRY_W+:ENTRY_W] !== expected) begin
           errors++;

@@ -1,6 +1,5 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
-../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_popcount.v
 ../../../rtl/kl_iter_ctl_steps.v
 ../../../rtl/kl_iter_ctl.v
