@@ -40,6 +40,7 @@ module kl_encoder_unpack #(
   reg [`KL_SYM_IDX_W-1:0] remaining_reg;
   reg [LANE_CNT_W-1:0] group_symbols_reg;
   reg [FILL_W-1:0] need_reg;
+  reg [FILL_W-1:0] fill_emitted_reg;
 
   // symbols and bits of the next group, set up one group ahead
   wire [`KL_SYM_IDX_W-1:0] group_symbols_wide = {
@@ -57,7 +58,7 @@ module kl_encoder_unpack #(
   // from registers and only then selected by emit, which keeps the compare
   // out of the shifters' select paths.
   wire emit = active && !drain && (fill_reg >= need_reg);
-  wire [FILL_W-1:0] fill_emitted = fill_reg - need_reg;
+  wire [FILL_W-1:0] fill_emitted = fill_emitted_reg;
   wire [ACC_W-1:0] acc_emitted = acc_reg >> need_reg;
   wire [ACC_W-1:0] beat_wide = {{GROUP_BITS{1'b0}}, s_data};
   wire [ACC_W-1:0] beat_kept = beat_wide << fill_reg;
@@ -85,6 +86,17 @@ module kl_encoder_unpack #(
       group_symbols_reg <= symbols_next;
       need_reg <= need_next;
     end
+  end
+
+  // The fill left after a group leaves, fill_reg - need_reg, is kept in a
+  // register of its own, so that the beat shift after an emit takes its
+  // amount straight from a flop.
+  wire [FILL_W-1:0] fill_next = (!rst_n || start) ? {FILL_W{1'b0}} :
+      (emit || take) ? fill_left + (take ? BEAT_BITS : {FILL_W{1'b0}}) : fill_reg;
+  wire [FILL_W-1:0] need_after = (start || emit) ? need_next : need_reg;
+
+  always @(posedge clk) begin
+    fill_emitted_reg <= fill_next - need_after;
   end
 
   // lane i takes bits i m to i m + m - 1, lanes past the last symbol are zero

@@ -411,6 +411,8 @@ module kl_output #(
   reg  [    BITS_W-1:0] bytes_seen_reg;
   reg  [           7:0] prev_byte_reg;
   reg  [          23:0] crc_reg;
+  reg                   crc_byte_valid_reg;
+  reg  [           7:0] crc_byte_reg;
   reg  [          23:0] rx_reg;
   wire                  take_byte;
   wire                  crc_beat_pop;
@@ -494,13 +496,29 @@ module kl_output #(
       if (take_byte) begin
         bytes_seen_reg <= bytes_seen_reg + 1'b1;
         prev_byte_reg  <= cur_byte;
-        if (bytes_seen_reg < crc_payload_bytes) begin
-          crc_reg <= crc_step8(crc_reg, virtual_byte, crc_type_reg != CRC_16);
-        end else begin
+        if (bytes_seen_reg >= crc_payload_bytes) begin
           rx_reg <= {rx_reg[15:0], reverse8(virtual_byte)};
         end
       end
+      if (crc_byte_valid_reg) begin
+        crc_reg <= crc_step8(crc_reg, crc_byte_reg, crc_type_reg != CRC_16);
+      end
     end
+  end
+
+  // A payload byte enters the CRC one cycle after it is taken, to keep the
+  // byte select and the CRC update in separate cycles. The last update lands
+  // at least a cycle before ST_DONE, where the CRC is compared.
+  always @(posedge clk) begin
+    if (!rst_n || state_reg == ST_SETUP) begin
+      crc_byte_valid_reg <= 1'b0;
+    end else begin
+      crc_byte_valid_reg <= take_byte && (bytes_seen_reg < crc_payload_bytes);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_byte) crc_byte_reg <= virtual_byte;
   end
 
   wire [23:0] rx_crc;
