@@ -10,12 +10,14 @@ module kl_ram_chk #(
     input [PORTS*WIDTH - 1:0] read_data
 );
 
-  // Read data holds between reads, however the storage is clocked. The check
-  // starts from a sampled cycle, so $past never sees a value from before the
-  // first clock.
+  // Read data holds between reads, however the storage is clocked. No check
+  // starts at a clock edge at time 0, because a testbench or a random start
+  // state may set the enables in that time step after they were sampled.
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     a_read_data_hold :
-    assert property (@(posedge clk) !read[port] |=> $stable(read_data[port*WIDTH+:WIDTH]))
+    assert property (@(posedge clk) $time != 0 && !read[port] |=> $stable(
+        read_data[port*WIDTH+:WIDTH]
+    ))
     else $error("%s: read data of port %0d changed without a read", WRAPPER, port);
   end
 
