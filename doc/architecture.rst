@@ -172,7 +172,11 @@ reset. Each ring has its own register block and fetch rule
 fetched job takes one of four entries (``kl_regs_jobq_entry``), and the entry
 number is its tag. The field checks and the circular buffer length T run in
 ``kl_regs_jobq_check``, one base column a cycle, so a job reaches dispatch
-about 24 cycles after its descriptor arrives. A LOAD_PROFILE whose slot
+about 24 cycles after its descriptor arrives. A LOAD_PROFILE skips the
+checks and is ready from its acceptance, so its slot's load-pending flag is
+set from then on, and a decode or encode on that slot accepted later is held
+until the load completes or fails, even while the load still waits for a busy
+profile unit. A LOAD_PROFILE whose slot
 already has a pending load or a held job is dropped after the fetch without
 advancing the consumer index, and its ring fetches again once the slot is
 free. One completion record write is in flight at a time, and a round-robin
@@ -399,7 +403,8 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - 4
      - slot gate
 
-That is 16,564 gates in all (12,078 at the 8-lane build). ``kl_regs_jobq``
+That is 16,564 gates in all (12,078 at the 8-lane build, which has 2,048
+edges, both counted by elaborating the build). ``kl_regs_jobq``
 gates its ring registers, descriptor beats and job entries itself, with 41
 more gates at the default build. The macro RAMs (the phase and frontend table
 stores, and the macros of any larger build) are not gated further, because
@@ -420,9 +425,11 @@ are small, or for the reason given:
 * the one- and two-bit flags of the circulant lists
 * the read data registers of the flop RAMs, one word each
 
-No gated bank is reset. Whether a table or memory holds valid data is kept
-in reset control state (bank tags, slot valid flags, job state), so no gate
-has to open in reset.
+No gated bank of the datapath units is reset. Whether a table or memory
+holds valid data is kept in reset control state (bank tags, slot valid
+flags, job state), so none of their gates has to open in reset. The ring
+set-up and dropped-cookie registers of ``kl_regs_jobq`` do have reset values,
+and their gates open in reset.
 
 The enables must meet the ICG's setup time to the rising edge at its own
 clock pin, which comes earlier than at the flops. Every enable comes from

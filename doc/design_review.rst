@@ -7,6 +7,12 @@ reported the faults they could show. The table keeps each fault, the fix that
 is now in the design, and the test or run that covers it. Where no test
 covers a fault yet, the last column says so.
 
+The later change that gated the register banks, kept one copy of each lane
+and frontend table and let jobs pass a busy unit at dispatch was reviewed the
+same way, by one reviewer with the requirements and the changed architecture.
+Its rows are G1 to G7. Where a reported fault turned out to be a gap in the
+document rather than in the design, the fix column says so.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 6 30 30
@@ -131,3 +137,73 @@ covers a fault yet, the last column says so.
      - A group is split over as many cycles as its fullest bank needs, up to
        four, in transmission order.
      - ``frontend_fill`` and ``top_rate_match`` run S = 1007, P = 1023, K0 = 16 (three symbols of a group in bank 0) and T = 1.
+   * - G1
+     - Ring 0 holds LOAD_PROFILE slot 2 (running), LOAD_PROFILE slot 1
+       (waiting for the busy profile unit) and DECODE slot 1. The decoder is
+       free, so the decode would be launched on the old slot-1 tables, and
+       the load would later rewrite the slot under it.
+     - high
+     - None needed in the design, the document lacked the rule. A
+       LOAD_PROFILE is ready from its acceptance, so its slot's load-pending
+       flag is set from then on, and every later job on that slot is held at
+       dispatch until the load completes. The architecture states this now.
+     - ``top_dispatch`` (``decode_behind_queued_loads``, on one ring and
+       across two rings, with a check that the old tables would give another
+       result).
+   * - G2
+     - A ring streams decodes on slot 1 while another ring's LOAD_PROFILE of
+       slot 1 is dropped at every fetch, so that ring starves.
+     - medium
+     - None needed. A load is dropped only while its slot has a load pending
+       or a held job. A stream of decodes with no load pending holds nothing,
+       so the load is accepted and waits only for the decodes accepted before
+       it.
+     - Reasoned from the dispatch rules. ``regs_jobq_flow`` and
+       ``top_profile_order`` cover the drop while a load is pending, not a
+       stream of decodes.
+   * - G3
+     - A short code (Z = 16) stops on a zero syndrome, or is aborted, a few
+       cycles into the broadcast of its next phase. The broadcast runs on
+       after the queue is empty and breaks the 16-cycle quiescing rule.
+     - medium
+     - The top-level quiescing checker is bound in every top-level test, so
+       a broadcast that outlives its job fails the run.
+     - ``top_quiesce`` (``quiet_after_stop_in_table_load``: early stops and
+       aborts with a new phase every iteration) passes with the checker. The
+       exact cycle of a stop within a load is reached through the phase
+       timing and not confirmed at the ports.
+   * - G4
+     - A ring holds a long decode and three encodes. The encodes finish, but
+       their records wait for the decode to keep ring order, so all four
+       entries stay taken and no ring fetches for the length of the decode.
+     - low
+     - None. At most four jobs are in flight, as specified, and a record is
+       written only in ring order. Listed in the README's known issues.
+     - No test.
+   * - G5
+     - The gating text says that no gated bank is reset, but the ring set-up
+       registers of the job queue have reset values.
+     - low
+     - Document fixed: the job queue's set-up registers and dropped-cookie
+       registers open their gates in reset, the datapath banks are not reset.
+     - Reading of ``doc/architecture.rst``.
+   * - G6
+     - The gate count of the 8-lane build cannot be reproduced from the
+       document.
+     - low
+     - Document fixed: the figure belongs to the 8-lane build with 2,048
+       edges and was counted by ``make elab``'s elaboration of that build.
+     - ``make elab`` (default build) and the elaboration of ``rtl/build_l8.f``.
+   * - G7
+     - The requirements ask for dual-port ping-pong table banks per lane
+       pair and for two dual-port copies of the combine table. The design
+       keeps one copy of each table with a read port per lane (per symbol in
+       the frontend).
+     - medium
+     - A departure from the requirements' wording, kept for the customer to
+       accept. The stored bits are those that synthesis already kept when it
+       merged the eight identical copies, so the netlist does not grow, and
+       each copy needs its own gates once the banks are gated. The cost is
+       the fan-out of every stored bit to the read trees of all lanes.
+     - ``make synth`` and ``make pnr`` time and route the shared tables.
+       Listed in the README's known issues.
