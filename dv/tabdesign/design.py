@@ -238,29 +238,54 @@ class Designer:
         steps, _ = self.run(lambda k: tables, start_state, iterations)
         return float(np.mean([s.decision_error for s in steps]) + steps[-1].decision_error)
 
-    def design(self, phase_start):
-        phase_tables = []
-        state = None
-        spans = []
-        for p in range(4):
-            first = phase_start[p]
-            last = phase_start[p + 1] - 1 if p < 3 else self.horizon
-            spans.append(list(range(first, max(last, first) + 1)) if (p == 3 or phase_start[p + 1] > first) else [])
+    def _use_channel(self, ebn0_db):
+        sigma = channel_module.noise_sigma(ebn0_db, self.profile.k / self.profile.n)
+        joint = self.frontend.joint_at(sigma)
+        self.channel = [self.frontend.erasure_joint() if self.profile.puncture_mask >> j & 1 else joint for j in range(self.profile.nb)]
 
+    def design(self, phase_start, phase_ebn0=None):
+        """Tables of every phase, each designed at its own Eb/N0 (the design point where None)."""
+        phases = len(phase_start)
+        phase_ebn0 = phase_ebn0 or (None,) * phases
+        spans = []
+        for p in range(phases):
+            first = phase_start[p]
+            last = phase_start[p + 1] - 1 if p < phases - 1 else self.horizon
+            spans.append(list(range(first, max(last, first) + 1)) if (p == phases - 1 or phase_start[p + 1] > first) else [])
+
+        saved = self.channel
+        phase_tables = []
         latest = None
-        for iterations in spans:
-            if not iterations:
-                phase_tables.append(None)
-                continue
-            if latest is None:
-                tables = self.design_first()
-            else:
-                tables = {k: v.copy() for k, v in latest.items()}
-            tables = self.refine_phase(tables, state, iterations)
-            phase_tables.append(tables)
-            latest = tables
-            steps, _ = self.run(lambda k: tables, state, iterations)
-            state = steps[-1].v2c
+        try:
+            for p, iterations in enumerate(spans):
+                if not iterations:
+                    phase_tables.append(None)
+                    continue
+                if phase_ebn0[p] is None:
+                    self.channel = saved
+                else:
+                    self._use_channel(phase_ebn0[p])
+
+                # messages entering the phase, from the phases before at this phase's Eb/N0
+                state = None
+                if latest is not None:
+                    designed = [(phase_start[i], t) for i, t in enumerate(phase_tables) if t is not None]
+
+                    def tables_of(k):
+                        return [t for start, t in designed if start <= k][-1]
+
+                    steps, _ = self.run(tables_of, None, range(1, iterations[0]))
+                    state = steps[-1].v2c
+
+                if latest is None:
+                    tables = self.design_first()
+                else:
+                    tables = {k: v.copy() for k, v in latest.items()}
+                tables = self.refine_phase(tables, state, iterations)
+                phase_tables.append(tables)
+                latest = tables
+        finally:
+            self.channel = saved
 
         # A phase that starts with the next one is never used, but its image must still be valid.
         designed = [t for t in phase_tables if t is not None]
@@ -271,16 +296,14 @@ class Designer:
         iterations = iterations or self.horizon
         if ebn0_db is not None:
             saved = self.channel
-            sigma = channel_module.noise_sigma(ebn0_db, self.profile.k / self.profile.n)
-            joint = self.frontend.joint_at(sigma)
-            self.channel = [self.frontend.erasure_joint() if self.profile.puncture_mask >> j & 1 else joint for j in range(self.profile.nb)]
+            self._use_channel(ebn0_db)
             try:
                 return self.evaluate(phase_tables, phase_start, iterations)
             finally:
                 self.channel = saved
 
         def tables_of(k):
-            phase = max(p for p in range(4) if phase_start[p] <= k)
+            phase = max(p for p in range(len(phase_start)) if phase_start[p] <= k)
             return phase_tables[phase]
 
         steps, _ = self.run(tables_of, None, range(1, iterations + 1))
