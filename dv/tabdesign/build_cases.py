@@ -22,16 +22,18 @@ class Case:
     ebn0_db: float
     phase_start: tuple
     seed: int = 1
+    phase_ebn0: tuple = None
 
 
 # The design Eb/N0, phase starts and seed of default at MSG_W = 5 and the
-# design Eb/N0 of gf16 at MSG_W = 5 were chosen with python3 -m tabdesign.scan.
-# The other points are set by hand.
+# design Eb/N0 of gf16 at MSG_W = 5 were chosen with python3 -m tabdesign.scan,
+# the Eb/N0 of their later phases with python3 -m accuracy.variants. The other
+# points are set by hand.
 CASES = (
-    Case("default", 5, 3.0, (1, 4, 8, 12)),
-    Case("default", 6, 3.0, (1, 4, 8, 12)),
+    Case("default", 5, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
+    Case("default", 6, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
     Case("gf16", 4, 12.0, (1, 3, 6, 10)),
-    Case("gf16", 5, 6.0, (1, 3, 6, 10)),
+    Case("gf16", 5, 6.0, (1, 3, 6, 10), phase_ebn0=(6.0, 6.0, 5.75, 5.5)),
     Case("gf16", 6, 5.5, (1, 3, 6, 10)),
     Case("drops", 4, 6.0, (1, 3, 6, 10)),
     Case("drops", 5, 6.0, (1, 3, 6, 10)),
@@ -46,19 +48,19 @@ BUILDS = {"default": (16, 6144), "l8": (8, 2048), "l32": (32, 12288), "m6": (16,
 BUILD_MSG_W = {"default": 5, "l8": 4, "l32": 6, "m6": 6, "m4": 4}
 
 
-def design_tables(name, msg_w, ebn0_db, phase_start, seed=1):
+def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None):
     """Profile, phase tables and frontend tables of one design point."""
     profile, _ = codes.PROFILES[name]()
     profile.phase_start = tuple(phase_start)
     designer = Designer(profile, msg_w, ebn0_db, seed=seed)
-    phase_tables = designer.design(phase_start)
+    phase_tables = designer.design(phase_start, phase_ebn0)
     tables = [image.PhaseTables(**t) for t in phase_tables]
     frontend = image.FrontendTables(**designer.frontend.tables)
     return profile, tables, frontend
 
 
 def design_image(case):
-    profile, tables, frontend = design_tables(case.name, case.msg_w, case.ebn0_db, case.phase_start, case.seed)
+    profile, tables, frontend = design_tables(case.name, case.msg_w, case.ebn0_db, case.phase_start, case.seed, case.phase_ebn0)
     data = image.write_profile_image(profile, tables, frontend, case.msg_w)
     return profile, data
 
@@ -92,6 +94,7 @@ def write_readme(rows):
         "     - code",
         "     - MSG_W",
         "     - design Eb/N0 (dB)",
+        "     - phase Eb/N0 (dB)",
         "     - phase starts",
         "     - seed",
         "     - builds that accept it",
@@ -106,6 +109,7 @@ def write_readme(rows):
             f"     - {code}",
             f"     - {case.msg_w}",
             f"     - {case.ebn0_db}",
+            f"     - {', '.join(str(e) for e in case.phase_ebn0) if case.phase_ebn0 else 'design point'}",
             f"     - {', '.join(str(s) for s in case.phase_start)}",
             f"     - {case.seed}",
             f"     - {', '.join(accepted) if accepted else 'none (model only)'}",
@@ -140,8 +144,13 @@ def main(argv=None):
             return 1
         (args.out / name).write_bytes(data)
         print(f"{name}: {len(data)} bytes", flush=True)
-        rows.append((case, profile, builds_accepting(profile, data, case.msg_w)))
-    if not args.only and args.out == CASES_DIR:
+
+    # the table lists every case, rebuilt now or before
+    if args.out == CASES_DIR:
+        for case in CASES:
+            data = (args.out / file_name(case.name, case.msg_w)).read_bytes()
+            profile = image.read_profile_image(data, case.msg_w)[0]
+            rows.append((case, profile, builds_accepting(profile, data, case.msg_w)))
         write_readme(rows)
     return 0
 
