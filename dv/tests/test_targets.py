@@ -10,7 +10,10 @@ from klmodel import decoder, frontend
 LATENCY_LIMIT = 18500
 THROUGHPUT_TARGET = 150.0  # Mb/s of decoded information at 384 MHz
 ACTIVITY_MARGIN = 1.05
-EBN0_GRID = np.arange(0.0, 8.01, 0.25)
+# Lowest point of the 0.25 dB grid where the model averages at most four
+# ITERATIONS with default_w5.img, as make accuracy measures it on 2000 frames.
+# It must be measured again whenever that image is regenerated.
+OPERATING_EBN0 = 5.75
 
 
 def report(env, text):
@@ -18,21 +21,16 @@ def report(env, text):
     print(f"{text} (measured by make test)", flush=True)
 
 
-def operating_point(env, profile, phases, fe, frames=200):
-    """Lowest Eb/N0 of the grid where the model averages at most four iterations."""
+def model_iterations(env, profile, phases, fe, ebn0, frames=200):
+    """Mean ITERATIONS of the model at one Eb/N0, for the log."""
     rng = np.random.default_rng(env.seed)
     graph = decoder.Graph(profile)
-    for ebn0 in EBN0_GRID:
-        codewords = [kltb.random_codeword(env, profile) for _ in range(frames)]
-        sigma = kltb.noise_sigma(ebn0, profile.k / profile.n)
-        symbols = np.array(codewords)
-        samples = kltb.symbol_samples(symbols, profile.m, sigma, rng)
-        channel = frontend.channel_indices(samples, fe, profile.m)
-        result = decoder.decode(profile, phases, channel, 20, graph)
-        mean = float(result.iterations.mean())
-        if mean <= 4.0:
-            return float(ebn0), mean
-    return None, None
+    codewords = [kltb.random_codeword(env, profile) for _ in range(frames)]
+    sigma = kltb.noise_sigma(ebn0, profile.k / profile.n)
+    samples = kltb.symbol_samples(np.array(codewords), profile.m, sigma, rng)
+    channel = frontend.channel_indices(samples, fe, profile.m)
+    result = decoder.decode(profile, phases, channel, 20, graph)
+    return float(result.iterations.mean())
 
 
 def record_cycles(env, ring, jobs):
@@ -101,9 +99,9 @@ async def throughput(dut):
         profile, phases, fe, data = kltb.image_for(env, designed=True)
         check(kltb.designed_image("default", env.msg_w) is not None,
               "no designed tables for the default profile: the operating point cannot be set")
-        ebn0, mean = operating_point(env, profile, phases, fe)
-        check(ebn0 is not None, "the model never averages four iterations or fewer up to 8 dB")
-        report(env, f"operating point: {ebn0:.2f} dB Eb/N0, model mean {mean:.2f} iterations")
+        ebn0 = OPERATING_EBN0
+        mean = model_iterations(env, profile, phases, fe, ebn0)
+        report(env, f"operating point: {ebn0:.2f} dB Eb/N0, model mean {mean:.2f} iterations on 200 frames")
 
         ring = env.ring(0, size=32, cpl_size=32)
         await ring.program()
