@@ -8,13 +8,12 @@ import numpy as np
 
 from klmodel import image
 
-from tabdesign import codes, ib
+from tabdesign import channel, codes, density, gf, ib
 from tabdesign.density import LABEL_ROWS
 from tabdesign.design import PRODUCT, Designer
 from tabdesign.scan import frame_error_rate
 
 from .budget import channel_joints, tables_dict
-from tabdesign import channel, density, gf
 
 
 class SplitChainDesigner(Designer):
