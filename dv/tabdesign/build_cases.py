@@ -130,10 +130,11 @@ def main(argv=None):
     parser.add_argument("--only", nargs="*", help="profile names to rebuild")
     parser.add_argument("--out", type=Path, default=CASES_DIR)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--readme-only", action="store_true", help="rewrite README.rst from the images present")
     args = parser.parse_args(argv)
     args.out.mkdir(parents=True, exist_ok=True)
     rows = []
-    cases = [case for case in CASES if not args.only or case.name in args.only]
+    cases = [] if args.readme_only else [case for case in CASES if not args.only or case.name in args.only]
     with multiprocessing.Pool(max(1, min(args.jobs, len(cases)))) as pool:
         designed = pool.map(design_image, cases, chunksize=1)
     for case, (profile, data) in zip(cases, designed):
