@@ -1,0 +1,111 @@
+// Cover points of rate de-matching and HARQ in the frontend
+`include "kl_defs.vh"
+
+module kl_frontend_cov (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  job_valid,
+    input logic                  job_ready,
+    input logic [`KL_SLOT_W-1:0] job_slot,
+    input logic                  job_harq_in,
+    input logic                  job_harq_out,
+    input logic [ `KL_LEN_W-1:0] job_e,
+    input logic [ `KL_LEN_W-1:0] job_k0,
+    input logic [ `KL_LEN_W-1:0] job_s,
+    input logic [ `KL_LEN_W-1:0] job_p,
+    input logic [ `KL_LEN_W-1:0] job_t,
+    input logic [`KL_ADDR_W-1:0] job_harq_addr,
+
+    input logic [   `KL_SLOTS*`KL_Z_W-1:0] prof_z,
+    input logic [  `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    input logic [  `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
+    input logic [`KL_SLOTS*`KL_NB_MAX-1:0] prof_punct,
+
+    input logic m_smp_rdata_valid,
+    input logic m_smp_rdata_ready,
+    input logic m_smp_rdata_err,
+    input logic m_hrd_rdata_valid,
+    input logic m_hrd_rdata_ready,
+    input logic m_hrd_rdata_err,
+    input logic m_hwr_wdone_valid,
+    input logic m_hwr_wdone_err,
+
+    // internal state
+    input logic aborted_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire accept = job_valid && job_ready;
+  wire [`KL_Z_W-1:0] z = prof_z[job_slot*`KL_Z_W+:`KL_Z_W];
+  wire [`KL_MB_W-1:0] mb = prof_mb[job_slot*`KL_MB_W+:`KL_MB_W];
+  wire [`KL_NB_W-1:0] nb = prof_nb[job_slot*`KL_NB_W+:`KL_NB_W];
+  wire [`KL_NB_MAX-1:0] punct = prof_punct[job_slot*`KL_NB_MAX+:`KL_NB_MAX];
+
+  logic [`KL_NB_MAX-1:0] parity_columns;
+  always_comb begin
+    for (int unsigned column = 0; column < `KL_NB_MAX; column++)
+      parity_columns[column] = column + mb >= 32'(nb) && column < 32'(nb);
+  end
+
+  // shortening and puncturing that end inside a lane group
+  covergroup cg_rate_match @(posedge clk);
+    cp_s_mod16: coverpoint job_s[3:0] iff (rst_n && accept) {
+      bins s13 = {13};
+      bins s14 = {14};
+      bins s15 = {15};
+    }
+    cp_p_mod16: coverpoint job_p[3:0] iff (rst_n && accept) {
+      bins p13 = {13};
+      bins p14 = {14};
+      bins p15 = {15};
+    }
+  endgroup
+  cg_rate_match cg_rate_match_inst = new();
+
+  c_k0_near_end :
+  cover property (accept && job_t > 16'd2 && job_k0 + 16'd2 >= job_t);
+  c_e_much_larger :
+  cover property (accept && {3'd0, job_e} >= {job_t, 3'd0});
+  c_t_1 :
+  cover property (accept && job_t == 16'd1);
+  c_t_3_e_12 :
+  cover property (accept && job_t == 16'd3 && job_e == 16'd12);
+  c_parity_column_masked :
+  cover property (accept && (punct & parity_columns) != '0);
+  c_parity_column_tail :
+  cover property (accept && job_p >= {8'd0, z});
+
+  // A decode that combines with a buffer written by a job that had combined
+  // itself, which is the third transmission of one codeword.
+  reg combined_valid_reg;
+  reg [`KL_ADDR_W-1:0] combined_addr_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      combined_valid_reg <= 1'b0;
+    end else if (accept && job_harq_out) begin
+      combined_valid_reg <= job_harq_in;
+      combined_addr_reg  <= job_harq_addr;
+    end
+  end
+  c_harq_third :
+  cover property (accept && job_harq_in && combined_valid_reg && job_harq_addr == combined_addr_reg);
+  c_harq_out_only :
+  cover property (accept && job_harq_out && !job_harq_in);
+
+  // read and write errors, aborts
+  c_sample_read_error :
+  cover property (m_smp_rdata_valid && m_smp_rdata_ready && m_smp_rdata_err);
+  c_harq_read_error :
+  cover property (m_hrd_rdata_valid && m_hrd_rdata_ready && m_hrd_rdata_err);
+  c_harq_write_error :
+  cover property (m_hwr_wdone_valid && m_hwr_wdone_err);
+  c_abort_in_fill :
+  cover property ($rose(aborted_reg));
+
+endmodule
+
+bind kl_frontend kl_frontend_cov u_kl_frontend_cov (.*);
