@@ -27,9 +27,22 @@ TARGET = 90.0
 COMMON_FLAGS = [
     "--timing", "--assert", "--coverage-line", "--coverage-user", "--timescale", "1ns/1ps",
     "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    # the flop tables give very large functions, which compile for many minutes when optimized
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
+
+# The flop tables give very large functions, which compile for many minutes
+# when optimized. Make takes these from its environment too, which is how they
+# reach the build that cocotb's runner starts.
+MAKE_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# cover points, compiled into every build of this run and into no other
+COVERS = ROOT / "rtl" / "covers.f"
+
+# Verilator's runtime library is the same for every unit build, so it is
+# compiled once and copied into each build folder before make runs.
+RUNTIME_SEED = """module kl_runtime_seed;
+  initial #1 $finish;
+endmodule
+"""
 
 # top-level builds are shared by every cocotb test that uses them
 COCOTB_BUILD = """
@@ -115,7 +128,14 @@ def read_exclusions(path):
     return excluded, errors
 
 
+def clean_environment():
+    """The environment without the flags of a make that started this run, whose
+    job server and output options must not reach the builds below."""
+    return {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
 def run_logged(command, cwd, log_path, timeout, env=None):
+    env = clean_environment() if env is None else env
     with open(log_path, "w") as log:
         log.write(" ".join(str(c) for c in command) + "\n")
         log.flush()
@@ -139,7 +159,7 @@ def first_error(log_path):
     return (lines[-1:] or ["no output"])[0].strip()[:160]
 
 
-def run_test(test, seed, timeout, random_init, top_builds):
+def run_test(test, seed, timeout, random_init, top_builds, runtime_build):
     """Build and run one test; returns (passed, reason, seconds, coverage file)."""
     out = BUILD / test.name
     shutil.rmtree(out, ignore_errors=True)
@@ -155,9 +175,19 @@ def run_test(test, seed, timeout, random_init, top_builds):
         files = unit_dir(test.target) / "files.f"
         if not files.is_file():
             return False, f"no {files.relative_to(ROOT)}", 0.0, None
-        build = ["verilator", "--binary", *COMMON_FLAGS, "--top-module", "tb", "-F", files,
-                 *params, "--Mdir", out / "obj", "-o", "sim", "-j", "2"]
-        status = run_logged(build, out, out / "build.log", timeout)
+        runtime_objects = runtime_build.result()
+        if not isinstance(runtime_objects, list):
+            return False, runtime_objects, 0.0, None
+        verilate = ["verilator", "--cc", "--exe", "--main", *COMMON_FLAGS, "--top-module", "tb",
+                    "-F", files, *covers_for(files), *params, "--Mdir", out / "obj", "-o", "sim"]
+        status = run_logged(verilate, out, out / "build.log", timeout)
+        if status == 0:
+            for obj in runtime_objects:
+                shutil.copyfile(obj, out / "obj" / obj.name)
+            make = ["make", "-j", "2", "-C", out / "obj", "-f", "Vtb.mk", *MAKE_OPT.split()]
+            status = run_logged(make, out, out / "make.log", timeout)
+            if status != 0:
+                return False, "build: " + first_error(out / "make.log"), time.monotonic() - start, None
         if status != 0:
             return False, "build: " + first_error(out / "build.log"), time.monotonic() - start, None
         run = [out / "obj" / "sim", f"+seed={seed}", *runtime, *plusargs]
@@ -174,7 +204,7 @@ def run_test(test, seed, timeout, random_init, top_builds):
     built = top_builds[test.build].result()
     if built is not True:
         return False, built, time.monotonic() - start, None
-    env = dict(os.environ)
+    env = clean_environment()
     for word in params:
         name, _, value = word.partition("=")
         env[name] = value
@@ -194,6 +224,35 @@ def run_test(test, seed, timeout, random_init, top_builds):
     return True, "", seconds, coverage
 
 
+def listed_files(listing):
+    """Source files of a Verilator file list, nested lists included."""
+    names = []
+    words = listing.read_text().split()
+    for index, word in enumerate(words):
+        if word.startswith("//") or word.startswith("+"):
+            continue
+        if word in ("-F", "-f", "-v"):
+            continue
+        path = (listing.parent / word).resolve()
+        if index > 0 and words[index - 1] in ("-F", "-f"):
+            names += listed_files(path)
+        elif path.suffix in (".v", ".sv"):
+            names.append(path)
+    return names
+
+
+def covers_for(listing):
+    """Cover files whose bound module a unit testbench compiles. A bind to a
+    module that is not compiled would make Verilator look for its file."""
+    modules = {p.stem for p in listed_files(listing)}
+    chosen = []
+    for path in listed_files(COVERS):
+        bound = re.search(r"^bind\s+(\w+)", path.read_text(), re.MULTILINE)
+        if bound and bound[1] in modules:
+            chosen.append(path)
+    return chosen
+
+
 def top_dir(build):
     return BUILD / f"kl_top_{build}"
 
@@ -204,12 +263,28 @@ def build_top(build, timeout):
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     lists = ["-F", ROOT / "rtl" / "models.f", "-F", ROOT / "rtl" / f"build_{build}.f",
-             "-F", ROOT / "rtl" / "checkers.f"]
+             "-F", ROOT / "rtl" / "checkers.f", "-F", COVERS]
     if not (ROOT / "rtl" / f"build_{build}.f").is_file():
         return f"no rtl/build_{build}.f"
     command = [sys.executable, "-c", COCOTB_BUILD, folder, *COMMON_FLAGS, *lists]
-    status = run_logged(command, folder, folder / "build.log", timeout)
+    env = dict(clean_environment(), MAKEFLAGS=MAKE_OPT)
+    status = run_logged(command, folder, folder / "build.log", timeout, env)
     return True if status == 0 else "build: " + first_error(folder / "build.log")
+
+
+def build_runtime(timeout):
+    """Verilator's runtime objects for the unit builds, or the reason they failed."""
+    folder = BUILD / "runtime"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    (folder / "seed.sv").write_text(RUNTIME_SEED)
+    command = ["verilator", "--binary", *COMMON_FLAGS, "--top-module", "kl_runtime_seed",
+               "seed.sv", "--Mdir", "obj", "-o", "seed", "-j", "2", "-MAKEFLAGS", MAKE_OPT]
+    status = run_logged(command, folder, folder / "build.log", timeout)
+    objects = sorted((folder / "obj").glob("verilated*.o"))
+    if status != 0 or not objects:
+        return "runtime build: " + first_error(folder / "build.log")
+    return objects
 
 
 def rtl_files():
@@ -223,19 +298,24 @@ def rtl_files():
 
 
 def read_points(path):
-    """Line and branch hits per RTL file from a merged coverage file.
+    """Line, branch and cover point hits from a merged coverage file.
 
     A point counts as hit when any instance of any build hit it. A line is
     every source line a line or branch point spans, and a branch is one arm
-    of an if or case, told apart by its column.
+    of an if or case, told apart by its column. Cover statements are keyed by
+    file, line and label, and covergroup bins by file and bin path, so the
+    instances of one checker add up.
     """
     lines = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: defaultdict(int))
-    users = defaultdict(int)
+    covers = defaultdict(int)
+    unparsed = []
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     for text in path.read_text(errors="replace").splitlines():
         match = pattern.match(text)
         if not match:
+            if text.strip() and not text.startswith("#"):
+                unparsed.append(text[:80])
             continue
         fields = dict(item.split("\x02", 1) for item in match[1].split("\x01")[1:])
         hits = int(match[2])
@@ -243,7 +323,10 @@ def read_points(path):
         kind = fields.get("t", "")
         line = int(fields.get("l", "0"))
         if kind == "user":
-            users[(name, line, fields.get("o", ""))] += hits
+            covers[(name, fields.get("o", "") or f"line {line}")] += hits
+            continue
+        if kind == "covergroup":
+            covers[(name, fields.get("h", ""))] += hits
             continue
         if kind not in ("line", "branch"):
             continue
@@ -253,7 +336,34 @@ def read_points(path):
                 lines[name][number] += hits
         if kind == "branch":
             branches[name][(line, int(fields.get("n", "0")), fields.get("o", ""))] += hits
-    return lines, branches, users
+    return lines, branches, covers, unparsed
+
+
+def checker_files():
+    """Checker and cover sources read by the top-level builds of this run."""
+    names = []
+    for listing in (ROOT / "rtl" / "checkers.f", COVERS):
+        for text in listing.read_text().splitlines():
+            text = text.split("//", 1)[0].strip()
+            if text and not text.startswith(("+", "-")):
+                names.append(f"rtl/{text}")
+    return names
+
+
+def declared_covers():
+    """Labelled cover statements and covergroups, per checker file."""
+    labels = []
+    groups = []
+    for name in checker_files():
+        source = (ROOT / name).read_text().splitlines()
+        for number, text in enumerate(source):
+            label = re.match(r"^\s*(\w+)\s*:\s*$", text)
+            if label and number + 1 < len(source) and re.match(r"^\s*cover\b", source[number + 1]):
+                labels.append((name, label[1]))
+            group = re.match(r"^\s*covergroup\s+(\w+)", text)
+            if group:
+                groups.append((name, group[1]))
+    return labels, groups
 
 
 def percent(hit, total):
@@ -261,7 +371,8 @@ def percent(hit, total):
 
 
 def report(merged, exclusions, out):
-    lines, branches, users = read_points(merged)
+    """Write the report; returns the files below target and the cover point errors."""
+    lines, branches, covers, unparsed = read_points(merged)
     rows = []
     below = []
     sums = [0, 0, 0, 0]
@@ -297,13 +408,30 @@ def report(merged, exclusions, out):
     text.append(f"{'total'.ljust(width)}  {sums[0]}/{sums[1]:<5} {percent(sums[0], sums[1]):6.1f}"
                 f"  {sums[2]}/{sums[3]:<5} {percent(sums[2], sums[3]):6.1f}")
     text.append(f"target {TARGET:.0f}% of lines and branches in every file")
-    if users:
-        missed = sorted(f"{n}:{l} {o}" for (n, l, o), h in users.items() if h == 0)
-        text.append(f"cover points {len(users) - len(missed)}/{len(users)} hit")
-        text += [f"  not hit: {m}" for m in missed]
+
+    # every cover point with its hits; a declared one that left no record was
+    # never compiled into any build, which fails like a miss
+    problems = [f"unparsed line in {merged.name}: {u}" for u in unparsed]
+    labels, groups = declared_covers()
+    seen_labels = {(n, k.rsplit(".", 1)[-1]) for n, k in covers}
+    seen_groups = {(n, k.split(".", 1)[0]) for n, k in covers}
+    problems += [f"{n} {label}: not in any build" for n, label in labels
+                 if (n, label) not in seen_labels]
+    problems += [f"{n} covergroup {group}: not in any build" for n, group in groups
+                 if (n, group) not in seen_groups]
+    text.append("")
+    text.append(f"{'cover point'.ljust(64)} {'hits':>9}")
+    for (name, key), hits in sorted(covers.items()):
+        point = f"{Path(name).stem} {key}"
+        text.append(f"{point.ljust(64)} {hits:>9}{'  NOT HIT' if hits == 0 else ''}")
+        if hits == 0:
+            problems.append(f"{name} {key}: never hit")
+    hit = sum(h > 0 for h in covers.values())
+    text.append(f"cover points {hit}/{len(covers)} hit")
+    text += [f"ERROR cover point {p}" for p in problems]
     out.write_text("\n".join(text) + "\n")
     print("\n".join(text))
-    return below
+    return below, problems
 
 
 def main():
@@ -347,8 +475,13 @@ def main():
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             builds = sorted({t.build for t in tests if t.kind == "cocotb"})
             top_builds = {b: pool.submit(build_top, b, args.timeout) for b in builds}
-            jobs = [(t, pool.submit(run_test, t, args.seed, args.timeout, args.random_init,
-                                    top_builds)) for t in tests]
+            runtime = pool.submit(build_runtime, args.timeout)
+            # unit tests go first, so that no worker waits on a top-level build
+            # while there is other work
+            order = sorted(tests, key=lambda t: t.kind != "sv")
+            futures = {t.name: pool.submit(run_test, t, args.seed, args.timeout, args.random_init,
+                                           top_builds, runtime) for t in order}
+            jobs = [(t, futures[t.name]) for t in tests]
             for test, job in jobs:
                 passed, reason, seconds, coverage = job.result()
                 if passed:
@@ -367,9 +500,10 @@ def main():
         return 1
     merged = BUILD / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True)
-    below = report(merged, exclusions, BUILD / "report.txt")
-    print(f"{len(files)} tests measured, {len(failed)} failed, {len(below)} files below target")
-    return 1 if failed or below or errors else 0
+    below, problems = report(merged, exclusions, BUILD / "report.txt")
+    print(f"{len(files)} tests measured, {len(failed)} failed, {len(below)} files below target, "
+          f"{len(problems)} cover point errors")
+    return 1 if failed or below or problems or errors else 0
 
 
 if __name__ == "__main__":
