@@ -116,4 +116,85 @@ property, its engine and whether it is unbounded.
 
 ``make coverage`` runs the test list again under Verilator with line and
 branch coverage and reports every RTL file against 90% of both, with the
-exclusions in ``dv/linecov/exclusions.txt``, each with its reason.
+exclusions in ``dv/linecov/exclusions.txt``, each with its reason. The same
+run counts the cover points below and fails when one of them is never hit.
+``dv/linecov/README.rst`` describes the run.
+
+Cover points
+------------
+
+The cover points of the test plan are ``cover property`` statements and
+covergroups in the bound modules ``rtl/checkers/kl_*_cov.sv``, listed in
+``rtl/covers.f``. They are compiled into the coverage run only, because only
+Verilator counts them. Every covergroup bin is named after its value, so the
+report reads, for example, ``cg_steps.cp_row_degree.d12``. The cover
+statements of the ordinary checkers (``c_held`` and ``c_abort`` in
+``kl_regs_jobq_chk``, two burst covers in ``kl_dma_chk``) are counted too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plan row
+     - cover points
+     - module
+   * - registers
+     - ``cg_read`` (every mapped global register and every ring register
+       read), ``c_access_after_reset``, ``c_protected_write_enabled``,
+       ``c_protected_write_in_flight``, ``c_abort_in_flight`` (ABORT is the
+       W1S bit), ``c_size_halt``
+     - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``
+   * - rings and ordering
+     - ``c_two_rings_ready`` (ring priority), ``c_cpl_ring_full``,
+       ``c_four_in_flight``, ``c_ring_out_of_order``
+     - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``
+   * - profile loads
+     - ``c_held_job``, ``c_held_released_valid``, ``c_held_after_refused``,
+       ``c_load_on_pending_slot``, ``cg_record.cp_status.profile_invalid``,
+       ``c_refused_header``, ``c_refused_entry_range``,
+       ``c_refused_row_list``, ``c_refused_column_order``,
+       ``c_refused_column_list``, ``c_refused_degree``
+     - ``kl_regs_jobq_cov``, ``kl_profile_tbl_cov``,
+       ``kl_profile_tbl_check_cov``
+   * - decoding
+     - ``cg_steps`` (row degrees 4 to 12, column degrees 2 and 3, m = 2, 3
+       and 4, labels 1 to 15), ``c_z16_shift15``, ``c_z128``,
+       ``c_row12_inverse_labels`` (a degree-12 row with every label
+       alpha^(q-2)), ``c_early_stop``, ``c_final_check_converged``,
+       ``c_final_check_not_converged``, ``c_limit_1``, ``c_limit_32``,
+       ``c_max_iter_1``, ``c_max_iter_32``
+     - ``kl_iter_ctl_cov``, ``kl_regs_jobq_cov``
+   * - degree drops
+     - ``c_row_drop_12_4``, ``c_col_drop_3_2``
+     - ``kl_iter_ctl_cov``
+   * - table ping-pong
+     - ``c_switch_last_iter_prefetch`` (a phase switch at the start of the
+       last iteration, then the next job's first phase loads into the idle
+       bank), ``c_table_load_during_profile_load``,
+       ``c_table_load_cancel_profile``, ``c_table_load_cancel_abort``,
+       ``c_abort_during_reload`` (an abort while a LOAD_PROFILE overwrites
+       a valid slot), ``c_abort_during_load``
+     - ``kl_iter_ctl_cov``, ``kl_profile_tbl_cov``
+   * - rate matching and HARQ
+     - ``cg_rate_match`` (S and P mod 16 of 13, 14 and 15),
+       ``c_k0_near_end``, ``c_e_much_larger`` (E at least 8 T), ``c_t_1``,
+       ``c_t_3_e_12``, ``c_group_three_in_bank``, ``c_group_four_in_bank``,
+       ``c_symbol_forwarded``, ``c_parity_column_masked`` (a parity
+       circulant in the puncture mask), ``c_parity_column_tail`` (P of at
+       least Z), ``c_harq_out_only``, ``c_harq_third`` (a HARQ_IN job on a
+       buffer written by a job that had itself combined)
+     - ``kl_frontend_cov``, ``kl_frontend_combine_cov``
+   * - output and CRC
+     - ``cg_result`` (m = 2, 3 and 4, CRC-16 and CRC-24 passing and failing),
+       ``c_result_ends_in_byte``, ``c_result_write_error``
+     - ``kl_output_cov``
+   * - errors
+     - ``cg_record.cp_status`` (every status code in a completion record),
+       ``c_desc_fetch_error``, ``c_record_write_error``,
+       ``c_record_dropped``, ``c_error_*`` (an error response to each of the
+       nine DMA clients), ``c_sample_read_error``, ``c_harq_read_error``,
+       ``c_harq_write_error``, ``c_abort_in_fill``, ``c_abort_in_decoder``,
+       ``c_error_pass_through``, ``c_halt_in_flight``,
+       ``c_idle_under_halt``, ``c_idle_irq``, ``c_halt_draining``,
+       ``c_halt_idle``, ``c_reset_in_flight``
+     - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``, ``kl_dma_cov``,
+       ``kl_frontend_cov``, ``kl_iter_ctl_cov``
