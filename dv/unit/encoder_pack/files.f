@@ -1,0 +1,3 @@
++incdir+../../../rtl
+../../../rtl/kl_encoder_pack.v
+tb.sv
