@@ -127,7 +127,7 @@ The cover points of the test plan are ``cover property`` statements and
 covergroups in the bound modules ``rtl/checkers/kl_*_cov.sv``, listed in
 ``rtl/covers.f``. They are compiled into the coverage run only, because only
 Verilator counts them. Every covergroup bin is named after its value, so the
-report reads, for example, ``cg_steps.cp_row_degree.d12``. The cover
+report reads, for example, ``cg_rows.cp_degree.d12``. The cover
 statements of the ordinary checkers (``c_held`` and ``c_abort`` in
 ``kl_regs_jobq_chk``, two burst covers in ``kl_dma_chk``) are counted too.
 
@@ -156,16 +156,17 @@ statements of the ordinary checkers (``c_held`` and ``c_abort`` in
      - ``kl_regs_jobq_cov``, ``kl_profile_tbl_cov``,
        ``kl_profile_tbl_check_cov``
    * - decoding
-     - ``cg_steps`` (row degrees 4 to 12, column degrees 2 and 3, m = 2, 3
-       and 4, labels 1 to 15), ``c_z16_shift15``, ``c_z128``,
-       ``c_row12_inverse_labels`` (a degree-12 row with every label
-       alpha^(q-2)), ``c_early_stop``, ``c_final_check_converged``,
-       ``c_final_check_not_converged``, ``c_limit_1``, ``c_limit_32``,
-       ``c_max_iter_1``, ``c_max_iter_32``
-     - ``kl_iter_ctl_cov``, ``kl_regs_jobq_cov``
+     - ``cg_rows`` (row degrees 4 to 12, m = 2, 3 and 4, labels 1 to 15),
+       ``cg_columns`` (column degrees 2 and 3), ``c_z16_shift15``,
+       ``c_z128``, ``c_z128_shift127``, ``c_row12_inverse_labels`` (a
+       degree-12 row with every label alpha^(q-2)), ``c_early_stop``,
+       ``c_final_check_converged``, ``c_final_check_not_converged``,
+       ``c_limit_1``, ``c_limit_32``, ``c_max_iter_1``, ``c_max_iter_32``
+     - ``kl_cnp_cov``, ``kl_vnp_cov``, ``kl_msgmem_perm_cov``,
+       ``kl_iter_ctl_cov``, ``kl_regs_jobq_cov``
    * - degree drops
      - ``c_row_drop_12_4``, ``c_col_drop_3_2``
-     - ``kl_iter_ctl_cov``
+     - ``kl_cnp_cov``, ``kl_vnp_cov``
    * - table ping-pong
      - ``c_switch_last_iter_prefetch`` (a phase switch at the start of the
        last iteration, then the next job's first phase loads into the idle

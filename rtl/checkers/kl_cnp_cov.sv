@@ -1,0 +1,96 @@
+// Cover points of the rows that reach the check-node lanes
+`include "kl_defs.vh"
+
+module kl_cnp_cov (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [ `KL_GF_M_W-1:0] gf_m,
+    input logic                   cn_in_valid,
+    input logic                   cn_in_table_en,
+    input logic                   cn_in_node_start,
+    input logic                   cn_in_node_end,
+    input logic [  `KL_DEG_W-1:0] cn_in_degree,
+    input logic [`KL_LABEL_W-1:0] cn_in_label
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire row_start = cn_in_valid && cn_in_table_en && cn_in_node_start;
+  wire row_edge = cn_in_valid && cn_in_table_en;
+
+  // alpha^(q-2), the inverse of alpha, in the polynomial basis of each field
+  logic [`KL_LABEL_W-1:0] inverse_alpha;
+  always_comb begin
+    case (gf_m)
+      3'd2: inverse_alpha = 4'd3;
+      3'd3: inverse_alpha = 4'd5;
+      default: inverse_alpha = 4'd9;
+    endcase
+  end
+
+  // row degrees, fields and labels
+  covergroup cg_rows @(posedge clk);
+    cp_degree: coverpoint cn_in_degree iff (rst_n && row_start) {
+      bins d4 = {4};
+      bins d5 = {5};
+      bins d6 = {6};
+      bins d7 = {7};
+      bins d8 = {8};
+      bins d9 = {9};
+      bins d10 = {10};
+      bins d11 = {11};
+      bins d12 = {12};
+    }
+    cp_field: coverpoint gf_m iff (rst_n && row_start) {
+      bins m2 = {2};
+      bins m3 = {3};
+      bins m4 = {4};
+    }
+    cp_label: coverpoint cn_in_label iff (rst_n && row_edge) {
+      bins h1 = {1};
+      bins h2 = {2};
+      bins h3 = {3};
+      bins h4 = {4};
+      bins h5 = {5};
+      bins h6 = {6};
+      bins h7 = {7};
+      bins h8 = {8};
+      bins h9 = {9};
+      bins h10 = {10};
+      bins h11 = {11};
+      bins h12 = {12};
+      bins h13 = {13};
+      bins h14 = {14};
+      bins h15 = {15};
+    }
+  endgroup
+  cg_rows cg_rows_inst = new();
+
+  // a row of degree 12 whose labels are all alpha^(q-2)
+  reg row_inverse_reg;
+  reg [`KL_DEG_W-1:0] row_degree_reg;
+  wire row_inverse_now = (cn_in_node_start || row_inverse_reg) && cn_in_label == inverse_alpha;
+  wire [`KL_DEG_W-1:0] row_degree_now = cn_in_node_start ? cn_in_degree : row_degree_reg;
+  always_ff @(posedge clk) begin
+    if (row_edge) begin
+      row_inverse_reg <= row_inverse_now;
+      row_degree_reg  <= row_degree_now;
+    end
+  end
+  c_row12_inverse_labels :
+  cover property (row_edge && cn_in_node_end && row_inverse_now && row_degree_now == 4'd12);
+
+  // a degree drop from one row to the next
+  reg [`KL_DEG_W-1:0] last_degree_reg;
+  always_ff @(posedge clk) begin
+    if (row_start) last_degree_reg <= cn_in_degree;
+  end
+  c_row_drop_12_4 :
+  cover property (row_start && cn_in_degree == 4'd4 && last_degree_reg == 4'd12);
+
+endmodule
+
+bind kl_cnp kl_cnp_cov u_kl_cnp_cov (.*);
