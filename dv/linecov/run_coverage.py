@@ -27,12 +27,16 @@ TARGET = 90.0
 COMMON_FLAGS = [
     "--timing", "--assert", "--coverage-line", "--coverage-user", "--timescale", "1ns/1ps",
     "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    # the flop tables give very large functions, which the compiler handles
+    # far faster once they are cut into pieces
+    "--output-split-cfuncs", "3000",
 ]
 
-# The flop tables give very large functions, which compile for many minutes
-# when optimized. Make takes these from its environment too, which is how they
-# reach the build that cocotb's runner starts.
-MAKE_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The evaluation code is compiled with -O1, which runs the top level about 50
+# times faster than -O0, and the construction code, which runs once, with -O0.
+# Make takes these from its environment too, which is how they reach the build
+# that cocotb's runner starts.
+MAKE_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # cover points, compiled into every build of this run and into no other
 COVERS = ROOT / "rtl" / "covers.f"
