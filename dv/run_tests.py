@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -38,6 +39,27 @@ class Result:
     seconds: float
 
 
+def build_words(build, words):
+    """The test's words with KL_<PARAMETER> for every -G of the build list.
+
+    The testbench learns the build from these, so a test line that names a
+    different value for one of them is refused.
+    """
+    given = dict(word.split("=", 1) for word in words)
+    added = []
+    for text in build.read_text().splitlines():
+        text = text.split("//", 1)[0].strip()
+        if not text.startswith("-G") or "=" not in text:
+            continue
+        name, value = text[2:].split("=", 1)
+        key = f"KL_{name}"
+        if key in given and given[key] != value:
+            return None, f"{key}={given[key]} disagrees with {build.name} ({name}={value})"
+        if key not in given:
+            added.append(f"{key}={value}")
+    return words + added, None
+
+
 def parse_list(path):
     tests = []
     errors = []
@@ -64,6 +86,12 @@ def parse_list(path):
             if bad:
                 errors.append(f"{path.name}:{number}: expected NAME=VALUE, got {bad}")
                 continue
+            build = ROOT / "rtl" / f"build_{words[3]}.f"
+            if build.is_file():
+                extra, problem = build_words(build, extra)
+                if problem:
+                    errors.append(f"{path.name}:{number}: {problem}")
+                    continue
             tests.append(
                 Test("cocotb", words[1], number, target=words[2], build=words[3], words=extra)
             )
@@ -122,7 +150,7 @@ def passed_sv(log):
     return any(line.strip() == "TEST PASSED" for line in log.splitlines())
 
 
-def passed_cocotb(results):
+def passed_cocotb(results, words=()):
     if not results.is_file():
         return False, "no results.xml"
     try:
@@ -130,6 +158,14 @@ def passed_cocotb(results):
     except ElementTree.ParseError as error:
         return False, f"results.xml unreadable: {error}"
     cases = root.findall(".//testcase")
+    # Every alternative of a test filter must select a test, so a misspelt
+    # name cannot drop a test without notice.
+    names = [f"{c.get('classname')}.{c.get('name')}" for c in cases]
+    for word in words:
+        if word.startswith("COCOTB_TEST_FILTER="):
+            for pattern in word.split("=", 1)[1].split("|"):
+                if not any(re.search(pattern, name) for name in names):
+                    return False, f"test filter '{pattern}' selects no test"
     failed = [c.get("name") for c in cases if c.find("failure") is not None
               or c.find("error") is not None]
     run = [c for c in cases if c.find("skipped") is None]
@@ -186,7 +222,7 @@ def run_one(test, seed, timeout):
             return Result(test, False, f"no TEST PASSED line, see {where}", seconds)
         return Result(test, True, "", seconds)
 
-    ok, detail = passed_cocotb(out / "results.xml")
+    ok, detail = passed_cocotb(out / "results.xml", test.words)
     if status != 0 and ok:
         ok, detail = False, f"exit {status}"
     if not ok:

@@ -13,6 +13,7 @@ module kl_regs_jobq #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // register port
     input  wire [  `KL_AXIL_AW-1:0] s_axil_awaddr,
@@ -373,6 +374,7 @@ module kl_regs_jobq #(
       kl_regs_jobq_ring u_ring (
           .clk        (clk),
           .rst_n      (rst_n),
+          .test_en    (test_en),
           .write      (reg_write && (write_page == PAGE_RINGS) && (reg_write_addr[7:6] == RING)),
           .write_word (reg_write_addr[5:2]),
           .write_data (reg_write_data),
@@ -479,13 +481,26 @@ module kl_regs_jobq #(
     end
   end
 
+  // Banks written once per descriptor, job or record sit on gated clocks,
+  // each gate opened by exactly the write enable of its bank.
+  wire request_clk;
+  kl_clock_gate u_request_gate (
+      .clk    (clk),
+      .en     (fetch_start),
+      .test_en(test_en),
+      .gclk   (request_clk)
+  );
+
+  always @(posedge request_clk) begin
+    fetch_ring_reg  <= fetch_pick;
+    rreq_addr_reg   <= ring_desc_addr[fetch_pick];
+    fetch_index_reg <= ring_desc_index[fetch_pick];
+  end
+
   always @(posedge clk) begin
     if (fetch_start) begin
-      fetch_ring_reg  <= fetch_pick;
-      rreq_addr_reg   <= ring_desc_addr[fetch_pick];
-      fetch_index_reg <= ring_desc_index[fetch_pick];
-      beat_reg        <= 1'b0;
-      fetch_err_reg   <= 1'b0;
+      beat_reg      <= 1'b0;
+      fetch_err_reg <= 1'b0;
     end else if (desc_beat) begin
       beat_reg      <= 1'b1;
       fetch_err_reg <= fetch_err_reg || m_desc_rdata_err;
@@ -493,38 +508,54 @@ module kl_regs_jobq #(
   end
 
   // descriptor fields, words 0 to 3 in the first beat and 4 to 6 in the second
-  reg [`KL_OPCODE_W-1:0] d_opcode;
-  reg [  `KL_SLOT_W-1:0] d_slot;
-  reg                    d_harq_in;
-  reg                    d_harq_out;
-  reg [  `KL_ITER_W-1:0] d_max_iter;
-  reg [            31:0] d_cookie;
-  reg [          LW-1:0] d_e;
-  reg [          LW-1:0] d_k0;
-  reg [          LW-1:0] d_s;
-  reg [          LW-1:0] d_p;
-  reg [          AW-1:0] d_src;
-  reg [          AW-1:0] d_dst;
-  reg [          AW-1:0] d_harq;
+  reg  [`KL_OPCODE_W-1:0] d_opcode;
+  reg  [  `KL_SLOT_W-1:0] d_slot;
+  reg                     d_harq_in;
+  reg                     d_harq_out;
+  reg  [  `KL_ITER_W-1:0] d_max_iter;
+  reg  [            31:0] d_cookie;
+  reg  [          LW-1:0] d_e;
+  reg  [          LW-1:0] d_k0;
+  reg  [          LW-1:0] d_s;
+  reg  [          LW-1:0] d_p;
+  reg  [          AW-1:0] d_src;
+  reg  [          AW-1:0] d_dst;
+  reg  [          AW-1:0] d_harq;
 
-  always @(posedge clk) begin
-    if (desc_beat && !beat_reg) begin
-      d_opcode   <= m_desc_rdata[7:0];
-      d_slot     <= m_desc_rdata[9:8];
-      d_harq_in  <= m_desc_rdata[16];
-      d_harq_out <= m_desc_rdata[17];
-      d_max_iter <= m_desc_rdata[29:24];
-      d_cookie   <= m_desc_rdata[63:32];
-      d_e        <= m_desc_rdata[79:64];
-      d_k0       <= m_desc_rdata[95:80];
-      d_s        <= m_desc_rdata[111:96];
-      d_p        <= m_desc_rdata[127:112];
-    end
-    if (desc_beat && beat_reg) begin
-      d_src  <= {m_desc_rdata[31:4], 4'd0};
-      d_dst  <= {m_desc_rdata[63:36], 4'd0};
-      d_harq <= {m_desc_rdata[95:68], 4'd0};
-    end
+  wire                    first_beat_clk;
+  wire                    second_beat_clk;
+
+  kl_clock_gate u_first_beat_gate (
+      .clk    (clk),
+      .en     (desc_beat && !beat_reg),
+      .test_en(test_en),
+      .gclk   (first_beat_clk)
+  );
+
+  kl_clock_gate u_second_beat_gate (
+      .clk    (clk),
+      .en     (desc_beat && beat_reg),
+      .test_en(test_en),
+      .gclk   (second_beat_clk)
+  );
+
+  always @(posedge first_beat_clk) begin
+    d_opcode   <= m_desc_rdata[7:0];
+    d_slot     <= m_desc_rdata[9:8];
+    d_harq_in  <= m_desc_rdata[16];
+    d_harq_out <= m_desc_rdata[17];
+    d_max_iter <= m_desc_rdata[29:24];
+    d_cookie   <= m_desc_rdata[63:32];
+    d_e        <= m_desc_rdata[79:64];
+    d_k0       <= m_desc_rdata[95:80];
+    d_s        <= m_desc_rdata[111:96];
+    d_p        <= m_desc_rdata[127:112];
+  end
+
+  always @(posedge second_beat_clk) begin
+    d_src  <= {m_desc_rdata[31:4], 4'd0};
+    d_dst  <= {m_desc_rdata[63:36], 4'd0};
+    d_harq <= {m_desc_rdata[95:68], 4'd0};
   end
 
   assign m_desc_rreq_valid  = rreq_valid_reg;
@@ -667,16 +698,16 @@ module kl_regs_jobq #(
   reg disp_valid_reg;
   reg [2:0] disp_unit_reg;
   wire disp_take = disp_valid_reg && ((disp_unit_reg & unit_ready_now) != 3'd0);
-  wire disp_launch = !disp_valid_reg && !ctrl_halt_reg && (unit_go != 3'd0);
+  wire [2:0] unit_taking = disp_take ? disp_unit_reg : 3'd0;
 
-  // Units ready this cycle go first, so a busy unit does not stall the others
-  // while its job waits on the shared dispatch fields.
-  wire [2:0] unit_choice_set = ((unit_go & unit_ready_now) != 3'd0) ? (unit_go & unit_ready_now) :
-      unit_go;
+  // Launch only to a unit that is ready now and is not taking a job in this
+  // cycle. Units hold ready until they take a job, so the shared fields are
+  // free again one cycle after every launch and a busy unit blocks no other.
+  wire [2:0] unit_open = unit_go & unit_ready_now & ~unit_taking;
+  wire disp_free = !disp_valid_reg || disp_take;
+  wire disp_launch = disp_free && !ctrl_halt_reg && (unit_open != 3'd0);
   wire [2:0] unit_choice = {
-    unit_choice_set[2],
-    unit_choice_set[1] && !unit_choice_set[2],
-    unit_choice_set[1:0] == 2'b01 && !unit_choice_set[2]
+    unit_open[2], unit_open[1] && !unit_open[2], unit_open[1:0] == 2'b01 && !unit_open[2]
   };
   wire [JOBS-1:0] launch_entry = unit_choice[2] ? dec_head : unit_choice[1] ? enc_head : load_head;
   wire [`KL_TAG_W-1:0] launch_tag = index_of(launch_entry);
@@ -708,23 +739,29 @@ module kl_regs_jobq #(
     end
   end
 
-  always @(posedge clk) begin
-    if (disp_launch) begin
-      job_tag_reg       <= launch_tag;
-      job_ring_reg      <= e_ring[launch_tag];
-      job_slot_reg      <= e_slot[launch_tag];
-      job_harq_in_reg   <= e_harq_in[launch_tag];
-      job_harq_out_reg  <= e_harq_out[launch_tag];
-      job_max_iter_reg  <= e_max_iter[launch_tag];
-      job_e_reg         <= e_e[launch_tag];
-      job_k0_reg        <= e_k0[launch_tag];
-      job_s_reg         <= e_s[launch_tag];
-      job_p_reg         <= e_p[launch_tag];
-      job_t_reg         <= e_t[launch_tag];
-      job_src_reg       <= e_src[launch_tag];
-      job_dst_reg       <= e_dst[launch_tag];
-      job_harq_addr_reg <= e_harq[launch_tag];
-    end
+  wire job_clk;
+  kl_clock_gate u_job_gate (
+      .clk    (clk),
+      .en     (disp_launch),
+      .test_en(test_en),
+      .gclk   (job_clk)
+  );
+
+  always @(posedge job_clk) begin
+    job_tag_reg       <= launch_tag;
+    job_ring_reg      <= e_ring[launch_tag];
+    job_slot_reg      <= e_slot[launch_tag];
+    job_harq_in_reg   <= e_harq_in[launch_tag];
+    job_harq_out_reg  <= e_harq_out[launch_tag];
+    job_max_iter_reg  <= e_max_iter[launch_tag];
+    job_e_reg         <= e_e[launch_tag];
+    job_k0_reg        <= e_k0[launch_tag];
+    job_s_reg         <= e_s[launch_tag];
+    job_p_reg         <= e_p[launch_tag];
+    job_t_reg         <= e_t[launch_tag];
+    job_src_reg       <= e_src[launch_tag];
+    job_dst_reg       <= e_dst[launch_tag];
+    job_harq_addr_reg <= e_harq[launch_tag];
   end
 
   assign job_load_valid  = disp_valid_reg && disp_unit_reg[0];
@@ -838,23 +875,32 @@ module kl_regs_jobq #(
       cpl_ring_reg <= cpl_pick;
       cpl_tag_reg  <= ring_head_tag[cpl_pick];
     end
-    if (cpl_state_reg == C_BUILD) begin
-      cpl_addr_reg <= ring_cpl_addr[cpl_ring_reg];
-      cpl_record_reg <= {
-        6'd0,
-        r_crc_ok,
-        r_crc_checked,
-        r_crc,
-        e_index[cpl_tag_reg],
-        r_weight,
-        8'd0,
-        e_opcode[cpl_tag_reg],
-        {(8 - `KL_ITER_W) {1'b0}},
-        r_iterations,
-        r_status,
-        e_cookie[cpl_tag_reg]
-      };
-    end
+  end
+
+  wire record_clk;
+  kl_clock_gate u_record_gate (
+      .clk    (clk),
+      .en     (cpl_state_reg == C_BUILD),
+      .test_en(test_en),
+      .gclk   (record_clk)
+  );
+
+  always @(posedge record_clk) begin
+    cpl_addr_reg <= ring_cpl_addr[cpl_ring_reg];
+    cpl_record_reg <= {
+      6'd0,
+      r_crc_ok,
+      r_crc_checked,
+      r_crc,
+      e_index[cpl_tag_reg],
+      r_weight,
+      8'd0,
+      e_opcode[cpl_tag_reg],
+      {(8 - `KL_ITER_W) {1'b0}},
+      r_iterations,
+      r_status,
+      e_cookie[cpl_tag_reg]
+    };
   end
 
   assign m_cpl_wreq_valid  = cpl_wreq_valid_reg;
@@ -892,6 +938,7 @@ module kl_regs_jobq #(
       ) u_entry (
           .clk                 (clk),
           .rst_n               (rst_n),
+          .test_en             (test_en),
           .allocate            (accept && free_pick[g]),
           .accept              (accept),
           .free_pick           (free_pick),

@@ -141,6 +141,7 @@ class Env:
         self.clock = Clock(dut.clk, PERIOD_PS, unit="ps")
         self.clock.start()
         dut.rst_n.value = 0
+        dut.test_en.value = 0
         self._idle_inputs()
         self.axil = AxiLiteMaster(
             AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False
@@ -740,6 +741,14 @@ def image_for(env, profile=None, name="default", seed=None, designed=True):
     phases = [image.random_phase_tables(rng, env.msg_w, profile.m) for _ in range(4)]
     fe = image.random_frontend_tables(rng)
     return profile, phases, fe, image.write_profile_image(profile, phases, fe, env.msg_w)
+
+
+def table_image(env, profile, seed=None):
+    """Image of a profile as it is, with random tables, for loads the build may refuse."""
+    rng = env.rng if seed is None else np.random.default_rng(seed)
+    phases = [image.random_phase_tables(rng, env.msg_w, profile.m) for _ in range(4)]
+    fe = image.random_frontend_tables(rng)
+    return image.write_profile_image(profile, phases, fe, env.msg_w)
 
 
 def random_samples(rng, e, m):

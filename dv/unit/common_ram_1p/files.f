@@ -1,3 +1,7 @@
 -F ../../../rtl/models.f
+../../../rtl/common/kl_clock_gate.v
+../../../rtl/common/kl_ram_flops.v
 ../../../rtl/common/kl_ram_1p.v
+../../../rtl/checkers/kl_ram_chk.sv
+../../../rtl/checkers/kl_ram_1p_chk.sv
 tb.sv

@@ -1,5 +1,7 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
+../../../rtl/common/kl_clock_gate.v
+../../../rtl/common/kl_ram_flops.v
 ../../../rtl/common/kl_ram_1r1w.v
 ../../../rtl/common/kl_fifo.v
 ../../../rtl/models/fakeregfile_128x64.v
@@ -12,4 +14,7 @@
 ../../../rtl/kl_frontend_combine.v
 ../../../rtl/kl_frontend.v
 ../../../rtl/checkers/kl_frontend_chk.sv
+../../../rtl/checkers/kl_fifo_chk.sv
+../../../rtl/checkers/kl_ram_chk.sv
+../../../rtl/checkers/kl_ram_1r1w_chk.sv
 tb.sv
