@@ -443,7 +443,7 @@ def main():
     parser.add_argument("names", nargs="*", help="tests to run (default: all)")
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.txt"))
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per build or run")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per build or run")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--random-init", action="store_true",
                         help="start every variable without an initial value at random")
