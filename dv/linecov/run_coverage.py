@@ -34,8 +34,6 @@ COMMON_FLAGS = [
 
 # The evaluation code is compiled with -O1, which runs the top level about 50
 # times faster than -O0, and the construction code, which runs once, with -O0.
-# Make takes these from its environment too, which is how they reach the build
-# that cocotb's runner starts.
 MAKE_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # cover points, compiled into every build of this run and into no other
@@ -46,14 +44,6 @@ COVERS = ROOT / "rtl" / "covers.f"
 RUNTIME_SEED = """module kl_runtime_seed;
   initial #1 $finish;
 endmodule
-"""
-
-# top-level builds are shared by every cocotb test that uses them
-COCOTB_BUILD = """
-import sys
-from cocotb_tools.runner import get_runner
-get_runner("verilator").build(sources=[], hdl_toplevel="kl_top", build_args=sys.argv[2:],
-                              build_dir=sys.argv[1], timescale=("1ns", "1ps"), always=True)
 """
 
 COCOTB_TEST = """
@@ -262,18 +252,34 @@ def top_dir(build):
 
 
 def build_top(build, timeout):
-    """Build kl_top once for every cocotb test of a build; True or the reason it failed."""
+    """Build kl_top once for every cocotb test of a build; True or the reason it failed.
+
+    cocotb's runner would add --public-flat-rw, which keeps every signal
+    visible over VPI. With the clock gates that gave a 26 MB model header whose
+    precompilation alone took more than 18 minutes. The tests touch only the
+    top-level ports, so the top is built here as the runner would, without it.
+    """
+    import cocotb_tools.config as cocotb_config
+
     folder = top_dir(build)
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    lists = ["-F", ROOT / "rtl" / "models.f", "-F", ROOT / "rtl" / f"build_{build}.f",
-             "-F", ROOT / "rtl" / "checkers.f", "-F", COVERS]
     if not (ROOT / "rtl" / f"build_{build}.f").is_file():
         return f"no rtl/build_{build}.f"
-    command = [sys.executable, "-c", COCOTB_BUILD, folder, *COMMON_FLAGS, *lists]
-    env = dict(clean_environment(), MAKEFLAGS=MAKE_OPT)
-    status = run_logged(command, folder, folder / "build.log", timeout, env)
-    return True if status == 0 else "build: " + first_error(folder / "build.log")
+    libs = cocotb_config.libs_dir
+    main = cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"
+    lists = ["-F", ROOT / "rtl" / "models.f", "-F", ROOT / "rtl" / f"build_{build}.f",
+             "-F", ROOT / "rtl" / "checkers.f", "-F", COVERS]
+    verilate = ["verilator", "--cc", "--exe", "--vpi", "--top-module", "kl_top", "--prefix", "Vtop",
+                "-o", "kl_top", "--Mdir", folder,
+                "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+                *COMMON_FLAGS, main, *lists]
+    status = run_logged(verilate, folder, folder / "build.log", timeout)
+    if status != 0:
+        return "build: " + first_error(folder / "build.log")
+    make = ["make", "-j", "4", "-C", folder, "-f", "Vtop.mk", *MAKE_OPT.split()]
+    status = run_logged(make, folder, folder / "make.log", timeout)
+    return True if status == 0 else "build: " + first_error(folder / "make.log")
 
 
 def build_runtime(timeout):
