@@ -257,7 +257,8 @@ def build_top(build, timeout):
     cocotb's runner would add --public-flat-rw, which keeps every signal
     visible over VPI. With the clock gates that gave a 26 MB model header whose
     precompilation alone took more than 18 minutes. The tests touch only the
-    top-level ports, so the top is built here as the runner would, without it.
+    top-level ports, so the top is built here as the runner would, with only
+    kl_top's own signals public.
     """
     import cocotb_tools.config as cocotb_config
 
@@ -270,10 +271,12 @@ def build_top(build, timeout):
     main = cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"
     lists = ["-F", ROOT / "rtl" / "models.f", "-F", ROOT / "rtl" / f"build_{build}.f",
              "-F", ROOT / "rtl" / "checkers.f", "-F", COVERS]
+    public = folder / "public.vlt"
+    public.write_text('`verilator_config\npublic_flat_rw -module "kl_top" -var "*"\n')
     verilate = ["verilator", "--cc", "--exe", "--vpi", "--top-module", "kl_top", "--prefix", "Vtop",
                 "-o", "kl_top", "--Mdir", folder,
                 "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
-                *COMMON_FLAGS, main, *lists]
+                *COMMON_FLAGS, public, main, *lists]
     status = run_logged(verilate, folder, folder / "build.log", timeout)
     if status != 0:
         return "build: " + first_error(folder / "build.log")
