@@ -19,3 +19,7 @@ TOOL_VERSIONS := gatesyn --version; laypnr -version; poppy --version; eqcheck --
 # layout of the reduced build, its checks and equivalence
 PNR := $(TOOLS_DIR)/pnr
 PNR_CORES ?= $(shell nproc)
+
+# gate-level checks of the reduced build's synthesized netlist
+NETLIST := $(TOOLS_DIR)/netlist
+NETLIST_THREADS ?= 4
