@@ -16,7 +16,7 @@ SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all test lint elab synth pnr versions clean accuracy mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG)
+.PHONY: all test lint elab synth pnr netlist versions clean accuracy mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG)
 
 all: test lint elab
 
@@ -45,11 +45,16 @@ synth:
 pnr:
 	$(PNR) --out build/layout --cores $(PNR_CORES)
 
+# the reduced build's synthesized netlist runs one decode test and leaves
+# reset with its control outputs known, outside CI
+netlist:
+	KL_PYTHON=$(PYTHON) $(NETLIST) --build l8 --out build/netlist --threads $(NETLIST_THREADS)
+
 versions:
 	@$(TOOL_VERSIONS)
 
 clean:
-	rm -rf build/tests build/elab build/synth build/layout
+	rm -rf build/tests build/elab build/synth build/layout build/netlist
 
 # model accuracy against sum-product decoding, outside CI (about 15 minutes)
 accuracy:
