@@ -4,6 +4,9 @@ set clock_period 2600
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# test_en is a static scan-mode input that opens every clock gate. It takes
+# the port budgets below like any other input and has no case analysis, so
+# the enable checks of the clock gates time it as well.
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 

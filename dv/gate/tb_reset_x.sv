@@ -16,6 +16,7 @@ module tb_reset_x;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
+  reg test_en = 1'b0;
 
   // register port inputs
   reg [11:0] s_axil_awaddr = '0;
@@ -81,6 +82,7 @@ module tb_reset_x;
   kl_top dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .test_en       (test_en),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),
