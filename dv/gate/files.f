@@ -1,1 +1,0 @@
-tb_reset_x.sv
