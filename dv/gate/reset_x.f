@@ -1,0 +1,1 @@
+tb_reset_x.sv
