@@ -239,7 +239,9 @@ module tb_replay;
       stimulus = next_stimulus;
       cycles++;
       #(HALF_PERIOD_NS / 4);
-      if ((seen ==? expected) !== 1'b1) begin
+      // The first line is skipped. Its clock edge is the rise from x at time
+      // 0, which the RTL takes as a rising edge and the cell models do not.
+      if (cycles > 1 && (seen ==? expected) !== 1'b1) begin
         errors++;
         if (errors <= 10) report(cycles);
       end
