@@ -68,7 +68,7 @@ covers a fault yet, the last column says so.
      - high
      - A flop-table wrapper exempt from macro mapping, with the bank select
        at the stored bits. Full-size synthesis, layout at a reduced build.
-     - ``make synth`` at full size: 1,336,974 cells, the lane tables stay flops, the stores map to SRAM macros. ``make pnr`` lays out the reduced build (8 lanes, 2,048 edges, 4-bit messages) with every net routed, no router violation and positive setup and hold slack at both corners, and eqcheck proves the routed netlist equal to the RTL.
+     - ``make synth`` at full size: 1,020,548 cells with 16,415 clock gates (ICGx1), the lane tables stay flops and the stores map to SRAM macros. The layout estimate meets 2.60 ns by 12 ps at the slow corner, while ideal clocks before repair leave -45.9 ps on the output CRC (known issue). ``make netlist`` replays a profile load and a decode, checked against the model on the RTL, on the reduced build's synthesized netlist (8 lanes, 2,048 edges, 4-bit messages), and starts that netlist from x to check that every control output is known for 4,000 clocks after reset. ``make pnr`` on the gated reduced build reached detailed routing with 82,633 hold buffers and +140 ps setup slack after global routing. It has not yet finished, so routing, router violations, final slack at both corners and eqcheck of the routed netlist are open.
    * - R8
      - Counting both lane kinds together, or counting the detection pass and
        the final check, breaks the 5% activity limit.
