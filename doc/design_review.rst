@@ -74,7 +74,7 @@ document rather than in the design, the fix column says so.
      - high
      - A flop-table wrapper exempt from macro mapping, with the bank select
        at the stored bits. Full-size synthesis, layout at a reduced build.
-     - ``make synth`` at full size: 1,020,548 cells with 16,415 clock gates (ICGx1), the lane tables stay flops and the stores map to SRAM macros. The layout estimate meets 2.60 ns by 12 ps at the slow corner, while ideal clocks before repair leave -45.9 ps on the output CRC (known issue). ``make netlist`` replays a profile load and a decode, checked against the model on the RTL, on the reduced build's synthesized netlist (8 lanes, 2,048 edges, 4-bit messages), and starts that netlist from x to check that every control output is known for 4,000 clocks after reset. ``make pnr`` on the gated reduced build reached detailed routing with 82,633 hold buffers and +140 ps setup slack after global routing. It has not yet finished, so routing, router violations, final slack at both corners and eqcheck of the routed netlist are open.
+     - ``make synth`` at full size, run on the gated RTL before its last two timing fixes: 1,020,548 cells with 16,415 clock gates (ICGx1), the lane tables stay flops and the stores map to SRAM macros. The layout estimate meets 2.60 ns by 12 ps at the slow corner, while ideal clocks before repair leave -45.9 ps on the output CRC. The CRC update and the encoder unpacker's fill were then moved a register later in the RTL, which has not been synthesized again (known issue). ``make netlist`` replays a profile load and a decode, checked against the model on the RTL, on the reduced build's synthesized netlist (8 lanes, 2,048 edges, 4-bit messages), and starts that netlist from x to check that every control output is known for 4,000 clocks after reset. ``make pnr`` on the gated reduced build inserted 83,166 hold buffers (about 279,000 before the gates), had +140 ps setup slack after global routing and 0 violations in the detailed router's log, but was stopped before its final report, so the routed-net check, final slack at both corners and eqcheck of the routed netlist are open.
    * - R8
      - Counting both lane kinds together, or counting the detection pass and
        the final check, breaks the 5% activity limit.
