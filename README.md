@@ -52,6 +52,14 @@ SystemVerilog checkers, written for ASAP7 at 384 MHz.
   wrap-and-rotate edge memory, table banks that load the next phase while the
   current one runs, early stop on a zero syndrome and a final check.
 - Result packing with a CRC-16 or CRC-24 check, and lane activity counters.
+- Jobs are dispatched only to a unit that can take them, so a long decode
+  holds up no encode or profile load queued behind it.
+- Every register bank that keeps its contents over many cycles is clocked
+  through an integrated clock gate whose enable is the write enable it
+  replaces (16,605 gates at the default build). A scan test enable
+  (`test_en`) opens every gate. Lanes, memories and table banks are quiet
+  within 16 cycles of the queue going empty, and a bound checker holds every
+  top-level test to that.
 
 The interface is specified in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, the design review in `doc/design_review.rst` and the
@@ -63,12 +71,13 @@ test plan in `doc/verification.rst`. Software sees the block through
 ```
 make test      # unit and top-level tests (the CI test command)
 make lint      # Verilator -Wall and slang on every shipped build
-make elab      # elaboration with the chip rules: no latch, loop, undriven or multiply driven net
+make elab      # elaboration with the chip rules: no latch but the clock gates' own, no loop, undriven or multiply driven net
 make mutants   # deliberate one-line faults, each against its test
 make formal    # SymbiYosys proofs at small sizes
-make coverage  # line and branch coverage under Verilator, outside CI for now
+make coverage  # line, branch and cover-point coverage under Verilator, outside CI for now
 make synth     # full-size synthesis and timing, outside CI
 make pnr       # layout of the reduced build and equivalence of the routed netlist, outside CI
+make netlist   # the reduced build's netlist replays a decode and leaves reset known from x, outside CI
 make accuracy  # frame error rates of the table decoder against sum-product, outside CI
 ```
 
@@ -77,7 +86,9 @@ make accuracy  # frame error rates of the table decoder against sum-product, out
 versions, are listed in `tools/README.rst`. Build parameters select the
 shipped builds in `rtl/build_*.f`: the default (16 lanes, 6,144 edges, 5-bit
 messages) and test builds with 8 and 32 lanes, 2,048 and 12,288 edges, and 4-
-and 6-bit messages.
+and 6-bit messages. The top-level tests run on every shipped build, and every
+top-level test file also runs once from a random register state;
+`doc/verification.rst` lists which tests run on which build.
 
 The phase table store and the table load time follow the message width:
 
@@ -92,16 +103,18 @@ The phase table store and the table load time follow the message width:
 | figure | result | target | measured by |
 |---|---|---|---|
 | latency, descriptor fetch to completion, 20 iterations, default profile | 14,843 cycles | at most 18,500 | `make test` (`top_targets`) |
-| throughput, back-to-back decodes at the Eb/N0 where the model averages four iterations or fewer | 392 Mb/s at 384 MHz (6.00 dB, 3.50 iterations a job) | at least 150 Mb/s | `make test` (`top_targets`) |
+| throughput, back-to-back decodes at 5.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer | 339.9 Mb/s at 384 MHz (3.83 iterations a job) | at least 150 Mb/s | `make test` (`top_targets`), point from `make accuracy` |
 | check-node lane activity | 1.031 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | variable-node lane activity | 1.009 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | table loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
-| cells at the default build | 1,336,974 | | `make synth` |
-| worst setup slack at the slow corner, 2.60 ns | +36 ps (layout estimate), +69 ps (ideal clocks) | 0 or more | `make synth` |
-| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages) | every net routed, no router violation, 49.9% utilisation | routed and clean | `make pnr` |
-| setup and hold slack of that layout, 2.60 ns | WC +183 / +61 ps, BC +644 / +10 ps | 0 or more | `make pnr` |
-| routed netlist against the RTL | equivalent | equivalent | `make pnr` |
-| planted faults | 27 killed, 2 proved equivalent, 1 waived, of 30 | all killed, proved or waived (at most 2) | `make mutants` |
+| clock gates at the default build | 16,605 (41 of them in the job queue), and no other latch | | `make elab` |
+| cells at the default build, gated RTL before its last two timing fixes | 1,020,548, with 16,415 clock gates | | `make synth` |
+| worst setup slack at the slow corner, 2.60 ns, same run | +12 ps (layout estimate), -45.9 ps (ideal clocks, output CRC) | 0 or more | `make synth` |
+| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), gated RTL | stopped before its final report: 83,166 hold buffers (about 279,000 before the gates), +140 ps setup after global routing, 0 violations in the detailed router's log | routed and clean, no negative slack at WC and BC | `make pnr` |
+| routed netlist against the RTL | not obtained, the layout run was stopped | equivalent | `make pnr` |
+| synthesized netlist of the reduced build: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
+| the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
+| planted faults | MUTANTS | all killed, proved or waived (at most 2) | `make mutants` |
 
 Accuracy of the table decoder (reference model with the designed tables, 20
 iterations, at least 50 frame errors a point) against double-precision
@@ -109,10 +122,15 @@ sum-product decoding of the same 4-bit samples, as Eb/N0 at FER 1e-2:
 
 | profile | message width | sum-product | tables | gap | target | measured by |
 |---|---|---|---|---|---|---|
-| default, GF(4) rate 1/2 | 5 bits | 1.72 dB | 2.89 dB | 1.17 dB | at most 0.4 dB, missed | `make accuracy` |
-| GF(16) rate 2/3 | 5 bits | 2.21 dB | 5.52 dB | 3.32 dB | at most 0.8 dB, missed | `make accuracy` |
-| default | 6 bits | 1.72 dB | 2.59 dB | 0.87 dB | | `make accuracy` |
-| GF(16) rate 2/3 | 6 bits | 2.21 dB | 5.18 dB | 2.98 dB | | `make accuracy` |
+| default, GF(4) rate 1/2 | 5 bits | 1.72 dB | 2.82 dB | 1.10 dB | at most 0.4 dB, missed | `make accuracy` |
+| GF(16) rate 2/3 | 5 bits | 2.21 dB | 5.49 dB | 3.28 dB | at most 0.8 dB, missed | `make accuracy` |
+| default | 6 bits | 1.72 dB | 2.57 dB | 0.85 dB | | `make accuracy` |
+| GF(16) rate 2/3 | 6 bits | 2.21 dB | 5.18 dB | 2.97 dB | | `make accuracy` |
+
+The table curves come from the last `make accuracy` run, with the images of
+this release. That run was stopped before its sum-product curves were done, so
+the sum-product crossings are those of the run before. The reference decoders
+do not read the images.
 
 `dv/accuracy/README.rst` has the curves, the gap to unquantized sum-product
 and what was tried.
@@ -121,36 +139,66 @@ and what was tried.
 
 Each line is a known weakness, with its reason. None of them fails CI.
 
-- Accuracy targets missed after two design attempts: the default profile is
-  1.17 dB from sum-product at FER 1e-2 (target 0.4 dB) and the GF(16) rate-2/3
-  profile 3.32 dB (target 0.8 dB), at 5-bit messages (`make accuracy`). The
-  loss sits in the 32-letter message alphabet: in the model, 128- and
-  256-letter messages come within about 0.5 dB.
-- The layout of the reduced build needs about 279,000 hold buffers (30% of
-  its cells), mostly on short register-to-register loops in the flop tables
-  under the 50 ps clock uncertainty (`make pnr`).
+- Accuracy targets missed after a third design approach: the default profile
+  is 1.10 dB from sum-product at FER 1e-2 (target 0.4 dB) and the GF(16)
+  rate-2/3 profile 3.28 dB (target 0.8 dB), at 5-bit messages
+  (`make accuracy`). The loss budget in `dv/accuracy/README.rst` puts the loss
+  in the 32-letter message alphabets: every two-input lookup loses 0.01 to
+  0.03 bit (up to 0.09 bit for GF(16)), and density evolution agrees with the
+  model's messages. Meeting the targets would need wider messages and larger
+  tables, a change of the image layout that was not made. The last
+  `make accuracy` run measured every table curve but only one sum-product
+  curve, so the gaps use the earlier run's sum-product crossings. The
+  calibration of the designer at 256-letter alphabets did not finish.
+- The lane tables keep one copy of each table with a read port per lane, and
+  the frontend keeps one copy of each working table with a read port per
+  symbol. The requirements ask for dual-port banks per lane pair and two
+  dual-port copies of the combine table. The stored bits are those that
+  synthesis kept before, when it merged the identical copies, and each copy
+  would need its own clock gates. This departure is for the customer to
+  accept (`doc/design_review.rst`, G7).
+- All four job entries can be held by one ring: a long decode followed by
+  three encodes keeps every entry until the decode's record is written, so no
+  ring fetches in that time (`doc/design_review.rst`, G4).
+- The layout run of the gated reduced build (`make pnr`) was stopped before
+  its final report, after about 80 minutes, so the routed-net check, the final
+  setup and hold slack at WC and BC and the equivalence of the routed netlist
+  are not known for the gated RTL. Its detailed router logged 0 violations,
+  and it inserted 83,166 hold buffers, many of them against the ideal input
+  delays of the register port.
+- Full-size synthesis (`make synth`) ran on the gated RTL before the output
+  CRC update and the encoder unpacker's fill were moved a register later to
+  fix their ideal-clock setup paths (-45.9 ps), and has not run again since.
+- The netlist decode check replays the ports of the RTL run, which the model
+  checks, rather than running the cocotb test on the netlist, because the
+  testbench's simulator interface is too slow on a netlist of this size. The
+  full-size netlist is not simulated.
 - The ready outputs of the register port depend on `rst_n` through logic
-  only, with no register. They meet timing, with the smallest setup margin of
-  the first layout run.
-- Dispatch uses one set of job fields for all units, so a job waiting for a
-  busy unit holds back jobs for the other units until it is taken.
+  only, with no register.
 - The encoder sends fewer than four symbols a cycle when the circular buffer
   is shorter than about ten symbols, and the frontend of the 32-lane build
   initialises a channel half 16 symbols a cycle.
-- Top-level tests run on the default build and on the 8-lane build. The
-  32-lane, 4-bit and 6-bit builds are covered by unit tests and lint only.
-- Two request races have no top-level test: ABORT written while a record of
-  that ring is being written, and DESC_PROD written during a descriptor fetch.
-  The job queue unit test covers an abort during a fetch.
-- Only three top-level tests also run from a random register state.
-- Line and branch coverage is not yet a CI stage, because `make coverage`
-  fails. Its last full run reached 100% of lines and 99.4% of branches over
-  the RTL after the listed exclusions, but `kl_encoder_pack.v` stays at 88.9%
-  of its branches, below the 90% target, and eleven unit tests failed under
-  Verilator on testbench code that has been fixed since without a new
-  coverage run.
-- Some proven properties are not yet also written as concurrent assertions
-  in the unit checkers: the syndrome and weight rules of `kl_iter_ctl`, the
-  status rules of `kl_output`, the ordering rules of `kl_regs_jobq`, the W
-  beat rules of `kl_dma` and the FIFO data order. `formal/README.rst` lists
-  which checker assertions already match a proof.
+- The list copies in `kl_iter_ctl_steps` (208 bits) stay on a plain enable,
+  because the formal harnesses that read that file have no clock gate model.
+- The quiescing checker leaves out the job queue's own clock gates, found by
+  instance path, because register writes and descriptor fetches open them
+  while `STATUS.QUIET` reads 1.
+- The ABORT race with a completion record is driven with the record's write
+  response held and with its W beat held, but not in the two cycles between
+  building the record and its AW request.
+- No legal profile has more than 5,632 edges (44 circulants at Z = 128), so no
+  top-level test fills more than that of the 6,144 edges of the default build
+  or the 12,288 of the 32-lane build.
+- Coverage is not yet a CI stage, because `make coverage` has not run in full
+  since the clock gates came in. Its unit tests on the RTL before the gates
+  reached 99.8% of lines and 99.2% of branches with every file at 90% or more,
+  and on the gated RTL every file measured so far is at 97.6% of branches or
+  more. The message memory's unit tests do not build under Verilator, because
+  the RAM chip select checker names macro instances of shapes that the build
+  does not use, no top-level test has run under Verilator since the gates came
+  in, and four cover points of the test plan have not been hit in the partial
+  runs (`c_harq_read_error`, `c_limit_32`, `c_table_load_cancel_profile`,
+  `c_table_load_during_profile_load`).
+- The elaboration checks search for races unit by unit, because the search
+  over the whole block exceeds the checker's limit. Every clock gate sits
+  inside one unit.
