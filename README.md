@@ -114,7 +114,7 @@ The phase table store and the table load time follow the message width:
 | routed netlist against the RTL | not obtained, the layout run was stopped | equivalent | `make pnr` |
 | synthesized netlist of the reduced build: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
-| planted faults | MUTANTS | all killed, proved or waived (at most 2) | `make mutants` |
+| planted faults | 27 killed, 2 proved equivalent, 1 waived, of 30 | all killed, proved or waived (at most 2) | `make mutants` |
 
 Accuracy of the table decoder (reference model with the designed tables, 20
 iterations, at least 50 frame errors a point) against double-precision
