@@ -57,9 +57,12 @@ clean:
 	rm -rf build/tests build/elab build/synth build/layout build/netlist
 
 # model accuracy against sum-product decoding, outside CI (about 15 minutes)
+# the recipe runs in dv, so a relative interpreter path is made absolute
+PYTHON_FROM_DV = $(if $(findstring /,$(PYTHON)),$(abspath $(PYTHON)),$(PYTHON))
+
 accuracy:
 	mkdir -p build/accuracy
-	cd dv && OMP_NUM_THREADS=1 ../$(PYTHON) -m accuracy.measure --jobs $(JOBS) --out ../build/accuracy/accuracy.rst
+	cd dv && OMP_NUM_THREADS=1 $(PYTHON_FROM_DV) -m accuracy.measure --jobs $(JOBS) --out ../build/accuracy/accuracy.rst
 
 # proofs at small sizes
 formal:
