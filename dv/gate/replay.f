@@ -1,1 +1,2 @@
++incdir+.
 tb_replay.sv
