@@ -498,7 +498,7 @@ module kl_regs_jobq #(
   end
 
   always @(posedge clk) begin
-    if (fetch_start) begin
+    if (!rst_n || fetch_start) begin
       beat_reg      <= 1'b0;
       fetch_err_reg <= 1'b0;
     end else if (desc_beat) begin
