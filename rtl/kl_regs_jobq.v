@@ -364,7 +364,7 @@ module kl_regs_jobq #(
   reg  [       RINGS-1:0] ring_desc_accept;
   reg  [       RINGS-1:0] ring_cpl_written;
   reg  [       RINGS-1:0] ring_halt_set;
-  reg  [`KL_STATUS_W-1:0] ring_halt_cause;
+  reg  [       RINGS-1:0] ring_fetch_halt;
   reg  [       RINGS-1:0] ring_drop;
   reg  [          DW-1:0] ring_drop_cookie;
 
@@ -386,7 +386,7 @@ module kl_regs_jobq #(
           .desc_accept(ring_desc_accept[g]),
           .cpl_written(ring_cpl_written[g]),
           .halt_set   (ring_halt_set[g]),
-          .halt_cause (ring_halt_cause),
+          .halt_cause (ring_fetch_halt[g] ? `KL_ST_DESC_FETCH_ERR : `KL_ST_DMA_WRITE_ERR),
           .drop       (ring_drop[g]),
           .drop_cookie(ring_drop_cookie),
           .enable     (ring_enable[g]),
@@ -915,13 +915,13 @@ module kl_regs_jobq #(
     ring_desc_accept = {RINGS{1'b0}};
     ring_cpl_written = {RINGS{1'b0}};
     ring_halt_set    = {RINGS{1'b0}};
+    ring_fetch_halt  = {RINGS{1'b0}};
     ring_drop        = {RINGS{1'b0}};
-    ring_halt_cause  = `KL_ST_DMA_WRITE_ERR;
     ring_drop_cookie = e_cookie[cpl_tag_reg];
     if (accept) ring_desc_accept[fetch_ring_reg] = 1'b1;
     if (accept && fetch_err_reg) begin
-      ring_halt_set[fetch_ring_reg] = 1'b1;
-      ring_halt_cause = `KL_ST_DESC_FETCH_ERR;
+      ring_halt_set[fetch_ring_reg]   = 1'b1;
+      ring_fetch_halt[fetch_ring_reg] = 1'b1;
     end
     if (cpl_ok) ring_cpl_written[cpl_ring_reg] = 1'b1;
     if (cpl_fail) ring_halt_set[cpl_ring_reg] = 1'b1;

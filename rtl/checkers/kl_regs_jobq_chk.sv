@@ -107,7 +107,12 @@ module kl_regs_jobq_chk (
     input logic [`KL_JOBS_MAX-1:0] in_done,
     input logic [  `KL_RING_W-1:0] e_ring             [`KL_JOBS_MAX],
     input logic [            31:0] e_cookie           [`KL_JOBS_MAX],
-    input logic [   `KL_LEN_W-1:0] e_index            [`KL_JOBS_MAX]
+    input logic [   `KL_LEN_W-1:0] e_index            [`KL_JOBS_MAX],
+
+    // field checks and halts
+    input logic                    cpl_fail,
+    input logic [   `KL_RINGS-1:0] ring_halt_set,
+    input logic [   `KL_RINGS-1:0] ring_fetch_halt
 );
 
   default clocking cb @(posedge clk);
@@ -431,6 +436,16 @@ module kl_regs_jobq_chk (
   a_fetch_clean :
   assert property (fetch_state_reg == F_DATA && !beat_reg |->
                    shadow_err_reg == fetch_err_reg && !fetch_err_reg);
+
+  // each ring's halt names its own cause
+  generate
+    for (genvar ring = 0; ring < RINGS; ring++) begin : g_halt_cause
+      a_halt_cause :
+      assert property (ring_halt_set[ring] |-> (ring_fetch_halt[ring] ?
+                       (accept && fetch_err_reg && fetch_ring_reg == ring) :
+                       (cpl_fail && cpl_ring_reg == ring)));
+    end
+  endgenerate
 
   c_four_in_flight :
   cover property (record_end && flight_reg == '1);
