@@ -843,7 +843,8 @@ Errors
      - the ring halts with halt cause ``DMA_WRITE_ERR``; ``CPL_PROD`` does not
        advance over the record; that job and every later job of the ring
        still in flight finish, and their records are dropped and counted in
-       ``DROP_COUNT``, with the first one's cookie in ``DROP_COOKIE``
+       ``DROP_COUNT``, with the first one's cookie in ``DROP_COOKIE``. A
+       descriptor whose fetch was in flight counts as in flight
    * - bad descriptor fields
      - ``DESC_INVALID``, nothing processed
 
@@ -904,6 +905,11 @@ Where requests meet
      - the fetch completes and the job is accepted and completes with
        ``ABORTED``
      - ``top_races`` (``abort_during_fetch``), unit ``regs_jobq_flow``
+   * - completion record write error while a descriptor fetch of the ring
+       is in flight
+     - the fetch completes, the job is accepted and runs, and its record is
+       dropped, as for every job of the halted ring
+     - ``top_halts`` (``record_error_with_fetch_in_flight``)
    * - LOAD_PROFILE and jobs on one slot
      - as in Jobs and ordering
      - ``top_profile_order``, ``top_errors`` (``abort_profile_load``),

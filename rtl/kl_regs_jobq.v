@@ -931,6 +931,9 @@ module kl_regs_jobq #(
   // ---------------------------------------------------------------------------
   // Entries
 
+  // a job accepted into a ring halted by a record write error is dropped too
+  wire accept_drop = ring_halted[fetch_ring_reg] || (cpl_fail && (cpl_ring_reg == fetch_ring_reg));
+
   generate
     for (g = 0; g < JOBS; g = g + 1) begin : g_entry
       kl_regs_jobq_entry #(
@@ -947,6 +950,7 @@ module kl_regs_jobq #(
           .start_check         (accept_check),
           .start_ready         (accept_ready),
           .start_aborted       (accept_aborting),
+          .start_drop          (accept_drop),
           .start_unit          (accept_unit),
           .start_status        (accept_status),
           .d_ring              (fetch_ring_reg),

@@ -19,6 +19,7 @@ module kl_regs_jobq_entry #(
     input wire                    start_check,
     input wire                    start_ready,
     input wire                    start_aborted,
+    input wire                    start_drop,
     input wire [             1:0] start_unit,
     input wire [`KL_STATUS_W-1:0] start_status,
     input wire [  `KL_RING_W-1:0] d_ring,
@@ -154,14 +155,15 @@ module kl_regs_jobq_entry #(
   end
 
   // Abort marks every job of the ring except one whose record is already
-  // being written, and a failed record write marks the rest of its ring.
+  // being written, and a failed record write marks the rest of its ring. A job
+  // accepted after the failure starts marked.
   always @(posedge clk) begin
     if (!rst_n) begin
       aborted <= 1'b0;
       drop    <= 1'b0;
     end else if (allocate) begin
       aborted <= start_aborted;
-      drop    <= 1'b0;
+      drop    <= start_drop;
     end else begin
       if (ring_abort_start[ring] && busy && !(record_held && record_tag == OWN_TAG))
         aborted <= 1'b1;

@@ -111,6 +111,7 @@ module kl_regs_jobq_chk (
 
     // field checks and halts
     input logic                    cpl_fail,
+    input logic [   `KL_RINGS-1:0] ring_halted,
     input logic [   `KL_RINGS-1:0] ring_halt_set,
     input logic [   `KL_RINGS-1:0] ring_fetch_halt
 );
@@ -436,6 +437,24 @@ module kl_regs_jobq_chk (
   a_fetch_clean :
   assert property (fetch_state_reg == F_DATA && !beat_reg |->
                    shadow_err_reg == fetch_err_reg && !fetch_err_reg);
+
+  // While a ring is halted by a failed record write, none of its records is
+  // sent, those of jobs accepted during the halt included.
+  logic [RINGS-1:0] write_halt_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_halt_reg <= '0;
+    end else begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (cpl_fail && cpl_ring_reg == ring[`KL_RING_W-1:0]) write_halt_reg[ring] <= 1'b1;
+        else if (!ring_halted[ring]) write_halt_reg[ring] <= 1'b0;
+      end
+    end
+  end
+
+  a_no_record_after_write_halt :
+  assert property (cpl_state_reg == C_SEND |->
+                   !(write_halt_reg[cpl_ring_reg] && ring_halted[cpl_ring_reg]));
 
   // each ring's halt names its own cause
   generate
