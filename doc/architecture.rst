@@ -172,7 +172,10 @@ reset. Each ring has its own register block and fetch rule
 fetched job takes one of four entries (``kl_regs_jobq_entry``), and the entry
 number is its tag. The field checks and the circular buffer length T run in
 ``kl_regs_jobq_check``, one base column a cycle, so a job reaches dispatch
-about 24 cycles after its descriptor arrives. A LOAD_PROFILE skips the
+about 24 cycles after its descriptor arrives. An entry takes a check result
+only if the check was started for its current job. An abort can free an
+entry during its check, and a job fetched into it before the check ends
+then waits for a check of its own. A LOAD_PROFILE skips the
 checks and is ready from its acceptance, so its slot's load-pending flag is
 set from then on, and a decode or encode on that slot accepted later is held
 until the load completes or fails, even while the load still waits for a busy

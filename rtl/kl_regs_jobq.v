@@ -968,6 +968,8 @@ module kl_regs_jobq #(
           .d_dst               (d_dst),
           .d_harq              (d_harq),
           .d_index             (fetch_index_reg),
+          .check_start         (check_start),
+          .check_start_tag     (check_tag),
           .check_done          (check_done),
           .check_tag           (check_done_tag),
           .check_status        (check_status),

@@ -39,6 +39,8 @@ module kl_regs_jobq_entry #(
     input wire [   `KL_LEN_W-1:0] d_index,
 
     // events
+    input wire                    check_start,
+    input wire [   `KL_TAG_W-1:0] check_start_tag,
     input wire                    check_done,
     input wire [   `KL_TAG_W-1:0] check_tag,
     input wire [`KL_STATUS_W-1:0] check_status,
@@ -122,7 +124,15 @@ module kl_regs_jobq_entry #(
   assign running  = (state_reg == E_RUN);
   assign done     = (state_reg == E_DONE);
 
-  wire checked = check_done && (check_tag == OWN_TAG) && checking;
+  // An entry freed by an abort during its check can be allocated again before
+  // the check ends, so only the job the check was started for takes its result.
+  reg check_owned_reg;
+  always @(posedge clk) begin
+    if (!rst_n || allocate) check_owned_reg <= 1'b0;
+    else if (check_start && (check_start_tag == OWN_TAG)) check_owned_reg <= 1'b1;
+  end
+
+  wire checked = check_done && (check_tag == OWN_TAG) && checking && check_owned_reg;
   wire launched = launch && (launch_tag == OWN_TAG);
   wire loaded = load_done && (load_done_tag == OWN_TAG) && running;
   wire encoded = enc_done && (enc_done_tag == OWN_TAG) && running;

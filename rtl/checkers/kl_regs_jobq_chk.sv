@@ -110,6 +110,12 @@ module kl_regs_jobq_chk (
     input logic [   `KL_LEN_W-1:0] e_index            [`KL_JOBS_MAX],
 
     // field checks and halts
+    input logic                    check_start,
+    input logic [   `KL_TAG_W-1:0] check_tag,
+    input logic                    check_done,
+    input logic [   `KL_TAG_W-1:0] check_done_tag,
+    input logic [`KL_STATUS_W-1:0] check_status,
+    input logic [   `KL_TAG_W-1:0] launch_tag,
     input logic                    cpl_fail,
     input logic [   `KL_RINGS-1:0] ring_halted,
     input logic [   `KL_RINGS-1:0] ring_halt_set,
@@ -437,6 +443,40 @@ module kl_regs_jobq_chk (
   a_fetch_clean :
   assert property (fetch_state_reg == F_DATA && !beat_reg |->
                    shadow_err_reg == fetch_err_reg && !fetch_err_reg);
+
+  // A coded job is dispatched only on a passed check of its own. The check
+  // stays with the job it was started for even when that job is aborted and
+  // its entry is allocated again before the check ends.
+  logic [`KL_TAG_W-1:0] check_owner_reg;
+  logic check_live_reg;
+  logic [JOBS-1:0] check_passed_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_live_reg   <= 1'b0;
+      check_passed_reg <= '0;
+    end else begin
+      if (check_done && check_live_reg && in_check[check_owner_reg] &&
+          check_status == `KL_ST_OK)
+        check_passed_reg[check_owner_reg] <= 1'b1;
+      if (check_start) begin
+        check_owner_reg <= check_tag;
+        check_live_reg  <= 1'b1;
+      end else if (check_done) begin
+        check_live_reg <= 1'b0;
+      end
+      if (accept) begin
+        check_passed_reg[accept_tag] <= 1'b0;
+        if (accept_tag == check_owner_reg) check_live_reg <= 1'b0;
+      end
+    end
+  end
+
+  a_check_done_tag :
+  assert property (check_done |-> check_done_tag == check_owner_reg);
+
+  a_dispatch_own_check :
+  assert property (disp_launch && (unit_choice[1] || unit_choice[2]) |->
+                   check_passed_reg[launch_tag]);
 
   // While a ring is halted by a failed record write, none of its records is
   // sent, those of jobs accepted during the halt included.
