@@ -252,9 +252,11 @@ every gate for scan.
 Each read client queues up to four requests. ``kl_dma_split`` cuts a request
 into bursts of at most 16 beats that stop at 4 KB boundaries, and round-robin
 arbiters issue one AR and one AW at most every second cycle, with eight
-bursts of each kind outstanding at most. R beats are routed by ID. Issued
-write bursts wait in a FIFO that streams each client's W beats in AW order,
-and per-client counters turn B responses into one ``wdone`` per request.
+bursts of each kind outstanding at most. R beats are routed by ID. A write
+burst enters a FIFO when its AW is issued, before the slave takes the
+address, and the FIFO streams each client's W beats in AW order. A slave
+that waits for WVALID before it raises AWREADY therefore gets its data.
+Per-client counters turn B responses into one ``wdone`` per request.
 
 ``kl_profile_tbl``
 ~~~~~~~~~~~~~~~~~~

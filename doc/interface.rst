@@ -84,7 +84,10 @@ One clock and one synchronous active-low reset drive the whole block.
 The master issues INCR bursts of 16-byte beats (``size`` 4) with ``len`` at
 most 15, never crossing a 4 KB boundary, with ``lock``, ``cache`` and ``prot``
 tied to 0. Write bursts always carry their W beats in the order of their AW
-requests, and the W beats of a burst are never held back by a read. At most
+requests, and the W beats of a burst are never held back by a read. The
+W beats of a burst never wait for ``AWREADY``. The first can be offered from
+the cycle after its AW request appears, so a slave may take the address and
+the data in either order. At most
 eight read and eight write bursts are outstanding. Each internal client uses
 its own ID, so responses of one ID come back in order, and responses of
 different IDs may be interleaved by the slave at burst granularity.

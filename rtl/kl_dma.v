@@ -5,7 +5,7 @@
 // read and write address channels are granted round robin with at most eight
 // bursts of each direction outstanding. Read beats are routed back by ID, with
 // rdata_last marking the end of each client request, and write beats are
-// streamed in AW order from a queue of issued bursts.
+// streamed in AW order from a queue of issued bursts, ahead of AWREADY.
 module kl_dma #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -403,6 +403,9 @@ module kl_dma #(
   // ---------------------------------------------------------------------------
   // Write data, in AW order
 
+  // AXI lets a slave wait for WVALID before it raises AWREADY, so a burst is
+  // queued for its W beats when its AW is issued, not when the AW is taken.
+  wire                 w_queue_push = aw_issue;
   wire                 w_queue_ready;
   wire                 w_queue_valid;
   wire [W_QUEUE_W-1:0] w_queue_data;
@@ -417,9 +420,9 @@ module kl_dma #(
   ) u_w_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(m_axi_awvalid && m_axi_awready),
+      .s_valid(w_queue_push),
       .s_ready(w_queue_ready),
-      .s_data ({awid_reg[WR_IDX_W-1:0], awlen_reg[4:0] + 5'd1}),
+      .s_data ({aw_grant_index, wr_burst_beats[aw_grant_index]}),
       .m_valid(w_queue_valid),
       .m_ready(w_queue_pop),
       .m_data (w_queue_data),

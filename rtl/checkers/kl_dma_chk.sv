@@ -53,6 +53,7 @@ module kl_dma_chk (
     input logic [           `KL_WR_CLIENTS-1:0] s_wreq_ready,
     input logic [`KL_WR_CLIENTS*`KL_ADDR_W-1:0] s_wreq_addr,
     input logic [ `KL_WR_CLIENTS*`KL_LEN_W-1:0] s_wreq_beats,
+    input logic [           `KL_WR_CLIENTS-1:0] s_wdata_valid,
     input logic [           `KL_WR_CLIENTS-1:0] s_wdone_valid,
     input logic                                 halt,
     input logic                                 idle,
@@ -73,6 +74,7 @@ module kl_dma_chk (
     input logic [  `KL_WR_CLIENTS-1:0] b_queue_ready,
     input logic [  `KL_WR_CLIENTS-1:0] b_queue_valid,
     input logic [`KL_WR_CLIENTS*4-1:0] b_queue_count,
+    input logic                        w_queue_push,
     input logic                        w_queue_ready,
     input logic [                 3:0] w_queue_count
 );
@@ -156,7 +158,9 @@ module kl_dma_chk (
   a_wr_open :
   assert property (@(posedge clk) !rst_n || wr_open_reg + OPEN_W'(m_axi_awvalid) <= 5'd8);
 
-  // W beats against the burst lengths of the AW handshakes, in order
+  // W beats against the burst lengths of the AW requests, in order. A W beat
+  // may come before its AW handshake, so bursts are tracked from the first
+  // cycle their AWVALID is high.
   localparam int TRACK_DEPTH = 16;
   localparam int TRACK_AW = 4;
 
@@ -166,11 +170,13 @@ module kl_dma_chk (
   logic [TRACK_AW:0] track_count_reg;
   logic [4:0] w_beat_reg;
 
+  logic aw_wait_reg;
+  wire aw_offer = m_axi_awvalid && !aw_wait_reg;
   wire [4:0] head_beats = track_beats_mem[track_head_reg];
   wire w_burst_end = w_take && (w_beat_reg + 5'd1 == head_beats);
 
   always_ff @(posedge clk) begin
-    if (aw_take) track_beats_mem[track_tail_reg] <= m_axi_awlen[4:0] + 5'd1;
+    if (aw_offer) track_beats_mem[track_tail_reg] <= m_axi_awlen[4:0] + 5'd1;
   end
 
   always_ff @(posedge clk) begin
@@ -179,10 +185,12 @@ module kl_dma_chk (
       track_tail_reg  <= '0;
       track_count_reg <= '0;
       w_beat_reg      <= '0;
+      aw_wait_reg     <= 1'b0;
     end else begin
-      if (aw_take) track_tail_reg <= track_tail_reg + 1'b1;
+      aw_wait_reg <= m_axi_awvalid && !m_axi_awready;
+      if (aw_offer) track_tail_reg <= track_tail_reg + 1'b1;
       if (w_burst_end) track_head_reg <= track_head_reg + 1'b1;
-      track_count_reg <= track_count_reg + (TRACK_AW + 1)'(aw_take) - (TRACK_AW + 1)'(w_burst_end);
+      track_count_reg <= track_count_reg + (TRACK_AW + 1)'(aw_offer) - (TRACK_AW + 1)'(w_burst_end);
       if (w_burst_end) w_beat_reg <= '0;
       else if (w_take) w_beat_reg <= w_beat_reg + 5'd1;
     end
@@ -193,6 +201,13 @@ module kl_dma_chk (
   a_wlast :
   assert property (@(posedge clk) !rst_n || !m_axi_wvalid ||
       (m_axi_wlast == (w_beat_reg + 5'd1 == head_beats) && w_beat_reg < head_beats));
+
+  // The master does not wait for AWREADY before WVALID. When the only burst
+  // with W beats left is the one waiting for AWREADY and its client has data,
+  // a W beat is offered within a cycle.
+  a_w_ahead_of_awready :
+  assert property (m_axi_awvalid && !m_axi_awready && track_count_reg == 1 &&
+                   s_wdata_valid[m_axi_awid[1:0]] |-> ##[0:1] m_axi_wvalid);
 
   // no new burst while halted, and idle means nothing in flight
   a_halt_ar :
@@ -276,7 +291,7 @@ module kl_dma_chk (
   a_r_buf_id :
   assert property (@(posedge clk) !rst_n || !r_buf_valid || r_buf_id < 4'd5);
   a_w_queue_room :
-  assert property (@(posedge clk) !rst_n || !(m_axi_awvalid && m_axi_awready) || w_queue_ready);
+  assert property (@(posedge clk) !rst_n || !w_queue_push || w_queue_ready);
   a_w_queue_depth :
   assert property (@(posedge clk) !rst_n || w_queue_count <= 4'd8);
 
