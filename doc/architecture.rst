@@ -105,9 +105,11 @@ returns the row-order entry at that index, with first, last and degree
 flags precomputed at load time (field positions in ``kl_defs.vh``). Port A,
 used by the decoder, also returns the column-order entry at that index.
 Port B serves the encoder, which walks the row-order list only. ``prof_busy`` is high for a slot while
-a load is overwriting it. Every copy of a slot's tables (lane banks and the
-frontend's working tables) is tagged with slot and generation, and a copy
-is dropped when its slot becomes busy.
+a load is overwriting it. Every copy of a slot's tables (lane banks, the
+frontend's working tables and the decoder's list copy) is tagged with slot
+and generation, and a copy is dropped when its slot becomes busy. The
+generation is four bits and repeats after sixteen loads, so the tag alone
+would not tell an old copy from a new one.
 
 A phase image is broadcast at one 256-bit word a cycle with its word index,
 followed by ``tl_done``. The frontend image uses its own port and store.

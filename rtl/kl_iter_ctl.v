@@ -494,6 +494,10 @@ module kl_iter_ctl #(
         dec_owned_reg <= 1'b0;
       else if (dec_release_valid) dec_owned_reg <= 1'b1;
 
+      // A load of the slot ends the copy. The generation alone cannot tell,
+      // because it is four bits and comes back after sixteen loads.
+      if (prof_busy[list_slot_reg]) list_valid_reg <= 1'b0;
+
       // a list walk always finishes, so the tables stay consistent
       if (build_start) begin
         build_pending_reg <= 1'b0;

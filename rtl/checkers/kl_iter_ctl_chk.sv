@@ -67,7 +67,10 @@ module kl_iter_ctl_chk #(
     input wire [`KL_ITER_W-1:0] iter_reg,
     input wire                  dec_owned_reg,
     input wire                  load_busy_reg,
-    input wire [     SYN_W-1:0] syn_outstanding_reg
+    input wire [     SYN_W-1:0] syn_outstanding_reg,
+    input wire                  list_valid_reg,
+    input wire [`KL_SLOT_W-1:0] list_slot_reg,
+    input wire                  build_done
 );
 
   localparam [1:0] STEP_VN = 2'd1;
@@ -139,6 +142,12 @@ module kl_iter_ctl_chk #(
       tbl_load_valid
   ) |-> prof_valid[tbl_load_slot] && !prof_busy[tbl_load_slot])
   else $error("kl_iter_ctl: load requested from slot %0d while invalid or busy", tbl_load_slot);
+
+  // the list copy does not outlive a load of its slot
+  a_list_copy_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_valid_reg && prof_busy[list_slot_reg] && !build_done |=> !list_valid_reg)
+  else $error("kl_iter_ctl: list copy of slot %0d kept across a load", list_slot_reg);
 
   a_one_load :
   assert property (@(posedge clk) disable iff (!rst_n) !(tbl_load_valid && load_busy_reg))
@@ -322,5 +331,8 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .iter_reg           (iter_reg),
     .dec_owned_reg      (dec_owned_reg),
     .load_busy_reg      (load_busy_reg),
-    .syn_outstanding_reg(syn_outstanding_reg)
+    .syn_outstanding_reg(syn_outstanding_reg),
+    .list_valid_reg     (list_valid_reg),
+    .list_slot_reg      (list_slot_reg),
+    .build_done         (build_done)
 );
