@@ -761,7 +761,8 @@ inversion and no reflection, with the polynomials 0x1021 (CRC-16) and
 ``CRC_OK`` says whether it equals the CRC computed over the decoded
 information. The CRC is checked, and the three fields filled, for every
 result that is written, so also for ``NOT_CONVERGED``, which stays the status
-whatever the CRC gives.
+whatever the CRC gives. A decode whose result write fails completes with
+``DMA_WRITE_ERR`` and all three fields 0.
 
 Encoding
 ~~~~~~~~

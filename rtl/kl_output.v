@@ -595,7 +595,7 @@ module kl_output #(
   assign done_status = final_status;
   assign done_iterations = iterations_reg;
   assign done_weight = weight_reg;
-  assign done_crc = (result_written && crc_on) ? rx_crc : {`KL_CRC_W{1'b0}};
+  assign done_crc = (result_written && crc_on && !werr_reg) ? rx_crc : {`KL_CRC_W{1'b0}};
   assign done_crc_checked = result_written && crc_on && !werr_reg;
   assign done_crc_ok = result_written && crc_on && !werr_reg && crc_match;
 

@@ -28,6 +28,9 @@ module kl_output_chk (
     input [`KL_STATUS_W-1:0] done_status,
     input [`KL_ITER_W-1:0] done_iterations,
     input [`KL_WEIGHT_W-1:0] done_weight,
+    input [`KL_CRC_W-1:0] done_crc,
+    input done_crc_checked,
+    input done_crc_ok,
     input [2:0] state_reg,
     input push_beat,
     input beat_fifo_ready,
@@ -179,6 +182,14 @@ module kl_output_chk (
       done_weight == held_weight_reg)
   else $error("kl_output: completion tag, iterations or weight differ from the job");
 
+  // the three CRC fields are filled together, and never beside a write error
+  a_crc_fields_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> (done_crc_checked ? done_status != STATUS_DMA_WRITE_ERR :
+                      (done_crc == '0 && !done_crc_ok)))
+  else $error("kl_output: CRC %h with CRC_CHECKED %b CRC_OK %b and status %0d", done_crc,
+              done_crc_checked, done_crc_ok, done_status);
+
 endmodule
 
 bind kl_output kl_output_chk u_kl_output_chk (
@@ -208,6 +219,9 @@ bind kl_output kl_output_chk u_kl_output_chk (
     .done_status       (done_status),
     .done_iterations   (done_iterations),
     .done_weight       (done_weight),
+    .done_crc          (done_crc),
+    .done_crc_checked  (done_crc_checked),
+    .done_crc_ok       (done_crc_ok),
     .state_reg         (state_reg),
     .push_beat         (push_beat),
     .beat_fifo_ready   (beat_fifo_ready),
