@@ -900,11 +900,20 @@ Where requests meet
      - ``top_races`` (``prod_during_fetch``)
    * - ``ABORT`` written while a job of the ring is completing
      - if the write of its record has not begun, the record says
-       ``ABORTED``. The write begins when the block builds the record, two
-       cycles before it issues the record's AW request, and from then until
-       the write response the record keeps the unit's status
+       ``ABORTED``, and from the start of the write until the write response
+       the record keeps the unit's status. Seen at the ports, let A be the
+       first clock edge at which ``m_axi_awvalid`` is high with the record's
+       address, and H the edge at which the register port takes the
+       ``ABORT`` write (the later of its AW and W handshakes). With H at
+       A - 5 or later the record keeps the unit's status. With H at A - 6
+       or earlier the record says ``ABORTED`` if the write
+       address channel was free, that is, at edge A - 2 ``m_axi_awvalid`` was
+       low, fewer than eight write bursts were outstanding and ``HALT`` was
+       0. Otherwise the record may have waited for the channel after its
+       write began, and either outcome is correct
      - ``top_races`` (``abort_during_record_write``,
-       ``abort_between_record_address_and_data``)
+       ``abort_between_record_address_and_data``), ``top_record_race``
+       (``abort_around_record_address``)
    * - ``ABORT`` while a descriptor fetch of the ring is in flight
      - the fetch completes and the job is accepted and completes with
        ``ABORTED``
