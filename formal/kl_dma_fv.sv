@@ -176,12 +176,14 @@ module kl_dma_fv #(
   a_r_after_ar :
   assume property (@(posedge clk) !(live && m_axi_rvalid) || rd_open_reg != '0);
 
-  // a write response follows the last W beat of its burst
+  // a write response follows both the AW and the last W beat of its burst
   a_b_after_w :
-  assume property (@(posedge clk) !(live && m_axi_bvalid) || wr_written_reg != '0);
+  assume property (@(posedge clk) !(live && m_axi_bvalid) ||
+                   (wr_open_reg != '0 && wr_written_reg != '0));
 
   // ---------------------------------------------------------------------
-  // Burst lengths in AW order, to check every W beat against
+  // Burst lengths in AW order, to check every W beat against. W beats may come
+  // before the AW handshake, so a burst is counted from its first AWVALID.
 
   logic [QUEUE_DEPTH-1:0][4:0] queue_mem;
   logic [QUEUE_AW-1:0] queue_head_reg;
@@ -189,11 +191,13 @@ module kl_dma_fv #(
   logic [QUEUE_AW:0] queue_count_reg;
   logic [4:0] w_beat_reg;
 
+  logic aw_wait_reg;
+  wire aw_offer = m_axi_awvalid && !aw_wait_reg;
   wire [4:0] head_beats = queue_mem[queue_head_reg];
   wire w_burst_end = w_take && (w_beat_reg + 5'd1 == head_beats);
 
   always_ff @(posedge clk) begin
-    if (aw_take) queue_mem[queue_tail_reg] <= m_axi_awlen[4:0] + 5'd1;
+    if (aw_offer) queue_mem[queue_tail_reg] <= m_axi_awlen[4:0] + 5'd1;
   end
 
   always_ff @(posedge clk) begin
@@ -202,10 +206,12 @@ module kl_dma_fv #(
       queue_tail_reg  <= '0;
       queue_count_reg <= '0;
       w_beat_reg      <= '0;
+      aw_wait_reg     <= 1'b0;
     end else begin
-      if (aw_take) queue_tail_reg <= queue_tail_reg + 1'b1;
+      aw_wait_reg <= m_axi_awvalid && !m_axi_awready;
+      if (aw_offer) queue_tail_reg <= queue_tail_reg + 1'b1;
       if (w_burst_end) queue_head_reg <= queue_head_reg + 1'b1;
-      queue_count_reg <= queue_count_reg + aw_take - w_burst_end;
+      queue_count_reg <= queue_count_reg + aw_offer - w_burst_end;
       if (w_burst_end) w_beat_reg <= '0;
       else if (w_take) w_beat_reg <= w_beat_reg + 5'd1;
     end
@@ -242,7 +248,8 @@ module kl_dma_fv #(
   p_wr_outstanding :
   assert property (@(posedge clk) !live || wr_open_reg + m_axi_awvalid <= 5'd8);
 
-  // W beats only for taken bursts, in AW order, WLAST on the last beat
+  // W beats only for bursts on the AW channel, in AW order, WLAST on the last
+  // beat
   p_w_after_aw :
   assert property (@(posedge clk) !(live && m_axi_wvalid) || queue_count_reg != '0);
 
@@ -321,8 +328,9 @@ module kl_dma_fv #(
   i_wr_out :
   assert property (@(posedge clk) !live ||
                    (wr_open_reg <= 5'd8 && {1'b0, dut.wr_out_reg} == wr_open_reg + m_axi_awvalid &&
-                    dut.wr_out_reg <= 4'd8 && wr_written_reg <= wr_open_reg &&
-                    queue_count_reg == wr_open_reg - wr_written_reg));
+                    dut.wr_out_reg <= 4'd8 && (!aw_wait_reg || m_axi_awvalid) &&
+                    6'(queue_count_reg) + 6'(wr_written_reg) ==
+                    6'(wr_open_reg) + 6'(m_axi_awvalid && !aw_offer)));
 
   // W queue of the unit against the bursts the harness saw taken
   wire [3:0] w_count = dut.u_w_queue.count_reg;
@@ -337,7 +345,8 @@ module kl_dma_fv #(
     unit_oldest = dut.u_w_queue.memory[w_read];
     for (int k = 0; k < W_DEPTH; k++) begin
       unit_beats[k] = dut.u_w_queue.memory[3'(w_read+k)][4:0];
-      seen_beats[k] = queue_mem[4'(queue_head_reg+k+w_on_bus_last)];
+      seen_beats[k] = (aw_offer && 5'(k + w_on_bus_last) == queue_count_reg) ?
+          m_axi_awlen[4:0] + 5'd1 : queue_mem[4'(queue_head_reg+k+w_on_bus_last)];
     end
   end
 
@@ -361,7 +370,7 @@ module kl_dma_fv #(
 
   i_w_burst :
   assert property (@(posedge clk) !live ||
-                   (queue_count_reg == w_count + w_on_bus_last &&
+                   (queue_count_reg + aw_offer == w_count + w_on_bus_last &&
                     (w_on_bus_last ?
                      (head_beats == w_beat_reg + 5'd1 && dut.w_count_reg == '0) :
                      (w_beat_reg + dut.wvalid_reg == dut.w_count_reg &&
@@ -378,6 +387,10 @@ module kl_dma_fv #(
   // reachability
   c_eight_reads :
   cover property (@(posedge clk) live && rd_open_reg == 5'd8);
+
+  c_w_before_aw :
+  cover property (@(posedge clk) live && m_axi_wvalid && m_axi_wready && m_axi_awvalid &&
+                  !m_axi_awready);
 
   c_page_end :
   cover property (@(posedge clk) live && m_axi_awvalid && m_axi_awaddr[11:4] == 8'hFF);
