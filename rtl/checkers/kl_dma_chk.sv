@@ -204,9 +204,10 @@ module kl_dma_chk (
 
   // The master does not wait for AWREADY before WVALID. When the only burst
   // with W beats left is the one waiting for AWREADY and its client has data,
-  // a W beat is offered within a cycle.
+  // a W beat is offered within a cycle. The waiting burst is in the count
+  // only from its second cycle of AWVALID.
   a_w_ahead_of_awready :
-  assert property (m_axi_awvalid && !m_axi_awready && track_count_reg == 1 &&
+  assert property (m_axi_awvalid && aw_wait_reg && !m_axi_awready && track_count_reg == 1 &&
                    s_wdata_valid[m_axi_awid[1:0]] |-> ##[0:1] m_axi_wvalid);
 
   // no new burst while halted, and idle means nothing in flight
