@@ -500,8 +500,11 @@ module kl_output #(
           rx_reg <= {rx_reg[15:0], reverse8(virtual_byte)};
         end
       end
+      // Both widths are stepped with a constant polynomial and selected after,
+      // so each flattens to an XOR network without a select in its chain.
       if (crc_byte_valid_reg) begin
-        crc_reg <= crc_step8(crc_reg, crc_byte_reg, crc_type_reg != CRC_16);
+        crc_reg <= (crc_type_reg == CRC_16) ? crc_step8(crc_reg, crc_byte_reg, 1'b0) :
+            crc_step8(crc_reg, crc_byte_reg, 1'b1);
       end
     end
   end
