@@ -84,7 +84,10 @@ One clock and one synchronous active-low reset drive the whole block.
 The master issues INCR bursts of 16-byte beats (``size`` 4) with ``len`` at
 most 15, never crossing a 4 KB boundary, with ``lock``, ``cache`` and ``prot``
 tied to 0. Write bursts always carry their W beats in the order of their AW
-requests, and the W beats of a burst are never held back by a read. At most
+requests, and the W beats of a burst are never held back by a read. The
+W beats of a burst never wait for ``AWREADY``. The first can be offered from
+the cycle after its AW request appears, so a slave may take the address and
+the data in either order. At most
 eight read and eight write bursts are outstanding. Each internal client uses
 its own ID, so responses of one ID come back in order, and responses of
 different IDs may be interleaved by the slave at burst granularity.
@@ -758,7 +761,8 @@ inversion and no reflection, with the polynomials 0x1021 (CRC-16) and
 ``CRC_OK`` says whether it equals the CRC computed over the decoded
 information. The CRC is checked, and the three fields filled, for every
 result that is written, so also for ``NOT_CONVERGED``, which stays the status
-whatever the CRC gives.
+whatever the CRC gives. A decode whose result write fails completes with
+``DMA_WRITE_ERR`` and all three fields 0.
 
 Encoding
 ~~~~~~~~
@@ -843,7 +847,8 @@ Errors
      - the ring halts with halt cause ``DMA_WRITE_ERR``; ``CPL_PROD`` does not
        advance over the record; that job and every later job of the ring
        still in flight finish, and their records are dropped and counted in
-       ``DROP_COUNT``, with the first one's cookie in ``DROP_COOKIE``
+       ``DROP_COUNT``, with the first one's cookie in ``DROP_COOKIE``. A
+       descriptor whose fetch was in flight counts as in flight
    * - bad descriptor fields
      - ``DESC_INVALID``, nothing processed
 
@@ -895,15 +900,29 @@ Where requests meet
      - ``top_races`` (``prod_during_fetch``)
    * - ``ABORT`` written while a job of the ring is completing
      - if the write of its record has not begun, the record says
-       ``ABORTED``. The write begins when the block builds the record, two
-       cycles before it issues the record's AW request, and from then until
-       the write response the record keeps the unit's status
+       ``ABORTED``, and from the start of the write until the write response
+       the record keeps the unit's status. Seen at the ports, let A be the
+       first clock edge at which ``m_axi_awvalid`` is high with the record's
+       address, and H the edge at which the register port takes the
+       ``ABORT`` write (the later of its AW and W handshakes). With H at
+       A - 5 or later the record keeps the unit's status. With H at A - 6
+       or earlier the record says ``ABORTED`` if the write
+       address channel was free, that is, at edge A - 2 ``m_axi_awvalid`` was
+       low, fewer than eight write bursts were outstanding and ``HALT`` was
+       0. Otherwise the record may have waited for the channel after its
+       write began, and either outcome is correct
      - ``top_races`` (``abort_during_record_write``,
-       ``abort_between_record_address_and_data``)
+       ``abort_between_record_address_and_data``), ``top_record_race``
+       (``abort_around_record_address``)
    * - ``ABORT`` while a descriptor fetch of the ring is in flight
      - the fetch completes and the job is accepted and completes with
        ``ABORTED``
      - ``top_races`` (``abort_during_fetch``), unit ``regs_jobq_flow``
+   * - completion record write error while a descriptor fetch of the ring
+       is in flight
+     - the fetch completes, the job is accepted and runs, and its record is
+       dropped, as for every job of the halted ring
+     - ``top_halts`` (``record_error_with_fetch_in_flight``)
    * - LOAD_PROFILE and jobs on one slot
      - as in Jobs and ordering
      - ``top_profile_order``, ``top_errors`` (``abort_profile_load``),
