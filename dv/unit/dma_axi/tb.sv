@@ -114,17 +114,11 @@ module tb;
 
   // DUT outputs as they were before the last rising edge, for the processes
   // below that wait on the clock and then look at a handshake
-  logic rready_seen, wvalid_seen, wlast_seen, bready_seen;
-  logic [DW-1:0] wdata_seen;
-  logic [`KL_AXI_SW-1:0] wstrb_seen;
+  logic rready_seen, bready_seen;
   logic [RD-1:0] rreq_ready_seen;
   logic [WR-1:0] wreq_ready_seen;
   always @(negedge clk) begin
     rready_seen <= rready;
-    wvalid_seen <= wvalid;
-    wlast_seen <= wlast;
-    wdata_seen <= wdata;
-    wstrb_seen <= wstrb;
     bready_seen <= bready;
     rreq_ready_seen <= rreq_ready;
     wreq_ready_seen <= wreq_ready;
@@ -172,14 +166,38 @@ module tb;
       fail($sformatf("%s %h len %0d crosses 4 KB", kind, addr, len));
   endtask
 
+  // Write slave modes. By default the slave takes W beats only for an
+  // accepted AW. With +aw_waits_w it raises AWREADY only while AWVALID and
+  // WVALID are both high, and with +w_first it takes W beats at any time and
+  // raises AWREADY only once the whole burst's data has arrived. AXI4 allows
+  // both, so the master must not wait for AWREADY before it offers WVALID.
+  bit aw_waits_w;
+  bit w_first;
+  initial begin
+    aw_waits_w = $test$plusargs("aw_waits_w");
+    w_first = $test$plusargs("w_first");
+  end
+
+  typedef struct {
+    logic [DW-1:0] data;
+    logic [`KL_AXI_SW-1:0] strb;
+    logic last;
+  } beat_t;
+
+  beat_t w_beats[$];
+  int w_credit = 0;  // beats of accepted AWs not yet received
+  int w_bursts = 0;  // complete W bursts received and not yet matched to an AW
+  int aw_with_w = 0;  // AW handshakes with WVALID high
+
   // address channels, with random ready
   always @(posedge clk) begin
     if (!rst_n) begin
       arready <= 1'b0;
       awready <= 1'b0;
+      wready  <= 1'b0;
     end else begin
+      automatic bit aw_taken = awvalid && awready;
       arready <= ($urandom_range(0, 3) != 0);
-      awready <= ($urandom_range(0, 3) != 0);
       if (arvalid && arready) begin
         burst_t b;
         check_burst(araddr, arlen, "AR");
@@ -191,18 +209,49 @@ module tb;
         if (rd_outstanding > 8) fail("more than eight reads outstanding");
         if (rd_outstanding > max_rd_out) max_rd_out = rd_outstanding;
       end
-      if (awvalid && awready) begin
+      if (wvalid && wready) begin
+        beat_t w;
+        w.data = wdata;
+        w.strb = wstrb;
+        w.last = wlast;
+        w_beats.push_back(w);
+        if (!w_first) w_credit--;
+        if (w_first && wlast) w_bursts++;
+      end
+      if (aw_taken) begin
         burst_t b;
         check_burst(awaddr, awlen, "AW");
+        if (aw_waits_w && !wvalid) fail("AW taken without WVALID");
+        if (wvalid) aw_with_w++;
         b.id = awid;
         b.line = awaddr[31:4];
         b.beats = awlen + 1;
         aw_queue.push_back(b);
+        if (!w_first) w_credit += b.beats;
+        if (w_first) w_bursts--;
         wr_outstanding++;
         if (wr_outstanding > 8) fail("more than eight writes outstanding");
         if (wr_outstanding > max_wr_out) max_wr_out = wr_outstanding;
       end
+
+      // ready for the next cycle; AWREADY drops after a handshake in the
+      // waiting modes, so every AW is taken on a fresh look at the valids
+      if (aw_waits_w)
+        awready <= ($urandom_range(0, 3) != 0) && awvalid && wvalid && !aw_taken;
+      else if (w_first) awready <= ($urandom_range(0, 3) != 0) && awvalid && w_bursts > 0 && !aw_taken;
+      else awready <= ($urandom_range(0, 3) != 0);
+      if (w_first) wready <= ($urandom_range(0, 3) != 0) && w_beats.size() < 64;
+      else wready <= ($urandom_range(0, 3) != 0) && w_credit > 0;
     end
+  end
+
+  // a write address that waits this long is a deadlock, not back-pressure
+  int aw_wait = 0;
+  always @(posedge clk) begin
+    aw_wait <= (rst_n && awvalid && !awready) ? aw_wait + 1 : 0;
+    if (aw_wait == 2000)
+      $fatal(1, "AWVALID waited 2000 cycles (WVALID %b, %0d W beats buffered)", wvalid,
+             w_beats.size());
   end
 
   // a new address may not appear once halt is seen
@@ -248,37 +297,20 @@ module tb;
   end
 
   // write data in AW order, then a response per burst
-  initial begin
-    wready = 1'b0;
-    forever begin
-      tick();
-      if (!rst_n || aw_queue.size() == 0) begin
-        wready = 1'b0;
-        continue;
+  always @(posedge clk) begin
+    while (rst_n && aw_queue.size() != 0 && w_beats.size() >= aw_queue[0].beats) begin
+      automatic burst_t b = aw_queue.pop_front();
+      automatic bit bad = 1'b0;
+      for (int beat = 0; beat < b.beats; beat++) begin
+        automatic beat_t w = w_beats.pop_front();
+        automatic logic [DW-1:0] old = memory.exists(b.line + beat) ? memory[b.line+beat] : '0;
+        for (int k = 0; k < 16; k++) if (w.strb[k]) old[k*8+:8] = w.data[k*8+:8];
+        memory[b.line+beat] = old;
+        if (w.last != (beat == b.beats - 1)) fail($sformatf("WLAST wrong on beat %0d", beat));
+        if (error_line(b.line + beat)) bad = 1'b1;
       end
-      begin
-        automatic burst_t b = aw_queue[0];
-        automatic bit bad = 1'b0;
-        for (int beat = 0; beat < b.beats; beat++) begin
-          wready = ($urandom_range(0, 3) != 0);
-          tick();
-          while (!(wvalid_seen && wready)) begin
-            wready = ($urandom_range(0, 3) != 0);
-            tick();
-          end
-          begin
-            automatic logic [DW-1:0] old = memory.exists(b.line + beat) ? memory[b.line+beat] : '0;
-            for (int k = 0; k < 16; k++) if (wstrb_seen[k]) old[k*8+:8] = wdata_seen[k*8+:8];
-            memory[b.line+beat] = old;
-          end
-          if (wlast_seen != (beat == b.beats - 1)) fail($sformatf("WLAST wrong on beat %0d", beat));
-          if (error_line(b.line + beat)) bad = 1'b1;
-        end
-        wready = 1'b0;
-        void'(aw_queue.pop_front());
-        b.beats = bad;
-        b_pending[b.id].push_back(b);
-      end
+      b.beats = bad;
+      b_pending[b.id].push_back(b);
     end
   end
 
@@ -485,7 +517,7 @@ module tb;
       if (cycles > 5000) $fatal(1, "no idle while halted");
     end
     repeat (3) tick();
-    if (rd_outstanding != 0 || wr_outstanding != 0 || aw_queue.size() != 0)
+    if (rd_outstanding != 0 || wr_outstanding != 0 || aw_queue.size() != 0 || w_beats.size() != 0)
       fail("idle with bursts outstanding");
     repeat (200) tick();
     halt = 1'b0;
@@ -500,7 +532,8 @@ module tb;
     end
     repeat (20) tick();
     if (!idle) fail("not idle at the end");
-    $display("max outstanding: %0d reads, %0d writes", max_rd_out, max_wr_out);
+    $display("max outstanding: %0d reads, %0d writes; %0d AW taken with WVALID high",
+             max_rd_out, max_wr_out, aw_with_w);
     if (max_rd_out < 4 || max_wr_out < 2) fail("traffic never built up");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
