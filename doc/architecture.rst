@@ -105,9 +105,11 @@ returns the row-order entry at that index, with first, last and degree
 flags precomputed at load time (field positions in ``kl_defs.vh``). Port A,
 used by the decoder, also returns the column-order entry at that index.
 Port B serves the encoder, which walks the row-order list only. ``prof_busy`` is high for a slot while
-a load is overwriting it. Every copy of a slot's tables (lane banks and the
-frontend's working tables) is tagged with slot and generation, and a copy
-is dropped when its slot becomes busy.
+a load is overwriting it. Every copy of a slot's tables (lane banks, the
+frontend's working tables and the decoder's list copy) is tagged with slot
+and generation, and a copy is dropped when its slot becomes busy. The
+generation is four bits and repeats after sixteen loads, so the tag alone
+would not tell an old copy from a new one.
 
 A phase image is broadcast at one 256-bit word a cycle with its word index,
 followed by ``tl_done``. The frontend image uses its own port and store.
@@ -172,7 +174,10 @@ reset. Each ring has its own register block and fetch rule
 fetched job takes one of four entries (``kl_regs_jobq_entry``), and the entry
 number is its tag. The field checks and the circular buffer length T run in
 ``kl_regs_jobq_check``, one base column a cycle, so a job reaches dispatch
-about 24 cycles after its descriptor arrives. A LOAD_PROFILE skips the
+about 24 cycles after its descriptor arrives. An entry takes a check result
+only if the check was started for its current job. An abort can free an
+entry during its check, and a job fetched into it before the check ends
+then waits for a check of its own. A LOAD_PROFILE skips the
 checks and is ready from its acceptance, so its slot's load-pending flag is
 set from then on, and a decode or encode on that slot accepted later is held
 until the load completes or fails, even while the load still waits for a busy
@@ -249,9 +254,11 @@ every gate for scan.
 Each read client queues up to four requests. ``kl_dma_split`` cuts a request
 into bursts of at most 16 beats that stop at 4 KB boundaries, and round-robin
 arbiters issue one AR and one AW at most every second cycle, with eight
-bursts of each kind outstanding at most. R beats are routed by ID. Issued
-write bursts wait in a FIFO that streams each client's W beats in AW order,
-and per-client counters turn B responses into one ``wdone`` per request.
+bursts of each kind outstanding at most. R beats are routed by ID. A write
+burst enters a FIFO when its AW is issued, before the slave takes the
+address, and the FIFO streams each client's W beats in AW order. A slave
+that waits for WVALID before it raises AWREADY therefore gets its data.
+Per-client counters turn B responses into one ``wdone`` per request.
 
 ``kl_profile_tbl``
 ~~~~~~~~~~~~~~~~~~

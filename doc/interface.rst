@@ -84,7 +84,10 @@ One clock and one synchronous active-low reset drive the whole block.
 The master issues INCR bursts of 16-byte beats (``size`` 4) with ``len`` at
 most 15, never crossing a 4 KB boundary, with ``lock``, ``cache`` and ``prot``
 tied to 0. Write bursts always carry their W beats in the order of their AW
-requests, and the W beats of a burst are never held back by a read. At most
+requests, and the W beats of a burst are never held back by a read. The
+W beats of a burst never wait for ``AWREADY``. The first can be offered from
+the cycle after its AW request appears, so a slave may take the address and
+the data in either order. At most
 eight read and eight write bursts are outstanding. Each internal client uses
 its own ID, so responses of one ID come back in order, and responses of
 different IDs may be interleaved by the slave at burst granularity.
@@ -843,7 +846,8 @@ Errors
      - the ring halts with halt cause ``DMA_WRITE_ERR``; ``CPL_PROD`` does not
        advance over the record; that job and every later job of the ring
        still in flight finish, and their records are dropped and counted in
-       ``DROP_COUNT``, with the first one's cookie in ``DROP_COOKIE``
+       ``DROP_COUNT``, with the first one's cookie in ``DROP_COOKIE``. A
+       descriptor whose fetch was in flight counts as in flight
    * - bad descriptor fields
      - ``DESC_INVALID``, nothing processed
 
@@ -904,6 +908,11 @@ Where requests meet
      - the fetch completes and the job is accepted and completes with
        ``ABORTED``
      - ``top_races`` (``abort_during_fetch``), unit ``regs_jobq_flow``
+   * - completion record write error while a descriptor fetch of the ring
+       is in flight
+     - the fetch completes, the job is accepted and runs, and its record is
+       dropped, as for every job of the halted ring
+     - ``top_halts`` (``record_error_with_fetch_in_flight``)
    * - LOAD_PROFILE and jobs on one slot
      - as in Jobs and ordering
      - ``top_profile_order``, ``top_errors`` (``abort_profile_load``),
