@@ -234,10 +234,14 @@ module tb;
         if (wr_outstanding > max_wr_out) max_wr_out = wr_outstanding;
       end
 
-      // ready for the next cycle; AWREADY drops after a handshake in the
-      // waiting modes, so every AW is taken on a fresh look at the valids
+      // ready for the next cycle. AWREADY drops after a handshake in the
+      // waiting modes, so every AW is taken on a fresh look at the valids.
+      // With +aw_waits_w the beat offered must be the first of this AW's
+      // burst and must still be offered next cycle, so every earlier burst
+      // has to be complete and the beat must not be taken at this edge.
       if (aw_waits_w)
-        awready <= ($urandom_range(0, 3) != 0) && awvalid && wvalid && !aw_taken;
+        awready <= ($urandom_range(0, 3) != 0) && awvalid && wvalid && !(wvalid && wready) &&
+            w_credit == 0 && !aw_taken;
       else if (w_first) awready <= ($urandom_range(0, 3) != 0) && awvalid && w_bursts > 0 && !aw_taken;
       else awready <= ($urandom_range(0, 3) != 0);
       if (w_first) wready <= ($urandom_range(0, 3) != 0) && w_beats.size() < 64;
@@ -534,7 +538,8 @@ module tb;
     if (!idle) fail("not idle at the end");
     $display("max outstanding: %0d reads, %0d writes; %0d AW taken with WVALID high",
              max_rd_out, max_wr_out, aw_with_w);
-    if (max_rd_out < 4 || max_wr_out < 2) fail("traffic never built up");
+    // a slave that takes an address only after its data keeps one write outstanding
+    if (max_rd_out < 4 || max_wr_out < (w_first ? 1 : 2)) fail("traffic never built up");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
