@@ -83,6 +83,18 @@ async def expect_halted(env, ring, cause, what):
     check(control == 0, f"{what}: ring {ring.number} RING_CTRL 0x{control:x} after the halt")
 
 
+def check_written(env, job, what):
+    """The buffers of a job whose record was dropped hold the model's data."""
+    for address, data in job.expected.writes:
+        seen = env.ram.read(address, len(data))
+        if seen != data:
+            offset = next(i for i in range(len(data)) if seen[i] != data[i])
+            bursts = sum(address <= at < address + len(data) for _, at, _, _ in env.writes_seen)
+            raise kltb.TestFailure(f"{what}: byte {offset} of {len(data)} written by the dropped "
+                                   f"job at 0x{address:08x} is 0x{seen[offset]:02x}, expected "
+                                   f"0x{data[offset]:02x} ({bursts} write bursts to the buffer)")
+
+
 def drop_job(ring, job):
     """Take a job whose record was dropped off the ring's pending list."""
     ring.pending = deque(pending for pending in ring.pending if pending is not job)
@@ -199,7 +211,7 @@ async def record_error_with_fetch_in_flight(dut):
             # the dropped encode still wrote its transmission
             drop_job(ring, first)
             if accepted:
-                ring._check_writes(second)
+                check_written(env, second, what)
                 drop_job(ring, second)
             env.write_errors.clear()
             await enable_again(env, ring, what)
