@@ -165,13 +165,22 @@ async def record_error_with_fetch_in_flight(dut):
                       f"{what}: descriptor 1 was not being fetched when the record failed")
                 await env.cycles(later)
                 gate.release()
+            # A descriptor whose fetch is in flight is no job yet, so the ring
+            # can read halted with no job in flight before it is accepted. We
+            # wait for the fetch at the port and then for its job.
+            await kltraffic.poll(env, ring.reg(kltb.RING_STATUS), HALTED, HALTED)
+            await env.cycles(20)
+            address = descriptor_address(ring, second.index)
+            asked = pins.read_cycle(address, start)
+            if asked is not None:
+                await kltraffic.wait_until(env, lambda: pins.fetch_done(address, start),
+                                           what=f"{what}: end of the fetch of descriptor 1")
             await expect_halted(env, ring, formats.DMA_WRITE_ERR, what)
             env.no_delays()
 
             # was descriptor 1 fetched? A fetch issued before the error must be
             # accepted; one issued later may be, if it completes
             failed_at = pins.error_responses(start)[0]
-            asked = pins.read_cycle(descriptor_address(ring, second.index), start)
             consumed = await env.read(ring.reg(kltb.DESC_CONS))
             accepted = consumed == (second.index + 1) % ring.size
             env.log.info("%s: record error response at cycle %d, AR of descriptor 1 at %s, "
@@ -181,7 +190,7 @@ async def record_error_with_fetch_in_flight(dut):
             if asked is not None and asked <= failed_at:
                 check(accepted, f"{what}: descriptor 1 was fetched from cycle {asked}, before the "
                                 f"error at {failed_at}, but DESC_CONS is {consumed}")
-            if asked is not None and pins.fetch_done(descriptor_address(ring, second.index), start):
+            if asked is not None:
                 check(accepted, f"{what}: descriptor 1 arrived but DESC_CONS is {consumed}")
             if asked is None:
                 check(not accepted, f"{what}: descriptor 1 accepted without a fetch")

@@ -16,8 +16,9 @@ def crc_fields(record):
 async def crc_fields_on_result_write_error(dut):
     """DMA_WRITE_ERR decodes with a converged, a CRC_FAIL and a not converged outcome.
 
-    The record's three CRC fields must agree: either all filled as the
-    model has them for the decoded information, or all 0.
+    A decode whose result write fails has all three CRC fields 0. The
+    model's fields for the same decode are nonzero, so a record that keeps
+    any of them is caught.
     """
     env = await kltb.start(dut, "write_error_fields", delays=0.1)
 
@@ -48,7 +49,7 @@ async def crc_fields_on_result_write_error(dut):
                                          status=formats.DMA_WRITE_ERR)
             model = job.expected.record
             check(model.crc_checked and model.crc,
-                  f"model: {label} gives {model.describe()}, which cannot tell the readings apart")
+                  f"model: {label} gives {model.describe()}, whose CRC fields are 0 already")
             length = formats.packed_length(profile.k, profile.m)
             offset = 16 * (beat % -(-length // 16))
             dst = job.descriptor.dst + offset
@@ -64,10 +65,10 @@ async def crc_fields_on_result_write_error(dut):
             filled = crc_fields(job.expected.record)
             env.log.info("%s: record %s, model %s", job.label, job.record.describe(),
                          job.expected.record.describe())
-            check(seen in ((0, 0, 0), filled),
+            check(seen == (0, 0, 0),
                   f"{job.label}: CRC fields (CRC, CRC_CHECKED, CRC_OK) = (0x{seen[0]:06x}, "
-                  f"{seen[1]}, {seen[2]}), expected all 0 or (0x{filled[0]:06x}, {filled[1]}, "
-                  f"{filled[2]})")
+                  f"{seen[1]}, {seen[2]}), expected all 0 (the written result would give "
+                  f"(0x{filled[0]:06x}, {filled[1]}, {filled[2]}))")
         await env.finish()
 
     await env.run(body(), 200000)
