@@ -207,7 +207,8 @@ statements of the ordinary checkers (``c_held`` and ``c_abort`` in
      - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``
    * - profile loads
      - ``c_held_job``, ``c_held_released_valid``, ``c_held_after_refused``,
-       ``c_load_on_pending_slot``, ``cg_record.cp_status.profile_invalid``,
+       ``c_load_on_pending_slot`` (a LOAD_PROFILE waiting for a load of its
+       slot from another ring), ``cg_record.cp_status.profile_invalid``,
        ``c_refused_header``, ``c_refused_entry_range``,
        ``c_refused_row_list``, ``c_refused_column_order``,
        ``c_refused_column_list``, ``c_refused_degree``
@@ -234,7 +235,8 @@ statements of the ordinary checkers (``c_held`` and ``c_abort`` in
        a valid slot), ``c_abort_during_load``
      - ``kl_iter_ctl_cov``, ``kl_profile_tbl_cov``
    * - rate matching and HARQ
-     - ``cg_rate_match`` (S and P mod 16 of 13, 14 and 15),
+     - ``cg_rate_match`` (S and P modulo ``LANES`` at ``LANES`` - 3,
+       ``LANES`` - 2 and ``LANES`` - 1),
        ``c_k0_near_end``, ``c_e_much_larger`` (E at least 8 T), ``c_t_1``,
        ``c_t_3_e_12``, ``c_group_three_in_bank``, ``c_group_four_in_bank``,
        ``c_symbol_forwarded``, ``c_parity_column_masked`` (a parity

@@ -1,7 +1,9 @@
 // Cover points of rate de-matching and HARQ in the frontend
 `include "kl_defs.vh"
 
-module kl_frontend_cov (
+module kl_frontend_cov #(
+    parameter integer LANES = 16
+) (
     input logic clk,
     input logic rst_n,
 
@@ -51,17 +53,21 @@ module kl_frontend_cov (
       parity_columns[column] = column + mb >= 32'(nb) && column < 32'(nb);
   end
 
-  // shortening and puncturing that end inside a lane group
+  // shortening and puncturing that end inside a lane group, S and P modulo
+  // LANES at its last three values
+  wire [`KL_LEN_W-1:0] lane_mask = `KL_LEN_W'(LANES - 1);
+  wire [`KL_LEN_W-1:0] s_residue = job_s & lane_mask;
+  wire [`KL_LEN_W-1:0] p_residue = job_p & lane_mask;
   covergroup cg_rate_match @(posedge clk);
-    cp_s_mod16: coverpoint job_s[3:0] iff (rst_n && accept) {
-      bins s13 = {13};
-      bins s14 = {14};
-      bins s15 = {15};
+    cp_s_residue: coverpoint s_residue iff (rst_n && accept) {
+      bins lanes_minus_3 = {LANES - 3};
+      bins lanes_minus_2 = {LANES - 2};
+      bins lanes_minus_1 = {LANES - 1};
     }
-    cp_p_mod16: coverpoint job_p[3:0] iff (rst_n && accept) {
-      bins p13 = {13};
-      bins p14 = {14};
-      bins p15 = {15};
+    cp_p_residue: coverpoint p_residue iff (rst_n && accept) {
+      bins lanes_minus_3 = {LANES - 3};
+      bins lanes_minus_2 = {LANES - 2};
+      bins lanes_minus_1 = {LANES - 1};
     }
   endgroup
   cg_rate_match cg_rate_match_inst = new();
@@ -108,4 +114,8 @@ module kl_frontend_cov (
 
 endmodule
 
-bind kl_frontend kl_frontend_cov u_kl_frontend_cov (.*);
+bind kl_frontend kl_frontend_cov #(
+    .LANES(LANES)
+) u_kl_frontend_cov (
+    .*
+);

@@ -18,6 +18,7 @@ module kl_iter_ctl_cov (
     input logic                    selecting,
     input logic                    pick_bank,
     input logic                    sel_bank_reg,
+    input logic                    job_selected_reg,
     input logic                    load_valid_reg,
     input logic                    load_busy_reg,
     input logic                    load_current_reg,
@@ -59,11 +60,14 @@ module kl_iter_ctl_cov (
   cover property (state_reg == ST_ABORT && abort_release);
 
   // A phase switch at the start of the last iteration, after which the idle
-  // bank takes the next job's first phase before this job leaves.
+  // bank takes the next job's first phase before this job leaves. A bank
+  // change counts only after the job's first selection, because the first
+  // one moves to the bank that was loaded for the job and switches no phase.
   reg switched_last_reg;
   always_ff @(posedge clk) begin
     if (!rst_n || state_reg == ST_IDLE) switched_last_reg <= 1'b0;
-    else if (selecting && kind_reg == STEP_CN && last_iter && pick_bank != sel_bank_reg)
+    else if (selecting && job_selected_reg && kind_reg == STEP_CN && last_iter &&
+             pick_bank != sel_bank_reg)
       switched_last_reg <= 1'b1;
   end
   c_switch_last_iter_prefetch :

@@ -47,8 +47,15 @@ module kl_regs_jobq_cov (
 
     // internal state
     input logic [`KL_JOBS_MAX-1:0] busy,
+    input logic [`KL_JOBS_MAX-1:0] is_load,
+    input logic [`KL_JOBS_MAX-1:0] in_ready,
+    input logic [`KL_JOBS_MAX-1:0] in_run,
+    input logic [  `KL_RING_W-1:0] e_ring        [`KL_JOBS_MAX],
+    input logic [  `KL_SLOT_W-1:0] e_slot        [`KL_JOBS_MAX],
     input logic [   `KL_RINGS-1:0] ring_can_fetch,
     input logic                    fetch_start,
+    input logic [  `KL_RING_W-1:0] fetch_ring_reg,
+    input logic [  `KL_SLOT_W-1:0] d_slot,
     input logic                    accept_cycle,
     input logic                    load_blocked,
     input logic [   `KL_SLOTS-1:0] held_job,
@@ -135,13 +142,24 @@ module kl_regs_jobq_cov (
   cover property (@(posedge clk) rst_n && !rst_seen_reg &&
       ((s_axil_arvalid && s_axil_arready) || (s_axil_awvalid && s_axil_awready)));
 
+  // a LOAD_PROFILE that waits for a load of its slot from another ring
+  logic other_ring_load;
+  always_comb begin
+    other_ring_load = 1'b0;
+    for (int entry = 0; entry < JOBS; entry++) begin
+      if (is_load[entry] && (in_ready[entry] || in_run[entry]) && e_slot[entry] == d_slot &&
+          e_ring[entry] != fetch_ring_reg)
+        other_ring_load = 1'b1;
+    end
+  end
+
   // fetch decisions and occupancy
   c_two_rings_ready :
   cover property (fetch_start && !$onehot(ring_can_fetch));
   c_four_in_flight :
   cover property (&busy);
   c_load_on_pending_slot :
-  cover property (accept_cycle && load_blocked);
+  cover property (accept_cycle && load_blocked && other_ring_load);
   c_desc_fetch_error :
   cover property (m_desc_rdata_valid && m_desc_rdata_ready && m_desc_rdata_err);
   c_record_write_error :
