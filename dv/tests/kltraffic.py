@@ -52,12 +52,29 @@ async def wait_consumed(env, ring, index):
     await poll(env, ring.reg(kltb.DESC_CONS), 0xFFFF, index % ring.size)
 
 
+async def wait_produced(env, ring, count, limit=40000, step=10):
+    """Wait until CPL_PROD is at least count records past the ring's consumer index."""
+    for _ in range(limit // step):
+        produced = await env.read(ring.reg(kltb.CPL_PROD))
+        if (produced - ring.cpl_cons) % ring.cpl_size >= count:
+            return produced
+        await env.cycles(step)
+    raise kltb.TestFailure(f"ring {ring.number}: fewer than {count} records after CPL_CONS "
+                           f"{ring.cpl_cons} within {limit} cycles")
+
+
 async def wait_until(env, condition, limit=40000, what="condition"):
     for _ in range(limit):
         if condition():
             return
         await RisingEdge(env.dut.clk)
     raise kltb.TestFailure(f"{what} not seen within {limit} cycles")
+
+
+async def at_cycle(env, cycle):
+    """Wait until the given cycle, or not at all when it has passed."""
+    if cycle > env.cycle():
+        await env.cycles(cycle - env.cycle())
 
 
 def descriptor_address(ring, index):
@@ -198,6 +215,63 @@ class WriteResponses:
     def last(self, identifier):
         cycles = [cycle for cycle, bid in self.seen if bid == identifier]
         return cycles[-1] if cycles else None
+
+
+class RegisterWrites:
+    """Edge at which the register port took each write, with its address and data.
+
+    A write counts as taken at the later of its AW and W handshakes.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.addresses = []  # (edge, address)
+        self.data = []  # (edge, data)
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if str(dut.s_axil_awvalid.value) == "1" and str(dut.s_axil_awready.value) == "1":
+                self.addresses.append((self.env.cycle(), int(dut.s_axil_awaddr.value)))
+            if str(dut.s_axil_wvalid.value) == "1" and str(dut.s_axil_wready.value) == "1":
+                self.data.append((self.env.cycle(), int(dut.s_axil_wdata.value)))
+
+    def taken(self, address=None):
+        out = [(max(a[0], w[0]), a[1], w[1]) for a, w in zip(self.addresses, self.data)]
+        return [entry for entry in out if address is None or entry[1] == address]
+
+    def stop(self):
+        self.task.cancel()
+
+
+class AddressIssue:
+    """First edge at which AWVALID is seen with an address inside a byte range.
+
+    The address of a valid request cannot change before it is taken, so this
+    is the cycle in which the block issued the request, whatever AWREADY does.
+    """
+
+    def __init__(self, env, start, length):
+        self.env = env
+        self.start = start
+        self.end = start + length
+        self.cycle = None
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        while self.cycle is None:
+            await RisingEdge(dut.clk)
+            if str(dut.m_axi_awvalid.value) == "1":
+                address = int(dut.m_axi_awaddr.value)
+                if self.start <= address < self.end:
+                    self.cycle = self.env.cycle()
+
+    async def wait(self, limit=40000):
+        await wait_until(self.env, lambda: self.cycle is not None, limit,
+                         f"AW request at 0x{self.start:08x}")
 
 
 def record_cycles(env, ring):
