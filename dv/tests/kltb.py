@@ -69,6 +69,14 @@ class TestFailure(AssertionError):
     pass
 
 
+class MemoryFault(IOError):
+    """Injected error of the memory model, answered with resp."""
+
+    def __init__(self, resp):
+        super().__init__(f"injected {resp.name}")
+        self.resp = resp
+
+
 def check(condition, message):
     if not condition:
         raise TestFailure(message)
@@ -127,7 +135,9 @@ class Env:
         self.mirror = Memory()
         self.next_address = MEMORY_BASE
         self.regions = []  # (address, length, label)
-        self.read_errors = []  # (start, end)
+        # (start, end) or (start, end, resp); DECERR needs the reordering
+        # memory of reorder(), the plain one answers every error with SLVERR
+        self.read_errors = []
         self.write_errors = []
         self.rings = {}
         self.reads_seen = []  # (cycle, address, length, id)
@@ -165,8 +175,9 @@ class Env:
         ram = self.ram
 
         async def read(address, length):
-            if any(start <= address < end for start, end in env.read_errors):
-                raise IOError("injected read error")
+            for start, end, *resp in env.read_errors:
+                if start <= address < end:
+                    raise MemoryFault(resp[0] if resp else AxiResp.SLVERR)
             return ram.read(address % ram.size, length)
 
         async def write(address, data):
@@ -349,9 +360,9 @@ class Env:
                     response.rresp = AxiResp.OKAY
                     try:
                         data = await reader._read(address + 16 * beat, 16)
-                    except IOError:
+                    except MemoryFault as fault:
                         data = bytes(16)
-                        response.rresp = AxiResp.SLVERR
+                        response.rresp = fault.resp
                     response.rdata = int.from_bytes(data, "little")
                     await reader.r_channel.send(response)
                 # the burst counts as outstanding until its last beat is taken

@@ -1,11 +1,13 @@
 """Bus errors, abort, HALT and reset of the block alone."""
 
 import cocotb
+from cocotbext.axi.constants import AxiResp
 
 import kltb
 from kltb import check
 from klmodel import formats
 from klmodel.formats import Record
+from klmodel.job import Expected
 
 
 async def poll(env, address, mask, value, limit=30000, step=20):
@@ -64,6 +66,48 @@ async def read_errors(dut):
         await env.finish()
         state = await kltb.profile_status(env, 1)
         check(state & 1 == 0, f"slot 1 state 0x{state:02x} after a failed load, expected invalid")
+
+    await env.run(body(), 300000)
+
+
+@cocotb.test()
+async def harq_read_errors(dut):
+    """SLVERR and DECERR on the HARQ buffer read of decodes in a chain of transmissions.
+
+    The failed job writes neither its result nor its HARQ buffer, and the
+    transmissions after it combine with the buffer of the last good one.
+    """
+    env = await kltb.start(dut, "errors_harq_read", delays=0.2)
+
+    async def body():
+        ring, profile = await setup(env, 2, slot=1)
+        codeword = kltb.random_codeword(env, profile)
+
+        def transmission():
+            return kltb.transmission_samples(env, profile, codeword, ebn0=1.0)
+
+        first = await kltb.post_decode(env, ring, 1, profile, transmission(), max_iter=3,
+                                       harq_out=True, label="first transmission")
+        harq = first.descriptor.harq
+        last_beat = (profile.n - 1) // 16
+        for number, (resp, beat) in enumerate(((AxiResp.SLVERR, 0), (AxiResp.DECERR, last_beat))):
+            buffer = env.alloc(profile.n, f"HARQ buffer with {resp.name}")
+            env.read_errors.append((buffer + 16 * beat, buffer + 16 * beat + 16, resp))
+            failed = Record(cookie=int(env.rng.integers(1 << 32)), status=formats.DMA_READ_ERR,
+                            opcode=formats.OP_DECODE, desc_index=ring.prod)
+            src = env.alloc(formats.sample_beats(profile.n, profile.m) * 16, "samples")
+            env.put(src, formats.pack_samples(transmission()))
+            dst = env.alloc(formats.packed_length(profile.k, profile.m), "result, never written")
+            descriptor = formats.Descriptor(formats.OP_DECODE, slot=1, harq_in=True,
+                                            harq_out=True, max_iter=3, cookie=failed.cookie,
+                                            e=profile.n, src=src, dst=dst, harq=buffer)
+            await ring.post(descriptor, label=f"HARQ read {resp.name}", expected=Expected(failed))
+            await kltb.post_decode(env, ring, 1, profile, transmission(), max_iter=3,
+                                   harq_in=True, harq_out=True, harq=harq,
+                                   label=f"transmission {number + 2}")
+        information = env.rng.integers(0, 1 << profile.m, size=profile.k)
+        await kltb.post_encode(env, ring, 1, profile, information, label="encode after")
+        await env.finish()
 
     await env.run(body(), 300000)
 
