@@ -3,6 +3,7 @@
 import cocotb
 
 import kltb
+import kltraffic
 from kltb import check
 from klmodel import formats
 
@@ -79,6 +80,28 @@ async def converging(dut):
             await kltb.post_decode(env, ring, slot, profile,
                                    kltb.transmission_samples(env, profile, good, s=shortened),
                                    s=shortened, max_iter=4, label=f"shortened, CRC-{length}")
+        await env.finish()
+
+    await env.run(body(), 200000)
+
+
+@cocotb.test()
+async def iteration_limit_32(dut):
+    """MAX_ITER 32 on a code whose four phases start at 1, 9, 17 and 25."""
+    env = await kltb.start(dut, "load_decode_limit_32", delays=0.2)
+
+    async def body():
+        ring = env.ring(2)
+        await ring.program()
+        profile, _, _, data = kltraffic.small_profile(env, z=32, phase_start=(1, 9, 17, 25))
+        await kltb.load_profile(env, ring, 0, data)
+        samples = kltb.random_samples(env.rng, profile.n, profile.m)
+        job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=32,
+                                     label="random samples")
+        check(job.expected.record.iterations == 32, "model: random samples must run to the limit")
+        codeword = kltb.random_codeword(env, profile)
+        samples = kltb.transmission_samples(env, profile, codeword, ebn0=1.5)
+        await kltb.post_decode(env, ring, 0, profile, samples, max_iter=32, label="codeword at 1.5 dB")
         await env.finish()
 
     await env.run(body(), 200000)
