@@ -17,8 +17,9 @@ async def setup(env, number, slot):
     return ring, profile
 
 
-# ABORT written this many cycles or more before the record's AW request
-# reaches the record build, which is two cycles before the request.
+# An ABORT taken this many cycles or more before the record's AW request
+# precedes the record build, which the specification puts two cycles before
+# the request.
 ABORT_TAKES_RECORD = 3
 
 
