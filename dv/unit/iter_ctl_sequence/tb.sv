@@ -319,8 +319,11 @@ module tb;
         if (tbl_tag_valid[b] && prof_busy[tbl_tag_slot[b*`KL_SLOT_W+:`KL_SLOT_W]])
           tbl_tag_valid[b] <= 1'b0;
       end
-      if (tbl_load_cancel) begin
-        check(tbl_loading != 2'b00, "cancel without a load");
+      // A cancel can cross the done of its load, and the lane table then
+      // ignores it. The load stands.
+      if (tbl_load_cancel && tbl_loading == 2'b00) begin
+        check(tbl_load_done, "cancel without a load");
+      end else if (tbl_load_cancel) begin
         tbl_loading <= 2'b00;
         cancels++;
       end else if (tbl_loading != 2'b00) begin
@@ -527,7 +530,9 @@ module tb;
         model_weight += $countones(flags);
       end
     end
-    mm_idle <= (flight.size() == 0);
+    // a step taken at this edge is in flight from the next cycle on, as in
+    // the message memory
+    mm_idle <= (flight.size() == 0) && !(step_valid && step_ready);
     step_ready <= rst_n && ($urandom_range(99) < ready_rate);
   end
 
