@@ -1409,6 +1409,210 @@ module tb;
     expect_reg(R_COUNTER_CLEAR, 32'hFFFF_FFFF, 0, "COUNTER_CLEAR reads 0");
   endtask
 
+  // every register after reset, byte strobes, and a ring that starts mid-way
+  task automatic scenario_registers();
+    logic [31:0] base;
+    reset_block();
+    expect_reg(R_CTRL, 32'hFFFF_FFFF, 0, "CTRL reset");
+    expect_reg(R_STATUS, 32'h7, 32'h5, "STATUS reset");
+    expect_reg(R_IRQ_STATUS, 32'hFFFF_FFFF, 0, "IRQ_STATUS reset");
+    expect_reg(R_IRQ_ENABLE, 32'hFFFF_FFFF, 0, "IRQ_ENABLE reset");
+    for (int ring = 0; ring < 4; ring++) begin
+      for (int offset = RING_CTRL; offset <= DROP_COOKIE; offset += 4)
+        expect_reg(ring_reg(ring, offset), 32'hFFFF_FFFF, 0, "ring register reset");
+    end
+
+    // IRQ_ENABLE bit 8 sits in byte 1, the ring bits in byte 0
+    reg_write(R_IRQ_ENABLE, 32'h1FF, 4'b0010);
+    expect_reg(R_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h100, "IRQ_ENABLE byte 1 only");
+    reg_write(R_IRQ_ENABLE, 32'h0A5, 4'b0001);
+    expect_reg(R_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h1A5, "IRQ_ENABLE byte 0 only");
+    reg_write(R_IRQ_ENABLE, 32'h0);
+    reg_write(R_CTRL, 32'h1);
+    expect_reg(R_CTRL, 32'hFFFF_FFFF, 1, "HALT set");
+    reg_write(R_CTRL, 32'h0, 4'b1110);
+    expect_reg(R_CTRL, 32'hFFFF_FFFF, 1, "HALT kept without byte 0");
+    reg_write(R_CTRL, 32'h0);
+    expect_reg(R_CTRL, 32'hFFFF_FFFF, 0, "HALT cleared");
+
+    // pages above the rings are unmapped
+    reg_write('h200, 32'hFFFF_FFFF);
+    reg_write('hF08, 32'h1);
+    expect_reg('h200, 32'hFFFF_FFFF, 0, "unmapped page reads 0");
+    expect_reg('hF08, 32'hFFFF_FFFF, 0, "unmapped page reads 0");
+    expect_reg(R_CTRL, 32'hFFFF_FFFF, 0, "unmapped write leaves CTRL");
+
+    // byte strobes on the index and base registers of an idle ring
+    reg_write(ring_reg(2, DESC_SIZE), 32'h1234, 4'b0010);
+    expect_reg(ring_reg(2, DESC_SIZE), 32'hFFFF_FFFF, 32'h1200, "DESC_SIZE byte 1");
+    reg_write(ring_reg(2, DESC_SIZE), 32'h0008, 4'b0001);
+    expect_reg(ring_reg(2, DESC_SIZE), 32'hFFFF_FFFF, 32'h1208, "DESC_SIZE byte 0");
+    reg_write(ring_reg(2, CPL_CONS), 32'hABCD, 4'b0001);
+    reg_write(ring_reg(2, CPL_CONS), 32'h3300, 4'b0010);
+    expect_reg(ring_reg(2, CPL_CONS), 32'hFFFF_FFFF, 32'h33CD, "CPL_CONS by bytes");
+    base = 32'h0003_5670;
+    reg_write(ring_reg(2, CPL_BASE), base);
+    reg_write(ring_reg(2, CPL_BASE), 32'hAABB_CCDD, 4'b1010);
+    expect_reg(ring_reg(2, CPL_BASE), 32'hFFFF_FFFF, (base & 32'h00FF_00F0) | 32'hAA00_CC00,
+               "CPL_BASE bytes 1 and 3");
+
+    // set-up and both index pairs written while the ring is off, so its first
+    // descriptor is entry 5 and its first record entry 6
+    setup_ring(2, 8, 8);
+    reg_write(ring_reg(2, DESC_CONS), 32'h5);
+    reg_write(ring_reg(2, DESC_PROD), 32'h5);
+    reg_write(ring_reg(2, CPL_PROD), 32'h6);
+    reg_write(ring_reg(2, CPL_CONS), 32'h6);
+    expect_reg(ring_reg(2, DESC_BASE), 32'hFFFF_FFFF, desc_base[2], "DESC_BASE");
+    expect_reg(ring_reg(2, DESC_SIZE), 32'hFFFF_FFFF, 8, "DESC_SIZE");
+    expect_reg(ring_reg(2, CPL_BASE), 32'hFFFF_FFFF, cpl_base[2], "CPL_BASE");
+    expect_reg(ring_reg(2, CPL_SIZE), 32'hFFFF_FFFF, 8, "CPL_SIZE");
+    expect_reg(ring_reg(2, DESC_CONS), 32'hFFFF_FFFF, 5, "DESC_CONS written while off");
+    expect_reg(ring_reg(2, DESC_PROD), 32'hFFFF_FFFF, 5, "DESC_PROD");
+    expect_reg(ring_reg(2, CPL_PROD), 32'hFFFF_FFFF, 6, "CPL_PROD written while off");
+    expect_reg(ring_reg(2, CPL_CONS), 32'hFFFF_FFFF, 6, "CPL_CONS");
+    posted[2] = 5;
+    consumed[2] = 6;
+    enable_ring(2);
+    expect_reg(ring_reg(2, RING_CTRL), 32'hFFFF_FFFF, 1, "RING_CTRL enabled");
+    for (int n = 0; n < 5; n++) post(make_job(2, (n % 2 == 0) ? OP_DECODE : OP_ENCODE, 3));
+    run_ring(2);
+    expect_reg(ring_reg(2, DESC_CONS), 32'hFFFF_FFFF, 2, "DESC_CONS wrapped");
+  endtask
+
+  // A descriptor fetch error halts the ring, and the write of its record then
+  // fails too. The second error finds the ring halted and keeps the first cause.
+  task automatic scenario_double_halt();
+    job_desc_t j;
+    int attempts;
+    reset_block();
+    attempts = cpl_attempts;
+    reg_write(R_IRQ_ENABLE, 32'h0F0);
+    setup_ring(0, 8, 8);
+    enable_ring(0);
+    desc_error_line[28'((desc_base[0]+16)>>4)] = 1;
+    cpl_error_line[28'(cpl_base[0]>>4)] = 1;
+    j = make_job(0, OP_DECODE, 0);
+    post(j, 1, `KL_ST_DESC_FETCH_ERR);
+    jobs.delete(j.cookie);
+    expected[0].delete();
+    while (cpl_attempts == attempts) tick();
+    repeat (20) tick();
+    expect_reg(ring_reg(0, RING_STATUS), 32'h00FF_FF03, 32'h0000_0801,
+               "halted by the fetch error, no job left");
+    expect_reg(ring_reg(0, DESC_CONS), 32'hFFFF, 1, "DESC_CONS past the failed descriptor");
+    expect_reg(ring_reg(0, CPL_PROD), 32'hFFFF, 0, "CPL_PROD stays at the failed record");
+    expect_reg(ring_reg(0, DROP_COUNT), 32'hFFFF, 1, "failed record counted");
+    expect_reg(ring_reg(0, DROP_COOKIE), 32'hFFFF_FFFF, 0, "dropped cookie is 0");
+    expect_reg(ring_reg(0, RING_CTRL), 32'h3, 0, "ring disabled");
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 32'h010, "ring 0 error interrupt");
+    if (memory.exists(28'(cpl_base[0] >> 4))) fail("failed record landed");
+  endtask
+
+  // Unit outcomes and limits that random jobs rarely give: a decode with a
+  // limit of one iteration and data write errors from both coding units.
+  task automatic scenario_unit_outcomes();
+    job_desc_t j;
+    reset_block();
+    setup_ring(1, 8, 8);
+    enable_ring(1);
+    j = make_job(1, OP_DECODE, 0);
+    j.max_iter = 1;
+    j.status = `KL_ST_OK;
+    post(j);
+    j = make_job(1, OP_DECODE, 2);
+    j.status = `KL_ST_DMA_WRITE_ERR;
+    post(j);
+    j = make_job(1, OP_ENCODE, 3);
+    j.status = `KL_ST_DMA_WRITE_ERR;
+    post(j);
+    run_ring(1);
+  endtask
+
+  // Jobs that wait for dispatch or behind a load leave at once when their
+  // ring aborts: one decode runs, the next waits for the busy decoder, and a
+  // third is held behind another ring's load of its slot.
+  task automatic scenario_abort_waiting();
+    job_desc_t j;
+    job_desc_t waiting;
+    job_desc_t held;
+    logic [31:0] data;
+    reset_block();
+    unit_capacity = 1;
+    setup_ring(0, 8, 8);
+    setup_ring(1, 8, 8);
+    enable_ring(0);
+    enable_ring(1);
+    j = make_job(1, OP_LOAD, 1);
+    j.status = `KL_ST_OK;
+    j.delay = 1500;
+    post(j);
+    do reg_read(ring_reg(1, DESC_CONS), data); while (data != 1);
+    j = make_job(0, OP_DECODE, 0);
+    j.delay = 3000;
+    post(j, 1, `KL_ST_ABORTED);
+    waiting = make_job(0, OP_DECODE, 0);
+    post(waiting, 1, `KL_ST_ABORTED);
+    held = make_job(0, OP_DECODE, 1);
+    post(held, 1, `KL_ST_ABORTED);
+    do reg_read(ring_reg(0, DESC_CONS), data); while (data != 3);
+    repeat (60) tick();
+    expect_reg(R_PROFILE_STATUS, 32'h0000_0F00, 32'h0000_0600, "slot 1 pending with a held job");
+    expect_reg(ring_reg(0, RING_STATUS), 32'h00FF_0000, 32'h0003_0000, "three jobs in flight");
+    reg_write(ring_reg(0, RING_CTRL), 32'h2);
+    run_ring(0);
+    if (dispatch_cycle.exists(waiting.cookie) || dispatch_cycle.exists(held.cookie))
+      fail("a waiting decode was dispatched after the abort");
+    run_ring(1);
+    expect_reg(R_PROFILE_STATUS, 32'h0000_FF00, 32'h0000_1100, "slot 1 loaded, generation 1");
+  endtask
+
+  // Set-up writes while the ring is off but still has jobs are ignored, and
+  // a reset then drops those jobs and returns every register to its reset
+  // value. A job after the reset completes alone.
+  task automatic scenario_reset_in_flight();
+    logic [31:0] data;
+    job_desc_t j;
+    int attempts;
+    reset_block();
+    setup_ring(3, 8, 8);
+    enable_ring(3);
+    for (int n = 0; n < 2; n++) begin
+      j = make_job(3, OP_ENCODE, 0);
+      j.delay = 2000;
+      post(j);
+    end
+    do reg_read(ring_reg(3, DESC_CONS), data); while (data != 2);
+    reg_write(ring_reg(3, RING_CTRL), 32'h0);
+    reg_write(ring_reg(3, DESC_BASE), 32'h7777_0000);
+    reg_write(ring_reg(3, DESC_SIZE), 32'h40);
+    reg_write(ring_reg(3, DESC_CONS), 32'h6);
+    reg_write(ring_reg(3, CPL_BASE), 32'h6666_0000);
+    reg_write(ring_reg(3, CPL_SIZE), 32'h40);
+    reg_write(ring_reg(3, CPL_PROD), 32'h6);
+    expect_reg(ring_reg(3, RING_STATUS), 32'h00FF_0003, 32'h0002_0000, "off with two jobs");
+    expect_reg(ring_reg(3, DESC_BASE), 32'hFFFF_FFFF, desc_base[3], "DESC_BASE kept");
+    expect_reg(ring_reg(3, DESC_SIZE), 32'hFFFF_FFFF, 8, "DESC_SIZE kept");
+    expect_reg(ring_reg(3, DESC_CONS), 32'hFFFF_FFFF, 2, "DESC_CONS kept");
+    expect_reg(ring_reg(3, CPL_BASE), 32'hFFFF_FFFF, cpl_base[3], "CPL_BASE kept");
+    expect_reg(ring_reg(3, CPL_SIZE), 32'hFFFF_FFFF, 8, "CPL_SIZE kept");
+    expect_reg(ring_reg(3, CPL_PROD), 32'hFFFF_FFFF, 0, "CPL_PROD kept");
+    expect_reg(R_STATUS, 32'h2, 32'h2, "BUSY with jobs in flight");
+
+    reset_block();
+    attempts = cpl_attempts;
+    expect_reg(R_STATUS, 32'h7, 32'h5, "idle and quiet after reset");
+    expect_reg(R_PROFILE_STATUS, 32'h0606_0606, 0, "no load pending or held job after reset");
+    for (int offset = RING_CTRL; offset <= DROP_COOKIE; offset += 4)
+      expect_reg(ring_reg(3, offset), 32'hFFFF_FFFF, 0, "ring register after reset");
+    repeat (2500) tick();
+    if (cpl_attempts != attempts) fail("record written for a job dropped by reset");
+    setup_ring(3, 8, 8);
+    enable_ring(3);
+    post(make_job(3, OP_DECODE, 2));
+    run_ring(3);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
 
@@ -1446,6 +1650,16 @@ module tb;
     $display("fetch error done");
     scenario_counters();
     $display("counters done");
+    scenario_registers();
+    $display("registers done");
+    scenario_double_halt();
+    $display("second halt done");
+    scenario_unit_outcomes();
+    $display("unit outcomes done");
+    scenario_abort_waiting();
+    $display("abort of waiting jobs done");
+    scenario_reset_in_flight();
+    $display("reset in flight done");
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
