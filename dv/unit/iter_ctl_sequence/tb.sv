@@ -942,6 +942,58 @@ module tb;
       check(cancels == cancels_before + 1, "load of an aborted job not cancelled");
     end
 
+    // the longest iteration limit, then an abort as the next job of the same
+    // slot starts, while its list is still valid
+    $display("limit of 32 and an abort at the start");
+    begin
+      job_t f;
+      int not_converged_before;
+      int aborted_before;
+      not_converged_before = status_count[ST_NOT_CONVERGED];
+      aborted_before = status_count[ST_ABORTED];
+      jobs.delete();
+      f = make_job(2, 32, 0);
+      f.final_zero = 0;
+      jobs.push_back(f);
+      f = make_job(2, 3, 0);
+      f.abort_after = 0;
+      jobs.push_back(f);
+      run_jobs(jobs);
+      check(status_count[ST_NOT_CONVERGED] == not_converged_before + 1 &&
+                status_count[ST_ABORTED] == aborted_before + 1,
+            "outcomes of the 32-iteration job and the aborted job");
+    end
+
+    // A profile load of the job's slot starts while the tables are being
+    // copied from it. The copy is cancelled and made again once the slot is
+    // usable, here with the same profile and generation.
+    $display("profile load during a table load");
+    begin
+      job_t g;
+      int cancels_before;
+      int first;
+      cancels_before = cancels;
+      new_generation(2);
+      load_time = 300;
+      g = make_job(2, 3, 2);
+      first = load_log_slot.size();
+      jobs.delete();
+      jobs.push_back(g);
+      fork
+        run_jobs(jobs);
+        begin
+          wait (tbl_loading != 2'b00);
+          repeat (20) @(posedge clk);
+          prof_busy[2] <= 1'b1;
+          repeat (30) @(posedge clk);
+          prof_busy[2] <= 1'b0;
+        end
+      join
+      load_time = 0;
+      check(cancels == cancels_before + 1, "table load not cancelled by the profile load");
+      check(load_log_slot.size() - first >= 2, "cancelled table load not made again");
+    end
+
     // random jobs with errors, aborts and back-pressure
     $display("random jobs");
     for (int round = 0; round < 3; round++) begin
