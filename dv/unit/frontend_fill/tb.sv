@@ -315,7 +315,9 @@ module tb;
     j_harq[j] = harq;
     j_status[j] = status;
     j_abort[j] = abort_it;
-    j_src[j] = (status == `KL_ST_DMA_READ_ERR) ? ERR_BASE : next_src;
+    // a read error comes from the samples unless the HARQ buffer lies in the
+    // error region
+    j_src[j] = (status == `KL_ST_DMA_READ_ERR && !(hin && harq >= ERR_BASE)) ? ERR_BASE : next_src;
     next_src += ((e * m + 31) / 32 + 1) * 16;
     j_t[j] = buffer_length(slot, s, p);
     if (k0 >= j_t[j]) $fatal(1, "job %0d: K0 %0d not below T %0d", j, k0, j_t[j]);
@@ -459,7 +461,7 @@ module tb;
         m_hrd_rdata_valid <= 1'b1;
         m_hrd_rdata <= mem_beat(hrd_addr);
         m_hrd_rdata_last <= (hrd_left == 1);
-        m_hrd_rdata_err <= 1'b0;
+        m_hrd_rdata_err <= (hrd_addr >= ERR_BASE && hrd_addr < ERR_BASE + 'h10_0000);
         hrd_addr <= hrd_addr + 16;
         hrd_left <= hrd_left - 1;
       end
@@ -703,6 +705,28 @@ module tb;
     add_job(1, 900, 0, 0, 0, 0, 0, 0, `KL_ST_ABORTED, 1'b1);
     add_job(3, 300, 0, 10, 20, 0, 1, harq_b + 'h1000);
     add_job(2, 64, 5, 0, 0, 0, 0, 0);
+    wait_jobs();
+
+    // a HARQ read error, and an abort that arrives before the HARQ read
+    // starts; neither job writes its HARQ buffer
+    add_job(2, 200, 0, 29, 14, 1, 1, ERR_BASE + 'h2000, `KL_ST_DMA_READ_ERR);
+    add_job(3, 300, 0, 10, 20, 1, 1, harq_c + 'h1000, `KL_ST_ABORTED, 1'b1);
+    add_job(0, 100, 0, 0, 0, 1, 0, harq_a);
+    wait_jobs();
+    for (int j = job_count - 3; j < job_count - 1; j++) begin
+      for (int v = 0; v < j_n[j]; v++) begin
+        if (memory[j_harq[j]+v] != model_harq[j_harq[j]+v]) begin
+          $error("job %0d wrote HARQ byte %0d", j, v);
+          errors++;
+          break;
+        end
+      end
+    end
+
+    // m = 3 with E = 9 and 41: the last group of samples is short of the
+    // padding of the last beat, so fewer nibbles than a group are left
+    add_job(1, 9, 0, 0, 0, 0, 0, 0);
+    add_job(1, 41, 3, 0, 0, 0, 0, 0);
     wait_jobs();
 
     repeat (20) @(posedge clk);
