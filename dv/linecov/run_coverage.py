@@ -6,18 +6,20 @@ import os
 import re
 import shutil
 import signal
+import heapq
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import Future
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 BUILD = ROOT / "build" / "coverage"
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import PYTHON_DIRS, parse_list, unit_dir  # noqa: E402
+from run_tests import PYTHON_DIRS, parse_list, passed_cocotb, unit_dir  # noqa: E402
 
 TARGET = 90.0
 
@@ -38,6 +40,17 @@ MAKE_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # cover points, compiled into every build of this run and into no other
 COVERS = ROOT / "rtl" / "covers.f"
+
+# tests measured, by name from dv/tests.txt
+MEASURED = HERE / "tests.txt"
+
+# The report counts lines and branches of the RTL (.v) only, so the
+# testbenches, checkers and Verilator's own package (.sv) are built without
+# line and branch counters. Their cover statements and covergroups stay.
+COVERAGE_CONFIG = """`verilator_config
+coverage_off -file "*.sv"
+coverage_off -file "*.svh"
+"""
 
 # Verilator's runtime library is the same for every unit build, so it is
 # compiled once and copied into each build folder before make runs.
@@ -122,10 +135,26 @@ def read_exclusions(path):
     return excluded, errors
 
 
-def clean_environment():
+def clean_environment(jobserver=None):
     """The environment without the flags of a make that started this run, whose
-    job server and output options must not reach the builds below."""
-    return {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    job server and output options must not reach the builds below. The builds
+    share the job server of this run instead, when there is one."""
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    if jobserver:
+        env["MAKEFLAGS"] = jobserver
+    return env
+
+
+def start_jobserver(jobs):
+    """A job server that every make of this run joins, so that the C++
+    compiles of all builds together keep to about --jobs processes."""
+    fifo = BUILD / "jobserver.fifo"
+    fifo.unlink(missing_ok=True)
+    os.mkfifo(fifo)
+    # kept open for the whole run, so the tokens stay in the pipe
+    descriptor = os.open(fifo, os.O_RDWR)
+    os.write(descriptor, b"+" * max(0, jobs - 1))
+    return f" -j{jobs} --jobserver-auth=fifo:{fifo}"
 
 
 def run_logged(command, cwd, log_path, timeout, env=None):
@@ -153,69 +182,156 @@ def first_error(log_path):
     return (lines[-1:] or ["no output"])[0].strip()[:160]
 
 
-def run_test(test, seed, timeout, random_init, top_builds, runtime_build):
-    """Build and run one test; returns (passed, reason, seconds, coverage file)."""
+class Scheduler:
+    """Worker threads that take the waiting task of lowest priority first.
+
+    A task can wait on the result of another, so the tests of a top-level
+    build are queued when that build ends and are then run before the unit
+    tests still waiting, because they lie on the longest path of the run.
+    """
+
+    def __init__(self, workers):
+        self.queue = []
+        self.count = 0
+        self.ready = threading.Condition()
+        self.closed = False
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, priority, function, *args):
+        future = Future()
+        with self.ready:
+            heapq.heappush(self.queue, (priority, self.count, future, function, args))
+            self.count += 1
+            self.ready.notify()
+        return future
+
+    def after(self, first, priority, function, *args):
+        """Queue function(first's result, *args) once first is done."""
+        future = Future()
+
+        def queue(done):
+            if done.exception() is not None:
+                future.set_exception(done.exception())
+                return
+            inner = self.submit(priority, function, done.result(), *args)
+            inner.add_done_callback(lambda ended: copy_result(ended, future))
+
+        first.add_done_callback(queue)
+        return future
+
+    def work(self):
+        while True:
+            with self.ready:
+                while not self.queue and not self.closed:
+                    self.ready.wait()
+                if not self.queue:
+                    return
+                _, _, future, function, args = heapq.heappop(self.queue)
+            try:
+                future.set_result(function(*args))
+            except BaseException as error:  # reported with the test
+                future.set_exception(error)
+
+    def close(self):
+        with self.ready:
+            self.closed = True
+            self.ready.notify_all()
+        for thread in self.threads:
+            thread.join()
+
+
+def copy_result(source, target):
+    if source.exception() is not None:
+        target.set_exception(source.exception())
+    else:
+        target.set_result(source.result())
+
+
+def run_options(seed, random_init, coverage):
+    return [f"+verilator+seed+{seed}", f"+verilator+rand+reset+{2 if random_init else 0}",
+            f"+verilator+coverage+file+{coverage}"]
+
+
+def fresh_folder(test):
     out = BUILD / test.name
     shutil.rmtree(out, ignore_errors=True)
     out.mkdir(parents=True)
+    return out
+
+
+def run_unit(runtime_objects, test, seed, timeout, random_init, jobserver):
+    """Build and run one unit testbench; returns (passed, reason, seconds, coverage file)."""
+    out = fresh_folder(test)
     start = time.monotonic()
     coverage = out / "coverage.dat"
     plusargs = [w for w in test.words if w.startswith("+")]
     params = [w for w in test.words if not w.startswith("+")]
-    runtime = [f"+verilator+seed+{seed}", f"+verilator+rand+reset+{2 if random_init else 0}",
-               f"+verilator+coverage+file+{coverage}"]
+    files = unit_dir(test.target) / "files.f"
+    if not files.is_file():
+        return False, f"no {files.relative_to(ROOT)}", 0.0, None
+    if not isinstance(runtime_objects, list):
+        return False, runtime_objects, 0.0, None
+    config = out / "coverage.vlt"
+    config.write_text(COVERAGE_CONFIG)
+    verilate = ["verilator", "--cc", "--exe", "--main", *COMMON_FLAGS, "--top-module", "tb",
+                config, "-F", files, *covers_for(files), *params, "--Mdir", out / "obj",
+                "-o", "sim"]
+    status = run_logged(verilate, out, out / "build.log", timeout)
+    if status != 0:
+        return False, "build: " + first_error(out / "build.log"), time.monotonic() - start, None
+    for obj in runtime_objects:
+        shutil.copyfile(obj, out / "obj" / obj.name)
+    make = ["make", *make_jobs(jobserver, 2), "-C", out / "obj", "-f", "Vtb.mk",
+            *MAKE_OPT.split()]
+    status = run_logged(make, out, out / "make.log", timeout, clean_environment(jobserver))
+    if status != 0:
+        return False, "build: " + first_error(out / "make.log"), time.monotonic() - start, None
+    run = [out / "obj" / "sim", f"+seed={seed}", *run_options(seed, random_init, coverage),
+           *plusargs]
+    status = run_logged(run, out, out / "sim.log", timeout)
+    seconds = time.monotonic() - start
+    log = (out / "sim.log").read_text(errors="replace")
+    if status is None:
+        return False, f"timed out after {timeout} s", seconds, None
+    if status != 0 or not any(l.strip() == "TEST PASSED" for l in log.splitlines()):
+        return False, f"run: exit {status}, " + first_error(out / "sim.log"), seconds, None
+    (out / "passed").touch()
+    return True, "", seconds, coverage
 
-    if test.kind == "sv":
-        files = unit_dir(test.target) / "files.f"
-        if not files.is_file():
-            return False, f"no {files.relative_to(ROOT)}", 0.0, None
-        runtime_objects = runtime_build.result()
-        if not isinstance(runtime_objects, list):
-            return False, runtime_objects, 0.0, None
-        verilate = ["verilator", "--cc", "--exe", "--main", *COMMON_FLAGS, "--top-module", "tb",
-                    "-F", files, *covers_for(files), *params, "--Mdir", out / "obj", "-o", "sim"]
-        status = run_logged(verilate, out, out / "build.log", timeout)
-        if status == 0:
-            for obj in runtime_objects:
-                shutil.copyfile(obj, out / "obj" / obj.name)
-            make = ["make", "-j", "2", "-C", out / "obj", "-f", "Vtb.mk", *MAKE_OPT.split()]
-            status = run_logged(make, out, out / "make.log", timeout)
-            if status != 0:
-                return False, "build: " + first_error(out / "make.log"), time.monotonic() - start, None
-        if status != 0:
-            return False, "build: " + first_error(out / "build.log"), time.monotonic() - start, None
-        run = [out / "obj" / "sim", f"+seed={seed}", *runtime, *plusargs]
-        status = run_logged(run, out, out / "sim.log", timeout)
-        seconds = time.monotonic() - start
-        log = (out / "sim.log").read_text(errors="replace")
-        if status is None:
-            return False, f"timed out after {timeout} s", seconds, None
-        if status != 0 or not any(l.strip() == "TEST PASSED" for l in log.splitlines()):
-            return False, f"run: exit {status}, " + first_error(out / "sim.log"), seconds, None
-        (out / "passed").touch()
-        return True, "", seconds, coverage
 
-    built = top_builds[test.build].result()
+def run_cocotb(built, test, seed, timeout, random_init):
+    """Run one cocotb test on its top-level build, with the pass rule of make test."""
+    out = fresh_folder(test)
+    start = time.monotonic()
     if built is not True:
-        return False, built, time.monotonic() - start, None
+        return False, built, 0.0, None
+    coverage = out / "coverage.dat"
     env = clean_environment()
-    for word in params:
+    for word in test.words:
         name, _, value = word.partition("=")
         env[name] = value
     paths = [str(ROOT / d) for d in PYTHON_DIRS]
     env["PYTHONPATH"] = os.pathsep.join(paths + [env.get("PYTHONPATH", "")])
     env["COCOTB_RANDOM_SEED"] = str(seed)
-    command = [sys.executable, "-c", COCOTB_TEST, test.target, top_dir(test.build), out, *runtime]
+    command = [sys.executable, "-c", COCOTB_TEST, test.target, top_dir(test.build), out,
+               *run_options(seed, random_init, coverage)]
     status = run_logged(command, out, out / "sim.log", timeout, env)
     seconds = time.monotonic() - start
-    results = out / "results.xml"
     if status is None:
         return False, f"timed out after {timeout} s", seconds, None
-    text = results.read_text(errors="replace") if results.exists() else ""
-    if status != 0 or "<testcase" not in text or "<failure" in text or "<error" in text:
-        return False, f"exit {status}, " + first_error(out / "sim.log"), seconds, None
+    passed, detail = passed_cocotb(out / "results.xml", test.words)
+    if status != 0 or not passed:
+        reason = detail if status == 0 else f"exit {status}, " + first_error(out / "sim.log")
+        return False, reason, seconds, None
     (out / "passed").touch()
     return True, "", seconds, coverage
+
+
+def make_jobs(jobserver, jobs):
+    """make's own -j, only when there is no shared job server to join."""
+    return [] if jobserver else ["-j", str(jobs)]
 
 
 def listed_files(listing):
@@ -251,7 +367,7 @@ def top_dir(build):
     return BUILD / f"kl_top_{build}"
 
 
-def build_top(build, timeout):
+def build_top(build, timeout, jobs, jobserver):
     """Build kl_top once for every cocotb test of a build; True or the reason it failed.
 
     cocotb's runner would add --public-flat-rw, which keeps every signal
@@ -271,17 +387,17 @@ def build_top(build, timeout):
     main = cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp"
     lists = ["-F", ROOT / "rtl" / "models.f", "-F", ROOT / "rtl" / f"build_{build}.f",
              "-F", ROOT / "rtl" / "checkers.f", "-F", COVERS]
-    public = folder / "public.vlt"
-    public.write_text('`verilator_config\npublic_flat_rw -module "kl_top" -var "*"\n')
+    config = folder / "coverage.vlt"
+    config.write_text(COVERAGE_CONFIG + 'public_flat_rw -module "kl_top" -var "*"\n')
     verilate = ["verilator", "--cc", "--exe", "--vpi", "--top-module", "kl_top", "--prefix", "Vtop",
                 "-o", "kl_top", "--Mdir", folder,
                 "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
-                *COMMON_FLAGS, public, main, *lists]
+                *COMMON_FLAGS, config, main, *lists]
     status = run_logged(verilate, folder, folder / "build.log", timeout)
     if status != 0:
         return "build: " + first_error(folder / "build.log")
-    make = ["make", "-j", "4", "-C", folder, "-f", "Vtop.mk", *MAKE_OPT.split()]
-    status = run_logged(make, folder, folder / "make.log", timeout)
+    make = ["make", *make_jobs(jobserver, jobs), "-C", folder, "-f", "Vtop.mk", *MAKE_OPT.split()]
+    status = run_logged(make, folder, folder / "make.log", timeout, clean_environment(jobserver))
     return True if status == 0 else "build: " + first_error(folder / "make.log")
 
 
@@ -447,13 +563,37 @@ def report(merged, exclusions, out):
     return below, problems
 
 
+def read_measured(path, tests):
+    """Names of the measured tests, in the order listed, and the errors of the list."""
+    known = {t.name for t in tests}
+    names = []
+    errors = []
+    if not path.is_file():
+        return names, [f"no {path.relative_to(ROOT)}"]
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.split("#", 1)[0].strip()
+        if not text:
+            continue
+        name = text.split()[0]
+        if name not in known:
+            errors.append(f"{path.name}:{number}: no test named '{name}' in dv/tests.txt")
+        elif name in names:
+            errors.append(f"{path.name}:{number}: '{name}' is listed twice")
+        else:
+            names.append(name)
+    return names, errors
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("names", nargs="*", help="tests to run (default: all)")
+    parser.add_argument("names", nargs="*",
+                        help="tests to run (default: those of dv/linecov/tests.txt)")
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.txt"))
+    parser.add_argument("--measured", default=str(MEASURED),
+                        help="the tests that the run measures, by name")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per build or run")
-    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--random-init", action="store_true",
                         help="start every variable without an initial value at random")
     parser.add_argument("--report-only", action="store_true",
@@ -461,15 +601,19 @@ def main():
     args = parser.parse_args()
 
     tests, errors = parse_list(Path(args.list))
+    measured, measured_errors = read_measured(Path(args.measured), tests)
     waived, waiver_errors = read_pairs(HERE / "waivers.txt", "waived test")
     exclusions, exclusion_errors = read_exclusions(HERE / "exclusions.txt")
-    errors += waiver_errors + exclusion_errors
+    errors += measured_errors + waiver_errors + exclusion_errors
     errors += [f"waivers.txt names no test '{n}'" for n in waived if n not in
                {t.name for t in tests}]
+    by_name = {t.name: t for t in tests}
     if args.names:
-        wanted = set(args.names)
-        errors += [f"no test named '{n}'" for n in sorted(wanted - {t.name for t in tests})]
-        tests = [t for t in tests if t.name in wanted]
+        errors += [f"no test named '{n}'" for n in args.names if n not in by_name]
+        chosen = [n for n in args.names if n in by_name]
+    else:
+        chosen = measured
+    tests = [by_name[n] for n in chosen]
     others = [t.name for t in tests if t.kind not in ("sv", "cocotb")]
     tests = [t for t in tests if t.kind in ("sv", "cocotb")]
     if others:
@@ -480,33 +624,46 @@ def main():
 
     failed = []
     files = []
+    start = time.monotonic()
     if args.report_only:
         files = [BUILD / t.name / "coverage.dat" for t in tests
                  if (BUILD / t.name / "passed").is_file()]
     else:
         width = max((len(t.name) for t in tests), default=4)
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            builds = sorted({t.build for t in tests if t.kind == "cocotb"})
-            top_builds = {b: pool.submit(build_top, b, args.timeout) for b in builds}
-            runtime = pool.submit(build_runtime, args.timeout)
-            # unit tests go first, so that no worker waits on a top-level build
-            # while there is other work
-            order = sorted(tests, key=lambda t: t.kind != "sv")
-            futures = {t.name: pool.submit(run_test, t, args.seed, args.timeout, args.random_init,
-                                           top_builds, runtime) for t in order}
-            jobs = [(t, futures[t.name]) for t in tests]
-            for test, job in jobs:
-                passed, reason, seconds, coverage = job.result()
-                if passed:
-                    state, note = "PASS ", ""
-                    files.append(coverage)
-                elif test.name in waived:
-                    state, note = "WAIVE", waived[test.name]
-                else:
-                    state, note = "FAIL ", reason
-                    failed.append(test.name)
-                print(f"{state} {test.name.ljust(width)} {seconds:7.1f} s  {note}".rstrip(),
-                      flush=True)
+        jobs = max(1, args.jobs)
+        jobserver = start_jobserver(jobs)
+        scheduler = Scheduler(jobs)
+        # The top-level builds come first, because they and their tests are
+        # the longest path. Unit tests follow in the order listed.
+        futures = {}
+        for build in sorted({t.build for t in tests if t.kind == "cocotb"}):
+            built = scheduler.submit((0, 0), build_top, build, args.timeout, jobs, jobserver)
+            for test in tests:
+                if test.kind == "cocotb" and test.build == build:
+                    futures[test.name] = scheduler.after(built, (1, test.line), run_cocotb, test,
+                                                         args.seed, args.timeout, args.random_init)
+        runtime = scheduler.submit((0, 1), build_runtime, args.timeout)
+        for index, test in enumerate(tests):
+            if test.kind == "sv":
+                futures[test.name] = scheduler.after(runtime, (2, index), run_unit, test,
+                                                     args.seed, args.timeout, args.random_init,
+                                                     jobserver)
+        for test in tests:
+            try:
+                passed, reason, seconds, coverage = futures[test.name].result()
+            except Exception as error:  # a crash of the runner fails the test
+                passed, reason, seconds, coverage = False, f"runner: {error!r}", 0.0, None
+            if passed:
+                state, note = "PASS ", ""
+                files.append(coverage)
+            elif test.name in waived:
+                state, note = "WAIVE", waived[test.name]
+            else:
+                state, note = "FAIL ", reason
+                failed.append(test.name)
+            print(f"{state} {test.name.ljust(width)} {seconds:7.1f} s  {note}".rstrip(),
+                  flush=True)
+        scheduler.close()
 
     if not files:
         print("ERROR no coverage data")
@@ -515,7 +672,7 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True)
     below, problems = report(merged, exclusions, BUILD / "report.txt")
     print(f"{len(files)} tests measured, {len(failed)} failed, {len(below)} files below target, "
-          f"{len(problems)} cover point errors")
+          f"{len(problems)} cover point errors, {time.monotonic() - start:.0f} s")
     return 1 if failed or below or problems or errors else 0
 
 
