@@ -2,6 +2,7 @@
 """Line and branch coverage of the RTL over the test list, measured with Verilator."""
 
 import argparse
+import dataclasses
 import os
 import re
 import shutil
@@ -34,9 +35,12 @@ COMMON_FLAGS = [
     "--output-split-cfuncs", "3000",
 ]
 
-# The evaluation code is compiled with -O1, which runs the top level about 50
-# times faster than -O0, and the construction code, which runs once, with -O0.
-MAKE_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The top level's evaluation code is compiled with -O1, which runs it about 50
+# times faster than -O0, and its construction code, which runs once, with -O0.
+# The unit testbenches simulate for seconds and take minutes to compile, so
+# they are compiled with -O0 throughout.
+TOP_MAKE_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+UNIT_MAKE_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # cover points, compiled into every build of this run and into no other
 COVERS = ROOT / "rtl" / "covers.f"
@@ -284,7 +288,7 @@ def run_unit(runtime_objects, test, seed, timeout, random_init, jobserver):
     for obj in runtime_objects:
         shutil.copyfile(obj, out / "obj" / obj.name)
     make = ["make", *make_jobs(jobserver, 2), "-C", out / "obj", "-f", "Vtb.mk",
-            *MAKE_OPT.split()]
+            *UNIT_MAKE_OPT.split()]
     status = run_logged(make, out, out / "make.log", timeout, clean_environment(jobserver))
     if status != 0:
         return False, "build: " + first_error(out / "make.log"), time.monotonic() - start, None
@@ -396,7 +400,7 @@ def build_top(build, timeout, jobs, jobserver):
     status = run_logged(verilate, folder, folder / "build.log", timeout)
     if status != 0:
         return "build: " + first_error(folder / "build.log")
-    make = ["make", *make_jobs(jobserver, jobs), "-C", folder, "-f", "Vtop.mk", *MAKE_OPT.split()]
+    make = ["make", *make_jobs(jobserver, jobs), "-C", folder, "-f", "Vtop.mk", *TOP_MAKE_OPT.split()]
     status = run_logged(make, folder, folder / "make.log", timeout, clean_environment(jobserver))
     return True if status == 0 else "build: " + first_error(folder / "make.log")
 
@@ -408,7 +412,7 @@ def build_runtime(timeout):
     folder.mkdir(parents=True)
     (folder / "seed.sv").write_text(RUNTIME_SEED)
     command = ["verilator", "--binary", *COMMON_FLAGS, "--top-module", "kl_runtime_seed",
-               "seed.sv", "--Mdir", "obj", "-o", "seed", "-j", "2", "-MAKEFLAGS", MAKE_OPT]
+               "seed.sv", "--Mdir", "obj", "-o", "seed", "-j", "2", "-MAKEFLAGS", UNIT_MAKE_OPT]
     status = run_logged(command, folder, folder / "build.log", timeout)
     objects = sorted((folder / "obj").glob("verilated*.o"))
     if status != 0 or not objects:
@@ -417,13 +421,14 @@ def build_runtime(timeout):
 
 
 def rtl_files():
-    """Synthesizable sources, as listed for the build."""
+    """Synthesizable sources, as listed for the build, and the headers they include."""
     names = []
     for text in (ROOT / "rtl" / "files.f").read_text().splitlines():
         text = text.split("//", 1)[0].strip()
         if text and not text.startswith(("+", "-")):
             names.append(f"rtl/{text}")
-    return names
+    headers = sorted(p for folder in ("rtl", "rtl/common") for p in (ROOT / folder).glob("*.vh"))
+    return names + [str(p.relative_to(ROOT)) for p in headers]
 
 
 def read_points(path):
@@ -564,24 +569,35 @@ def report(merged, exclusions, out):
 
 
 def read_measured(path, tests):
-    """Names of the measured tests, in the order listed, and the errors of the list."""
-    known = {t.name for t in tests}
-    names = []
+    """The measured tests, in the order listed, and the errors of the list.
+
+    A cocotb test may be followed by NAME=VALUE words, which replace or add to
+    the words of its line in dv/tests.txt (a COCOTB_TEST_FILTER, say).
+    """
+    by_name = {t.name: t for t in tests}
+    chosen = []
     errors = []
     if not path.is_file():
-        return names, [f"no {path.relative_to(ROOT)}"]
+        return chosen, [f"no {path.relative_to(ROOT)}"]
     for number, text in enumerate(path.read_text().splitlines(), 1):
-        text = text.split("#", 1)[0].strip()
-        if not text:
+        words = text.split("#", 1)[0].split()
+        if not words:
             continue
-        name = text.split()[0]
-        if name not in known:
-            errors.append(f"{path.name}:{number}: no test named '{name}' in dv/tests.txt")
-        elif name in names:
-            errors.append(f"{path.name}:{number}: '{name}' is listed twice")
+        name, extra = words[0], words[1:]
+        where = f"{path.name}:{number}"
+        if name not in by_name:
+            errors.append(f"{where}: no test named '{name}' in dv/tests.txt")
+        elif name in {t.name for t in chosen}:
+            errors.append(f"{where}: '{name}' is listed twice")
+        elif extra and (by_name[name].kind != "cocotb" or
+                        any("=" not in w or w.startswith("=") for w in extra)):
+            errors.append(f"{where}: only a cocotb test takes NAME=VALUE words")
         else:
-            names.append(name)
-    return names, errors
+            test = by_name[name]
+            given = dict(w.split("=", 1) for w in extra)
+            kept = [w for w in test.words if w.split("=", 1)[0] not in given]
+            chosen.append(dataclasses.replace(test, words=kept + extra))
+    return chosen, errors
 
 
 def main():
@@ -607,13 +623,13 @@ def main():
     errors += measured_errors + waiver_errors + exclusion_errors
     errors += [f"waivers.txt names no test '{n}'" for n in waived if n not in
                {t.name for t in tests}]
-    by_name = {t.name: t for t in tests}
     if args.names:
+        listed = {t.name: t for t in measured}
+        by_name = {t.name: listed.get(t.name, t) for t in tests}
         errors += [f"no test named '{n}'" for n in args.names if n not in by_name]
-        chosen = [n for n in args.names if n in by_name]
+        tests = [by_name[n] for n in args.names if n in by_name]
     else:
-        chosen = measured
-    tests = [by_name[n] for n in chosen]
+        tests = measured
     others = [t.name for t in tests if t.kind not in ("sv", "cocotb")]
     tests = [t for t in tests if t.kind in ("sv", "cocotb")]
     if others:
