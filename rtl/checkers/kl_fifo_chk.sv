@@ -17,6 +17,11 @@ module kl_fifo_chk #(
   localparam CW = $clog2(DEPTH) + 1;
   localparam [CW - 1:0] FULL = CW'(DEPTH);
 
+  // the pointers and the full flag assume a power-of-two depth
+  initial begin
+    if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) $fatal(1, "kl_fifo: DEPTH %0d is not a power of two", DEPTH);
+  end
+
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
 
