@@ -349,24 +349,24 @@ module kl_regs_jobq #(
   // ---------------------------------------------------------------------------
   // Rings
 
-  reg                     ctrl_halt_reg;
-  wire [       RINGS-1:0] ring_enable;
-  wire [       RINGS-1:0] ring_aborting;
-  wire [       RINGS-1:0] ring_halted;
-  wire [       RINGS-1:0] ring_abort_start;
-  wire [       RINGS-1:0] ring_halt_event;
-  wire [       RINGS-1:0] ring_fetch_ok;
-  wire [          AW-1:0] ring_desc_addr   [0:RINGS-1];
-  wire [          AW-1:0] ring_cpl_addr    [0:RINGS-1];
-  wire [          LW-1:0] ring_desc_index  [0:RINGS-1];
-  wire [          DW-1:0] ring_read_data   [0:RINGS-1];
-  reg  [       RINGS-1:0] ring_fetching;
-  reg  [       RINGS-1:0] ring_desc_accept;
-  reg  [       RINGS-1:0] ring_cpl_written;
-  reg  [       RINGS-1:0] ring_halt_set;
-  reg  [       RINGS-1:0] ring_fetch_halt;
-  reg  [       RINGS-1:0] ring_drop;
-  reg  [          DW-1:0] ring_drop_cookie;
+  reg              ctrl_halt_reg;
+  wire [RINGS-1:0] ring_enable;
+  wire [RINGS-1:0] ring_aborting;
+  wire [RINGS-1:0] ring_halted;
+  wire [RINGS-1:0] ring_abort_start;
+  wire [RINGS-1:0] ring_halt_event;
+  wire [RINGS-1:0] ring_fetch_ok;
+  wire [   AW-1:0] ring_desc_addr   [0:RINGS-1];
+  wire [   AW-1:0] ring_cpl_addr    [0:RINGS-1];
+  wire [   LW-1:0] ring_desc_index  [0:RINGS-1];
+  wire [   DW-1:0] ring_read_data   [0:RINGS-1];
+  reg  [RINGS-1:0] ring_fetching;
+  reg  [RINGS-1:0] ring_desc_accept;
+  reg  [RINGS-1:0] ring_cpl_written;
+  reg  [RINGS-1:0] ring_halt_set;
+  reg  [RINGS-1:0] ring_fetch_halt;
+  reg  [RINGS-1:0] ring_drop;
+  reg  [   DW-1:0] ring_drop_cookie;
 
   generate
     for (g = 0; g < RINGS; g = g + 1) begin : g_ring

@@ -187,8 +187,7 @@ module kl_output_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> (done_crc_checked ? done_status != STATUS_DMA_WRITE_ERR :
                       (done_crc == '0 && !done_crc_ok)))
-  else $error("kl_output: CRC %h with CRC_CHECKED %b CRC_OK %b and status %0d", done_crc,
-              done_crc_checked, done_crc_ok, done_status);
+  else $error("kl_output: CRC fields disagree beside status %0d", done_status);
 
 endmodule
 

@@ -455,8 +455,7 @@ module kl_regs_jobq_chk (
       check_live_reg   <= 1'b0;
       check_passed_reg <= '0;
     end else begin
-      if (check_done && check_live_reg && in_check[check_owner_reg] &&
-          check_status == `KL_ST_OK)
+      if (check_done && check_live_reg && in_check[check_owner_reg] && check_status == `KL_ST_OK)
         check_passed_reg[check_owner_reg] <= 1'b1;
       if (check_start) begin
         check_owner_reg <= check_tag;
