@@ -178,8 +178,7 @@ async def record_error_with_fetch_in_flight(dut):
             await expect_halted(env, ring, formats.DMA_WRITE_ERR, what)
             env.no_delays()
 
-            # was descriptor 1 fetched? A fetch issued before the error must be
-            # accepted; one issued later may be, if it completes
+            # a fetch that was issued counts as in flight, so its job is accepted
             failed_at = pins.error_responses(start)[0]
             consumed = await env.read(ring.reg(kltb.DESC_CONS))
             accepted = consumed == (second.index + 1) % ring.size
@@ -187,13 +186,11 @@ async def record_error_with_fetch_in_flight(dut):
                          "DESC_CONS %d", what, failed_at, asked, consumed)
             check(accepted or consumed == second.index % ring.size,
                   f"{what}: DESC_CONS {consumed}")
-            if asked is not None and asked <= failed_at:
-                check(accepted, f"{what}: descriptor 1 was fetched from cycle {asked}, before the "
-                                f"error at {failed_at}, but DESC_CONS is {consumed}")
-            if asked is not None:
-                check(accepted, f"{what}: descriptor 1 arrived but DESC_CONS is {consumed}")
             if asked is None:
                 check(not accepted, f"{what}: descriptor 1 accepted without a fetch")
+            else:
+                check(accepted, f"{what}: descriptor 1 was fetched from cycle {asked} (record "
+                                f"error at {failed_at}) but DESC_CONS is {consumed}")
 
             # every accepted job is dropped, none is written, CPL_PROD stays
             dropped = await env.read(ring.reg(kltb.DROP_COUNT))
