@@ -197,6 +197,7 @@ module tb;
       wready  <= 1'b0;
     end else begin
       automatic bit aw_taken = awvalid && awready;
+      automatic bit chance = ($urandom_range(0, 3) != 0);
       arready <= ($urandom_range(0, 3) != 0);
       if (arvalid && arready) begin
         burst_t b;
@@ -239,11 +240,13 @@ module tb;
       // With +aw_waits_w the beat offered must be the first of this AW's
       // burst and must still be offered next cycle, so every earlier burst
       // has to be complete and the beat must not be taken at this edge.
-      if (aw_waits_w)
-        awready <= ($urandom_range(0, 3) != 0) && awvalid && wvalid && !(wvalid && wready) &&
-            w_credit == 0 && !aw_taken;
-      else if (w_first) awready <= ($urandom_range(0, 3) != 0) && awvalid && w_bursts > 0 && !aw_taken;
-      else awready <= ($urandom_range(0, 3) != 0);
+      if (aw_waits_w) begin
+        awready <= chance && awvalid && wvalid && !(wvalid && wready) && w_credit == 0 && !aw_taken;
+      end else if (w_first) begin
+        awready <= chance && awvalid && w_bursts > 0 && !aw_taken;
+      end else begin
+        awready <= chance;
+      end
       if (w_first) wready <= ($urandom_range(0, 3) != 0) && w_beats.size() < 64;
       else wready <= ($urandom_range(0, 3) != 0) && w_credit > 0;
     end
@@ -254,8 +257,9 @@ module tb;
   always @(posedge clk) begin
     aw_wait <= (rst_n && awvalid && !awready) ? aw_wait + 1 : 0;
     if (aw_wait == 2000)
-      $fatal(1, "AWVALID waited 2000 cycles (WVALID %b, %0d W beats buffered)", wvalid,
-             w_beats.size());
+      $fatal(
+          1, "AWVALID waited 2000 cycles (WVALID %b, %0d W beats buffered)", wvalid, w_beats.size()
+      );
   end
 
   // a new address may not appear once halt is seen
@@ -536,8 +540,8 @@ module tb;
     end
     repeat (20) tick();
     if (!idle) fail("not idle at the end");
-    $display("max outstanding: %0d reads, %0d writes; %0d AW taken with WVALID high",
-             max_rd_out, max_wr_out, aw_with_w);
+    $display("max outstanding: %0d reads, %0d writes; %0d AW taken with WVALID high", max_rd_out,
+             max_wr_out, aw_with_w);
     // a slave that takes an address only after its data keeps one write outstanding
     if (max_rd_out < 4 || max_wr_out < (w_first ? 1 : 2)) fail("traffic never built up");
     if (errors == 0) $display("TEST PASSED");
