@@ -246,6 +246,35 @@ class RegisterWrites:
         self.task.cancel()
 
 
+class WriteChannel:
+    """AWVALID and the write bursts outstanding (AW taken, B not yet taken) at every edge."""
+
+    def __init__(self, env):
+        self.env = env
+        self.outstanding = 0
+        self.history = {}  # edge: (awvalid, outstanding)
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            valid = str(dut.m_axi_awvalid.value) == "1"
+            self.history[self.env.cycle()] = (valid, self.outstanding)
+            if valid and str(dut.m_axi_awready.value) == "1":
+                self.outstanding += 1
+            if str(dut.m_axi_bvalid.value) == "1" and str(dut.m_axi_bready.value) == "1":
+                self.outstanding -= 1
+
+    def free(self, edge):
+        """AWVALID low and fewer than eight write bursts outstanding at the edge."""
+        valid, outstanding = self.history[edge]
+        return not valid and outstanding < 8
+
+    def stop(self):
+        self.task.cancel()
+
+
 class AddressIssue:
     """First edge at which AWVALID is seen with an address inside a byte range.
 

@@ -17,10 +17,9 @@ async def setup(env, number, slot):
     return ring, profile
 
 
-# An ABORT taken this many cycles or more before the record's AW request
-# precedes the record build, which the specification puts two cycles before
-# the request.
-ABORT_TAKES_RECORD = 3
+# An ABORT taken this many edges or more before the record's AW request
+# makes the record ABORTED when the write address channel was free
+ABORT_TAKES_RECORD = 6
 
 
 @cocotb.test()
@@ -29,13 +28,15 @@ async def abort_around_record_address(dut):
 
     Each round holds the write response of a decode's result, releases it at
     a known edge and writes ABORT at an edge chosen from the previous rounds,
-    so that the ABORT lands well before the record build, in the two cycles
+    so that the ABORT lands well before the record build, in the cycles
     between the build and the AW request, or while the request waits for
     AWREADY. The memory has no random delays here, so those latencies repeat.
     The distance d counts edges from the register port taking the ABORT write
-    to the first edge with the record's AWVALID. By the specification the
-    record says ABORTED for d of 3 or more and keeps the unit's status
-    otherwise.
+    (the later of its AW and W handshakes) to the first edge with the
+    record's AWVALID. By the specification the record keeps the unit's status
+    for d of 5 or less, and says ABORTED for d of 6 or more when, two edges
+    before the request, AWVALID was low and fewer than eight write bursts were
+    outstanding. HALT stays 0 here. Otherwise either status is correct.
     """
     env = await kltb.start(dut, "races_abort_window")
 
@@ -43,9 +44,10 @@ async def abort_around_record_address(dut):
         ring, profile = await setup(env, 1, 0)
         other, other_profile = await setup(env, 2, 1)
         writes = kltraffic.RegisterWrites(env)
+        channel = kltraffic.WriteChannel(env)
         control = ring.reg(kltb.RING_CTRL)
         latency = {"release to AW": None, "register write": None}
-        targets = [None, 12, 8, 6, 5, 4, 3, 2, 1, 0, -1, -2, -4]
+        targets = [None, 12, 8, 7, 6, 5, 4, 3, 2, 1, 0, -1, -2, -4]
         rounds = []
         mismatches = []
 
@@ -116,13 +118,18 @@ async def abort_around_record_address(dut):
             distance = issue.cycle - taken[0][0]
 
             # the record says what the ordering gives; the sweep goes on after a mismatch
-            wanted = formats.ABORTED if distance >= ABORT_TAKES_RECORD else \
-                completing.expected.record.status
+            free = channel.free(issue.cycle - 2)
+            unit = completing.expected.record.status
+            if distance < ABORT_TAKES_RECORD:
+                allowed = {unit}
+            else:
+                allowed = {formats.ABORTED} if free else {formats.ABORTED, unit}
             await kltraffic.wait_produced(env, ring, 1)
             seen = formats.Record.unpack(env.ram.read(record, 16)).status
-            rounds.append((target, distance, formats.STATUS_NAMES[wanted],
+            rounds.append((target, distance, free,
+                           " or ".join(formats.STATUS_NAMES[status] for status in sorted(allowed)),
                            formats.STATUS_NAMES.get(seen, str(seen))))
-            if seen != wanted:
+            if seen not in allowed:
                 mismatches.append(rounds[-1])
             if seen == formats.ABORTED:
                 kltraffic.expect_aborted(completing)
@@ -140,15 +147,20 @@ async def abort_around_record_address(dut):
             await env.wait_all()
 
         writes.stop()
-        for target, distance, wanted, seen in rounds:
-            env.log.info("ABORT aimed at d = %d, landed at d = %d: expected %s, record %s",
-                         target, distance, wanted, seen)
-        distances = {distance for _, distance, _, _ in rounds}
-        check({ABORT_TAKES_RECORD, 2, 1, 0} <= distances and min(distances) < 0
-              and max(distances) > ABORT_TAKES_RECORD,
-              f"the sweep landed at d = {sorted(distances)} only")
+        channel.stop()
+        for target, distance, free, wanted, seen in rounds:
+            env.log.info("ABORT aimed at d = %d, landed at d = %d, channel %s: expected %s, "
+                         "record %s", target, distance, "free" if free else "busy", wanted, seen)
+
+        # the cut, both sides of it, the cycles up to the request and past it
+        strict = {distance for _, distance, free, _, _ in rounds
+                  if free or distance < ABORT_TAKES_RECORD}
+        wanted = set(range(ABORT_TAKES_RECORD + 1)) | {ABORT_TAKES_RECORD + 2}
+        check(wanted <= strict and min(strict) < 0,
+              f"the sweep landed at d = {sorted(strict)} with a free channel, "
+              f"it must reach {sorted(wanted)} and below 0")
         await env.finish()
-        check(not mismatches, "records against the ABORT distance d (aimed, landed, expected, "
-                              f"seen): {mismatches}")
+        check(not mismatches, "records against the ABORT distance d (aimed, landed, channel free, "
+                              f"expected, seen): {mismatches}")
 
     await env.run(body(), 400000)
