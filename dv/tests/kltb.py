@@ -645,9 +645,10 @@ class Ring:
                     what = "HARQ buffer"
                 elif job.descriptor.opcode == formats.OP_ENCODE:
                     what = "transmission"
+                record = job.record.describe() if job.record is not None else "dropped"
                 raise TestFailure(
                     f"{job.describe()}: {what} byte {offset} of {len(data)} is 0x{seen[offset]:02x}, "
-                    f"expected 0x{data[offset]:02x} (record {job.record.describe()})"
+                    f"expected 0x{data[offset]:02x} (record {record})"
                 )
             tail = address + len(data)
             guard = 16 - tail % 16 + 16
