@@ -723,8 +723,8 @@ module tb;
       end
     end
 
-    // m = 3 with E = 9 and 41: the last group of samples is short of the
-    // padding of the last beat, so fewer nibbles than a group are left
+    // m = 3 with E = 9 and 41: fewer nibbles than a group are left in the
+    // last beat once the earlier groups are taken
     add_job(1, 9, 0, 0, 0, 0, 0, 0);
     add_job(1, 41, 3, 0, 0, 0, 0, 0);
     wait_jobs();

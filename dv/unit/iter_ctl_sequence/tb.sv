@@ -947,8 +947,8 @@ module tb;
     $display("limit of 32 and an abort at the start");
     begin
       job_t f;
-      int not_converged_before;
-      int aborted_before;
+      int   not_converged_before;
+      int   aborted_before;
       not_converged_before = status_count[ST_NOT_CONVERGED];
       aborted_before = status_count[ST_ABORTED];
       jobs.delete();
@@ -959,9 +959,10 @@ module tb;
       f.abort_after = 0;
       jobs.push_back(f);
       run_jobs(jobs);
-      check(status_count[ST_NOT_CONVERGED] == not_converged_before + 1 &&
+      check(
+          status_count[ST_NOT_CONVERGED] == not_converged_before + 1 &&
                 status_count[ST_ABORTED] == aborted_before + 1,
-            "outcomes of the 32-iteration job and the aborted job");
+          "outcomes of the 32-iteration job and the aborted job");
     end
 
     // A profile load of the job's slot starts while the tables are being
@@ -970,8 +971,8 @@ module tb;
     $display("profile load during a table load");
     begin
       job_t g;
-      int cancels_before;
-      int first;
+      int   cancels_before;
+      int   first;
       cancels_before = cancels;
       new_generation(2);
       load_time = 300;

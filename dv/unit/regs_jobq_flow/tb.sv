@@ -1418,8 +1418,9 @@ module tb;
     expect_reg(R_IRQ_STATUS, 32'hFFFF_FFFF, 0, "IRQ_STATUS reset");
     expect_reg(R_IRQ_ENABLE, 32'hFFFF_FFFF, 0, "IRQ_ENABLE reset");
     for (int ring = 0; ring < 4; ring++) begin
-      for (int offset = RING_CTRL; offset <= DROP_COOKIE; offset += 4)
+      for (int offset = RING_CTRL; offset <= DROP_COOKIE; offset += 4) begin
         expect_reg(ring_reg(ring, offset), 32'hFFFF_FFFF, 0, "ring register reset");
+      end
     end
 
     // IRQ_ENABLE bit 8 sits in byte 1, the ring bits in byte 0
@@ -1471,7 +1472,7 @@ module tb;
     expect_reg(ring_reg(2, DESC_PROD), 32'hFFFF_FFFF, 5, "DESC_PROD");
     expect_reg(ring_reg(2, CPL_PROD), 32'hFFFF_FFFF, 6, "CPL_PROD written while off");
     expect_reg(ring_reg(2, CPL_CONS), 32'hFFFF_FFFF, 6, "CPL_CONS");
-    posted[2] = 5;
+    posted[2]   = 5;
     consumed[2] = 6;
     enable_ring(2);
     expect_reg(ring_reg(2, RING_CTRL), 32'hFFFF_FFFF, 1, "RING_CTRL enabled");
