@@ -53,7 +53,7 @@ module tb;
   wire                                done_crc_checked;
   wire                                done_crc_ok;
   wire                                busy;
-  reg  [                 `KL_RINGS-1:0] abort_mask;
+  reg  [               `KL_RINGS-1:0] abort_mask;
 
   kl_output #(
       .LANES(LANES),
@@ -144,7 +144,6 @@ module tb;
   integer byte_index;
   always @(posedge clk) begin
     m_res_wreq_ready  <= ($random & 3) != 0;
-    m_res_wdata_ready <= ($random & 3) != 0;
     m_res_wdone_valid <= 1'b0;
     m_res_wdone_err   <= 1'b0;
     if (m_res_wreq_valid && m_res_wreq_ready) begin
@@ -169,6 +168,8 @@ module tb;
       beats_left = beats_left - 1;
       if (beats_left == 0) done_delay = 1 + ($random & 7);
     end
+    // as in the DMA, beats are taken only for a request already taken
+    m_res_wdata_ready <= (beats_left > 0) && (($random & 3) != 0);
     if (done_delay > 0) begin
       done_delay = done_delay - 1;
       if (done_delay == 0) begin
@@ -360,6 +361,7 @@ module tb;
     abort_mask = 4'b0000;
     done_ready = 1'b0;
     done_delay = 0;
+    beats_left = 0;
     prof_gf_m = 0;
     prof_z = 0;
     prof_mb = 0;
