@@ -496,7 +496,7 @@ module kl_iter_ctl #(
 
       // A load of the slot ends the copy. The generation alone cannot tell,
       // because it is four bits and comes back after sixteen loads.
-      if (prof_busy[list_slot_reg]) list_valid_reg <= 1'b0;
+      if (list_valid_reg && prof_busy[list_slot_reg]) list_valid_reg <= 1'b0;
 
       // a list walk always finishes, so the tables stay consistent
       if (build_start) begin
