@@ -906,11 +906,12 @@ Where requests meet
        address, and H the edge at which the register port takes the
        ``ABORT`` write (the later of its AW and W handshakes). With H at
        A - 5 or later the record keeps the unit's status. With H at A - 6
-       or earlier the record says ``ABORTED`` if the write
-       address channel was free, that is, at edge A - 2 ``m_axi_awvalid`` was
-       low, fewer than eight write bursts were outstanding and ``HALT`` was
-       0. Otherwise the record may have waited for the channel after its
-       write began, and either outcome is correct
+       or earlier the record says ``ABORTED`` if the write address channel
+       was free, that is, as sampled at edge A - 2, ``m_axi_awvalid`` was low,
+       fewer than eight write bursts were outstanding and ``HALT`` was 0. A
+       burst whose B handshake is at edge A - 2 itself still counts as
+       outstanding there. Otherwise the record may have waited for the
+       channel after its write began, and either outcome is correct
      - ``top_races`` (``abort_during_record_write``,
        ``abort_between_record_address_and_data``), ``top_record_race``
        (``abort_around_record_address``)
