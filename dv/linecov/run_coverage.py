@@ -3,11 +3,11 @@
 
 import argparse
 import dataclasses
+import heapq
 import os
 import re
 import shutil
 import signal
-import heapq
 import subprocess
 import sys
 import threading
