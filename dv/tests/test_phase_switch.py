@@ -129,8 +129,8 @@ async def profile_load_behind_preloaded_job(dut):
 
     A long decode of slot 0 runs, a decode of slot 1 waits behind it with its
     first phase loading or loaded, and a LOAD_PROFILE of slot 1 is accepted.
-    The queued decode must still run on the old tables and the decode after
-    the load on the new ones.
+    The queued decode must still run on the tables it was accepted with, and
+    the decode after the load on the new ones.
     """
     env = await kltb.start(dut, "phase_switch_preloaded", delays=0.1)
 
@@ -139,9 +139,10 @@ async def profile_load_behind_preloaded_job(dut):
         await ring.program()
         long_code, _, _, data = kltraffic.small_profile(env, z=64, phase_start=(1, 1, 1, 1))
         await kltb.load_profile(env, ring, 0, data, label="load slot 0")
-        code, _, _, old = kltraffic.small_profile(env, z=32)
+        # every decode of slot 1 ends in phase 3, so phase 0 is loaded again each round
+        code, _, _, old = kltraffic.small_profile(env, z=32, phase_start=(1, 2, 3, 4))
         _, _, _, new = kltb.image_for(env, profile=code, designed=False)
-        await kltb.load_profile(env, ring, 1, old, label="load slot 1, old tables")
+        await kltb.load_profile(env, ring, 1, old, label="load slot 1")
         await env.wait_all()
 
         for round_number, delay in enumerate((0, 60, 300)):
@@ -149,7 +150,7 @@ async def profile_load_behind_preloaded_job(dut):
             await kltb.post_decode(env, ring, 0, long_code, kltraffic.samples(env, long_code),
                                    max_iter=6, label=f"round {round_number} long decode")
             await kltb.post_decode(env, ring, 1, code, samples, max_iter=4,
-                                   label=f"round {round_number} decode on the old tables")
+                                   label=f"round {round_number} decode before the reload")
             await kltraffic.wait_consumed(env, ring, ring.prod)
             await env.cycles(delay)
             tables = new if round_number % 2 == 0 else old
