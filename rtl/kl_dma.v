@@ -163,7 +163,17 @@ module kl_dma #(
   wire [RD_IDX_W-1:0] ar_grant_index;
   wire ar_open = run_reg && !halt && !arvalid_reg && (rd_out_reg < OUTSTANDING_MAX[OUT_W-1:0]);
   wire ar_issue = ar_open && (rd_burst_valid != {RD{1'b0}});
-  wire r_burst_end = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+
+  // The outstanding count takes a burst's end a cycle late, from a register at
+  // the port, for the same hold buffer reason as the write responses below.
+  reg r_burst_end_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r_burst_end_reg <= 1'b0;
+    else r_burst_end_reg <= m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  end
+
+  wire r_burst_end = r_burst_end_reg;
 
   kl_rr_arb #(
       .N      (RD),
@@ -311,7 +321,27 @@ module kl_dma #(
   wire [WR_IDX_W-1:0] aw_grant_index;
   wire aw_open = run_reg && !halt && !awvalid_reg && (wr_out_reg < OUTSTANDING_MAX[OUT_W-1:0]);
   wire aw_issue = aw_open && (wr_burst_valid != {WR{1'b0}});
-  wire b_fire = m_axi_bvalid && m_axi_bready;
+
+  // Write responses are registered at the port before they reach the client
+  // queues. The input ports need long hold buffer chains against the clock
+  // tree's insertion delay, which leaves no room for the ID decode behind them.
+  reg                   b_valid_reg;
+  reg [`KL_AXI_IDW-1:0] b_id_reg;
+  reg                   b_error_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) b_valid_reg <= 1'b0;
+    else b_valid_reg <= m_axi_bvalid && m_axi_bready;
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_bvalid) begin
+      b_id_reg    <= m_axi_bid;
+      b_error_reg <= m_axi_bresp[1];
+    end
+  end
+
+  wire b_fire = b_valid_reg;
 
   assign wr_burst_take = aw_grant & {WR{aw_issue}};
 
@@ -348,7 +378,7 @@ module kl_dma #(
           .count  (b_queue_count[g*4+:4])
       );
 
-      assign b_take[g] = b_fire && (m_axi_bid == g);
+      assign b_take[g] = b_fire && (b_id_reg == g);
       assign client_wdata[g] = s_wdata[g*`KL_AXI_DW+:`KL_AXI_DW];
       assign client_wstrb[g] = s_wstrb[g*`KL_AXI_SW+:`KL_AXI_SW];
     end
@@ -479,8 +509,8 @@ module kl_dma #(
   reg  [      WR-1:0] wdone_valid_reg;
   reg                 wdone_err_reg;
 
-  wire [WR_IDX_W-1:0] b_client = m_axi_bid[WR_IDX_W-1:0];
-  wire                b_error = m_axi_bresp[1];
+  wire [WR_IDX_W-1:0] b_client = b_id_reg[WR_IDX_W-1:0];
+  wire                b_error = b_error_reg;
 
   always @(posedge clk) begin
     if (!rst_n) bready_reg <= 1'b0;

@@ -54,6 +54,11 @@ module kl_regs_jobq_axil (
   assign s_axil_wready  = rst_n && !w_held_reg && !bvalid_reg;
   assign s_axil_arready = rst_n && !ar_held_reg && !rvalid_reg;
 
+  // channels open to a new transfer, reset aside
+  wire aw_open = !aw_held_reg && !bvalid_reg;
+  wire w_open = !w_held_reg && !bvalid_reg;
+  wire ar_open = !ar_held_reg && !rvalid_reg;
+
   wire aw_take = s_axil_awvalid && s_axil_awready;
   wire w_take = s_axil_wvalid && s_axil_wready;
   wire ar_take = s_axil_arvalid && s_axil_arready;
@@ -76,9 +81,11 @@ module kl_regs_jobq_axil (
     end
   end
 
+  // The data registers load without rst_n in their enable, which keeps the
+  // reset input off their paths. Nothing reads them before the held flags set.
   always @(posedge clk) begin
-    if (aw_take) aw_addr_reg <= s_axil_awaddr;
-    if (w_take) begin
+    if (s_axil_awvalid && aw_open) aw_addr_reg <= s_axil_awaddr;
+    if (s_axil_wvalid && w_open) begin
       w_data_reg <= s_axil_wdata;
       w_strb_reg <= s_axil_wstrb;
     end
@@ -98,7 +105,7 @@ module kl_regs_jobq_axil (
   end
 
   always @(posedge clk) begin
-    if (ar_take) ar_addr_reg <= s_axil_araddr;
+    if (s_axil_arvalid && ar_open) ar_addr_reg <= s_axil_araddr;
     if (ar_held_reg) rdata_reg <= reg_read_data;
   end
 
