@@ -319,15 +319,17 @@ module kl_dma_fv #(
                        {1'b0, line_low} + beats <= 9'd256 && last == (left == beats)))));
   end
 
-  // outstanding counters agree with the bus
+  // outstanding counters agree with the bus, one cycle behind on burst ends
   i_rd_out :
   assert property (@(posedge clk) !live ||
-                   (rd_open_reg <= 5'd8 && {1'b0, dut.rd_out_reg} == rd_open_reg + m_axi_arvalid &&
+                   (rd_open_reg <= 5'd8 &&
+                    {1'b0, dut.rd_out_reg} == rd_open_reg + m_axi_arvalid + dut.r_burst_end_reg &&
                     dut.rd_out_reg <= 4'd8));
 
   i_wr_out :
   assert property (@(posedge clk) !live ||
-                   (wr_open_reg <= 5'd8 && {1'b0, dut.wr_out_reg} == wr_open_reg + m_axi_awvalid &&
+                   (wr_open_reg <= 5'd8 &&
+                    {1'b0, dut.wr_out_reg} == wr_open_reg + m_axi_awvalid + dut.b_valid_reg &&
                     dut.wr_out_reg <= 4'd8 && (!aw_wait_reg || m_axi_awvalid) &&
                     6'(queue_count_reg) + 6'(wr_written_reg) ==
                     6'(wr_open_reg) + 6'(m_axi_awvalid && !aw_offer)));
