@@ -909,8 +909,9 @@ Where requests meet
        or earlier the record says ``ABORTED`` if the write address channel
        was free, that is, as sampled at edge A - 2, ``m_axi_awvalid`` was low,
        fewer than eight write bursts were outstanding and ``HALT`` was 0. A
-       burst whose B handshake is at edge A - 2 itself still counts as
-       outstanding there. Otherwise the record may have waited for the
+       burst whose B handshake is at edge A - 3 or A - 2 still counts as
+       outstanding there, because the block registers write responses at
+       the port. Otherwise the record may have waited for the
        channel after its write began, and either outcome is correct
      - ``top_races`` (``abort_during_record_write``,
        ``abort_between_record_address_and_data``), ``top_record_race``

@@ -252,7 +252,7 @@ class WriteChannel:
     def __init__(self, env):
         self.env = env
         self.outstanding = 0
-        self.history = {}  # edge: (awvalid, outstanding)
+        self.history = {}  # edge: (awvalid, outstanding, B taken at the edge)
         self.task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
@@ -260,15 +260,23 @@ class WriteChannel:
         while True:
             await RisingEdge(dut.clk)
             valid = str(dut.m_axi_awvalid.value) == "1"
-            self.history[self.env.cycle()] = (valid, self.outstanding)
+            taken = str(dut.m_axi_bvalid.value) == "1" and str(dut.m_axi_bready.value) == "1"
+            self.history[self.env.cycle()] = (valid, self.outstanding, taken)
             if valid and str(dut.m_axi_awready.value) == "1":
                 self.outstanding += 1
-            if str(dut.m_axi_bvalid.value) == "1" and str(dut.m_axi_bready.value) == "1":
+            if taken:
                 self.outstanding -= 1
 
     def free(self, edge):
-        """AWVALID low and fewer than eight write bursts outstanding at the edge."""
-        valid, outstanding = self.history[edge]
+        """AWVALID low and fewer than eight write bursts outstanding at the edge.
+
+        A burst whose B handshake is at the edge before still counts, because
+        the block registers write responses at the port.
+        """
+        valid, outstanding, _ = self.history[edge]
+        previous = self.history.get(edge - 1)
+        if previous is not None and previous[2]:
+            outstanding += 1
         return not valid and outstanding < 8
 
     def stop(self):

@@ -36,7 +36,8 @@ async def abort_around_record_address(dut):
     record's AWVALID. By the specification the record keeps the unit's status
     for d of 5 or less, and says ABORTED for d of 6 or more when, two edges
     before the request, AWVALID was low and fewer than eight write bursts were
-    outstanding. HALT stays 0 here. Otherwise either status is correct.
+    outstanding, counting a burst whose B was taken one edge earlier. HALT
+    stays 0 here. Otherwise either status is correct.
     """
     env = await kltb.start(dut, "races_abort_window")
 
