@@ -1,2 +1,3 @@
 +incdir+../../../rtl/common
+gf_ops.v
 tb.sv

@@ -1,11 +1,24 @@
 // kl_gf.vh: every product and inverse in GF(4), GF(8) and GF(16) against
-// log and antilog tables built by repeated multiplication by x
+// log and antilog tables built by repeated multiplication by x, and 0 for the
+// unused field codes
 module tb;
-
-  `include "kl_gf.vh"
 
   int errors = 0;
   int checks = 0;
+
+  logic [2:0] m;
+  logic [3:0] a;
+  logic [3:0] b;
+  wire [3:0] product;
+  wire [3:0] inverse;
+
+  gf_ops dut (
+      .m(m),
+      .a(a),
+      .b(b),
+      .product(product),
+      .inverse(inverse)
+  );
 
   task automatic expect_value(input string what, input int got, input int expected);
     checks++;
@@ -15,19 +28,28 @@ module tb;
     end
   endtask
 
+  task automatic apply(input int field, input int left, input int right);
+    m = 3'(field);
+    a = 4'(left);
+    b = 4'(right);
+    #1;
+  endtask
+
   initial begin
     #100000;
     $fatal(1, "watchdog: test did not finish");
   end
 
   initial begin
-    int polynomial[5];
+    int polynomial  [5];
+    int unused_codes[5];
     polynomial[2] = 'b111;
     polynomial[3] = 'b1011;
     polynomial[4] = 'b10011;
+    unused_codes  = '{0, 1, 5, 6, 7};
 
-    for (int m = 2; m <= 4; m++) begin
-      automatic int order = (1 << m) - 1;
+    for (int field = 2; field <= 4; field++) begin
+      automatic int order = (1 << field) - 1;
       int power[15];
       int log_of[16];
       automatic int element = 1;
@@ -37,22 +59,31 @@ module tb;
         power[i] = element;
         log_of[element] = i;
         element = element << 1;
-        if (element & (1 << m)) element = element ^ polynomial[m];
+        if (element & (1 << field)) element = element ^ polynomial[field];
       end
-      if (element != 1) $fatal(1, "polynomial for m = %0d is not primitive", m);
+      if (element != 1) $fatal(1, "polynomial for m = %0d is not primitive", field);
 
-      for (int a = 0; a <= order; a++) begin
-        for (int b = 0; b <= order; b++) begin
-          automatic int product = (a == 0 || b == 0) ? 0 : power[(log_of[a]+log_of[b])%order];
-          expect_value($sformatf("m %0d mul %0d %0d", m, a, b), kl_gf_mul(3'(m), 4'(a), 4'(b)),
-                       product);
+      for (int x = 0; x <= order; x++) begin
+        for (int y = 0; y <= order; y++) begin
+          apply(field, x, y);
+          expect_value($sformatf("m %0d mul %0d %0d", field, x, y), product,
+                       (x == 0 || y == 0) ? 0 : power[(log_of[x]+log_of[y])%order]);
         end
-        expect_value($sformatf("m %0d inv %0d", m, a), kl_gf_inv(3'(m), 4'(a)),
-                     (a == 0) ? 0 : power[(order-log_of[a])%order]);
+        expect_value($sformatf("m %0d inv %0d", field, x), inverse,
+                     (x == 0) ? 0 : power[(order-log_of[x])%order]);
       end
     end
 
-    if (checks != 16 + 64 + 256 + 4 + 8 + 16) $error("only %0d checks", checks);
+    // field codes outside 2 to 4 give 0
+    foreach (unused_codes[i]) begin
+      for (int x = 0; x < 16; x++) begin
+        apply(unused_codes[i], x, 15 - x);
+        expect_value($sformatf("m %0d inv %0d", unused_codes[i], x), inverse, 0);
+        expect_value($sformatf("m %0d mul %0d %0d", unused_codes[i], x, 15 - x), product, 0);
+      end
+    end
+
+    if (checks != 16 + 64 + 256 + 4 + 8 + 16 + 5 * 32) $error("only %0d checks", checks);
     else if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
