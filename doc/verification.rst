@@ -46,23 +46,29 @@ Test plan
      - top ``registers``; unit ``regs_jobq_*``
      - every register read after reset, W1C and W1S bits, a protected
        register written while enabled, an access in the first cycle after
-       reset
+       reset, and in the units the reset value of every register, byte
+       strobes, unmapped pages, set-up writes ignored while a disabled ring
+       still has jobs and a reset that then drops them
    * - rings and ordering
      - top ``back_to_back``; unit ``regs_jobq_*``
      - two rings ready at one fetch, completion ring full, four jobs in
-       flight, records of one ring completing out of order in the units
+       flight, records of one ring completing out of order in the units, a
+       ring started from written ``DESC_CONS`` and ``CPL_PROD``
    * - profile loads
-     - top ``profile_order``; unit ``regs_jobq_*``, ``profile_tbl_*``
+     - top ``profile_order``, ``generation_wrap``; unit ``regs_jobq_*``,
+       ``profile_tbl_*``
      - load then decode on one slot, a load between decodes, loads on two
        rings for one slot, a decode on an invalid slot, one refused image per
        validation rule, a held job after a refused load, profiles at the Z
-       and C Z limits of the build
+       and C Z limits of the build, decodes after sixteen loads of another
+       profile into one slot
    * - decoding
      - top ``load_decode``, ``encode_decode``; unit ``cnp_*``,
        ``vnp_*``, ``msgmem_perm_*``, ``iter_ctl_*``
      - rows of degree 4 to 12, columns of degree 2 and 3, every label value,
        Z = 16 with shift 15, Z = 128, early stop, final check, iteration
-       limit 1 and 32
+       limit 1 and 32 (32 also at the top level against the model, on a code
+       whose four phases start at iterations 1, 9, 17 and 25)
    * - degree drops
      - top ``degree_drop``; unit ``iter_ctl_*``, ``cnp_*``
      - row degree 12 followed by 4, column degree 3 followed by 2
@@ -70,20 +76,45 @@ Test plan
      - top ``phase_switch``; unit ``lane_tbl_*``, ``iter_ctl_*``
      - a phase switch on the last iteration while the next job's first
        phase loads, a load while a profile load is pending, an abort during
-       a load
+       a load, a profile load of the job's slot that cancels its table load
+       in the unit, table loads ending while the images of other slots are
+       read, a LOAD_PROFILE of a slot whose queued decode has its first
+       phase in the idle bank, an ABORT swept across the first phase load of
+       a queued decode while a LOAD_PROFILE of its slot waits on another ring
    * - rate matching and HARQ
      - top ``rate_match``; unit ``frontend_*``, ``encoder_*``
      - S and P at the last three residues modulo ``LANES``, K0 near the end, E much larger than
        T, T = 1, T = 3 with E = 12, three symbols of one group in one bank,
-       a fully punctured parity column, a third HARQ transmission
+       a fully punctured parity column, a third HARQ transmission, m = 3
+       with E = 9 and 41, where the last beat holds fewer samples than a
+       group
    * - output and CRC
-     - unit ``output_basic``; top ``load_decode``
+     - unit ``output_basic``; top ``load_decode``, ``write_error_fields``
      - m = 2, 3 and 4, CRC-16 and CRC-24 passing and failing, a result that
-       ends inside a byte, a write error
+       ends inside a byte, a write error, and at the top level the CRC
+       fields of the record all 0 after a result write error of a
+       converged, a failing and a not converged CRC decode
    * - errors
-     - top ``errors``; unit ``dma_*``
-     - SLVERR on samples, results, descriptors and completion records, abort
-       with jobs in flight, HALT and IDLE, reset in mid-traffic
+     - top ``errors``, ``halts``; unit ``dma_*``, ``regs_jobq_*``,
+       ``frontend_*``
+     - SLVERR on samples, results, descriptors and completion records,
+       SLVERR and DECERR on a HARQ buffer read, after which later
+       transmissions combine with the last good buffer, abort with jobs in
+       flight, HALT and IDLE, reset in mid-traffic, a record write error
+       while the ring's next descriptor is fetched, a record write error of
+       one ring and a descriptor fetch error of another swept into one
+       cycle, a fetch error whose record write fails too, an abort of jobs
+       that wait for dispatch or behind a load, an abort before a HARQ read
+   * - aborts that meet other requests
+     - top ``record_race``, ``entry_reuse``
+     - ABORT swept across the build and AW request of a completion record,
+       ABORT during a job's field check while the next descriptor waits for
+       its entry
+   * - AXI write channel
+     - top ``write_channel``; unit ``dma_axi_aw_waits_w``,
+       ``dma_axi_w_first``
+     - a memory that raises AWREADY only while WVALID is high, and in the
+       unit one that takes a burst's whole data before its address
    * - targets
      - top ``targets``
      - latency at 20 iterations, throughput on back-to-back jobs, lane
@@ -92,10 +123,11 @@ Test plan
 Builds
 ------
 
-Every top-level file runs on the default build, and once more from a random
-register state. The ``_rs`` runs in ``dv/tests.txt`` start every register of
-``kl_top`` from a random two-state value (``KL_RANDOM_STATE``), so logic that
-relies on a value it was never reset to shows up as a mismatch with the model.
+Every top-level file runs on the default build, and every file but
+``record_race`` once more from a random register state. The ``_rs`` runs in
+``dv/tests.txt`` start every register of ``kl_top`` from a random two-state
+value (``KL_RANDOM_STATE``), so logic that relies on a value it was never
+reset to shows up as a mismatch with the model.
 
 The other shipped builds run the files below. The runner passes the build's
 parameters to the testbench, and where a whole file would take too long on a
@@ -111,13 +143,16 @@ until it fits, and random tables.
      - top-level tests
    * - default
      - 16, 6,144, 5
-     - every file, and every file from a random register state
+     - every file, and every file but ``record_race`` from a random
+       register state
    * - l8
      - 8, 2,048, 4
-     - every file except ``targets``
+     - every file except ``targets``, ``races``, ``record_race``,
+       ``resets`` and ``dispatch``
    * - m4
      - 16, 2,048, 4
-     - every file except ``targets``
+     - every file except ``targets``, ``races``, ``record_race``,
+       ``resets``, ``dispatch`` and ``quiesce``
    * - m6
      - 16, 6,144, 6
      - ``registers`` (reset values, access types, first-cycle access),
@@ -259,3 +294,9 @@ statements of the ordinary checkers (``c_held`` and ``c_abort`` in
        ``c_halt_idle``, ``c_reset_in_flight``
      - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``, ``kl_dma_cov``,
        ``kl_frontend_cov``, ``kl_iter_ctl_cov``
+
+``c_table_load_cancel_profile`` is reached in the ``iter_ctl_sequence``
+unit test. At the top level it needs a build with messages of 5 bits or
+more, because a 4-bit phase load ends before an abort lets a profile load
+start, and the coverage run measures unit tests only (``dv/linecov/README.rst``
+names them).
