@@ -37,7 +37,7 @@ document rather than in the design, the fix column says so.
      - high
      - Every table copy is tagged with slot and generation and dropped when
        its slot becomes busy. No copy starts from an invalid or busy slot.
-     - ``top_profile_order`` reloads a slot with other tables between two decodes. ``lane_tbl_banks`` and ``frontend_fill`` drop tags on a busy slot and reload after a new generation. The profile store and lane table checkers assert that no copy starts from a busy slot.
+     - ``top_profile_order`` reloads a slot with other tables between two decodes. ``lane_tbl_banks`` and ``frontend_fill`` drop tags on a busy slot and reload after a new generation. ``top_generation_wrap`` loads another profile into a slot sixteen times, once for every value of its generation count, and checks the decodes after them against the model. The profile store and lane table checkers assert that no copy starts from a busy slot.
    * - R3
      - Two symbols of one frontend group land in one bank at a shortening gap
        or a buffer wrap, and a write is lost. A symbol recurs inside the
@@ -53,7 +53,7 @@ document rather than in the design, the fix column says so.
      - The producer index advances only over written records. The ring
        halts, later records of that ring are dropped and counted, and other
        rings go on.
-     - ``top_errors`` (completion write error with jobs of two rings in flight) and ``regs_jobq_flow`` (drop count and first cookie).
+     - ``top_errors`` (completion write error with jobs of two rings in flight), ``top_halts`` (a record write error while the ring's next descriptor is fetched, whose job is accepted and its record dropped and counted) and ``regs_jobq_flow`` (drop count and first cookie).
    * - R5
      - A reset of the block alone in the middle of a write burst leaves the
        interconnect waiting for W beats.
