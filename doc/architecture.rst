@@ -480,8 +480,8 @@ Budgets as measured
      - 14,843 cycles
      - at most 18,500
      - ``make test`` (``top_targets``)
-   * - throughput, back-to-back decodes, default profile
-     - 392 Mb/s at 3.50 iterations a job
+   * - throughput, back-to-back decodes, default profile at 5.75 dB
+     - 339.9 Mb/s at 3.83 iterations a job
      - at least 150 Mb/s
      - ``make test`` (``top_targets``)
    * - check-node lane activity
