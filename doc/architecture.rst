@@ -493,6 +493,14 @@ Budgets as measured
      - 0
      - ``make test`` (``top_targets``)
    * - cells at the default build
-     - 1,336,974
+     - 1,014,919 (commit 9fc95b0)
      - about 1.3 M
      - ``make synth``
+   * - worst setup slack at the slow corner, default build, ideal clocks
+     - -71.5 ps on the output CRC (commit 9fc95b0, before 441b9a4)
+     - 0 or more
+     - ``make synth``
+   * - worst setup slack of the reduced build's layout at WC, extracted
+     - -63.8 ps on four paths from input ports (commit 9fc95b0, before 264f14b)
+     - 0 or more
+     - ``make pnr``

@@ -74,7 +74,7 @@ document rather than in the design, the fix column says so.
      - high
      - A flop-table wrapper exempt from macro mapping, with the bank select
        at the stored bits. Full-size synthesis, layout at a reduced build.
-     - ``make synth`` at full size, run on the gated RTL before its last two timing fixes: 1,020,548 cells with 16,415 clock gates (ICGx1), the lane tables stay flops and the stores map to SRAM macros. The layout estimate meets 2.60 ns by 12 ps at the slow corner, while ideal clocks before repair leave -45.9 ps on the output CRC. The CRC update and the encoder unpacker's fill were then moved a register later in the RTL, which has not been synthesized again (known issue). ``make netlist`` replays a profile load and a decode, checked against the model on the RTL, on the reduced build's synthesized netlist (8 lanes, 2,048 edges, 4-bit messages), and starts that netlist from x to check that every control output is known for 4,000 clocks after reset. ``make pnr`` on the gated reduced build inserted 83,166 hold buffers (about 279,000 before the gates), had +140 ps setup slack after global routing and 0 violations in the detailed router's log, but was stopped before its final report, so the routed-net check, final slack at both corners and eqcheck of the routed netlist are open.
+     - ``make synth`` at full size on commit 9fc95b0: 1,014,919 cells, 210,722 of them registers, with 16,604 clock gates (ICGx1). The lane tables stay flops and the stores map to 28 SRAM macros. The layout estimate meets 2.60 ns at the slow corner by 71 ps, but ideal clocks leave -71.5 ps on the output CRC (``crc_type_reg`` to ``crc_reg`` in ``kl_output``, eight endpoints), where the CRC type select sat inside every bit step of the update. The CRC update now steps each polynomial at a constant width and selects afterwards (commit 441b9a4), which the full-size synthesis above has not seen. ``make netlist`` on 9fc95b0 replays a profile load and a decode, checked against the model on the RTL, on the reduced build's synthesized netlist (8 lanes, 2,048 edges, 4-bit messages), with every known output equal over 2,594 clocks, and starts that netlist from x with every control output known for 4,000 clocks after reset. ``make pnr`` on 9fc95b0 places and routes the reduced build (612,813 cells, 44.6% of a 499 um square die) with every net routed, 0 router violations and 83,247 hold buffers inserted. Hold is met at both corners (+39.8 ps at WC, +2.2 ps at BC) and setup at BC (+536.9 ps), but setup at WC misses by 63.8 ps on four paths from input ports (``m_axi_bvalid`` and ``m_axi_rvalid`` into the DMA's response counters, ``rst_n`` into the register port's read address), each delayed by 59 to 69 hold buffers. Register-to-register paths meet setup at WC with 345 ps to spare. eqcheck proves the routed netlist equivalent to the RTL, with the macros compared at their pins. The write responses and read burst ends are now registered at the AXI port and ``rst_n`` is kept off the register port's data enables (commit 264f14b), which has not been laid out (known issue).
    * - R8
      - Counting both lane kinds together, or counting the detection pass and
        the final check, breaks the 5% activity limit.
@@ -94,7 +94,7 @@ document rather than in the design, the fix column says so.
        2.6 ns clock.
      - medium
      - At most one lookup per stage outside the one-cycle chain loops.
-     - ``make synth``: every lane path meets 2.60 ns at the slow corner, the chain loops with more than 900 ps to spare.
+     - ``make synth`` on 9fc95b0: every lane path meets 2.60 ns at the slow corner with ideal clocks, since the 50 worst endpoints are 13 output CRC registers and 37 encoder buffer writes (+108 ps and up). The latest path of the layout estimate ends at a variable-node lane register with 71 ps to spare. The chain loops were not timed apart in that run.
    * - R11
      - At 6-bit messages a phase image is 402 words, so the table store and
        the load time grow.
@@ -205,5 +205,6 @@ document rather than in the design, the fix column says so.
        merged the eight identical copies, so the netlist does not grow, and
        each copy needs its own gates once the banks are gated. The cost is
        the fan-out of every stored bit to the read trees of all lanes.
-     - ``make synth`` and ``make pnr`` time and route the shared tables.
+     - ``make synth`` and ``make pnr`` time and route the shared tables. The reduced build routes with
+       0 router violations, and its register-to-register paths meet setup at WC (R7).
        Listed in the README's known issues.
