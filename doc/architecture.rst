@@ -493,11 +493,12 @@ Budgets as measured
      - 0
      - ``make test`` (``top_targets``)
    * - cells at the default build
-     - 1,014,919 (commit 9fc95b0)
+     - 1,018,143, with 16,604 clock gates (commit 36c6254)
      - about 1.3 M
      - ``make synth``
-   * - worst setup slack at the slow corner, default build, ideal clocks
-     - -71.5 ps on the output CRC (commit 9fc95b0, before 441b9a4)
+   * - worst setup slack at the slow corner, default build
+     - +40 ps by the layout estimate, -83.0 ps with ideal clocks and unbuffered
+       wires on the encoder buffer's write data (commit 36c6254)
      - 0 or more
      - ``make synth``
    * - worst setup slack of the reduced build's layout at WC, extracted

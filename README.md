@@ -74,7 +74,7 @@ make lint      # Verilator -Wall and slang on every shipped build
 make elab      # elaboration with the chip rules: no latch but the clock gates' own, no loop, undriven or multiply driven net
 make mutants   # deliberate one-line faults, each against its test
 make formal    # SymbiYosys proofs at small sizes
-make coverage  # line, branch and cover-point coverage under Verilator, outside CI for now
+make coverage  # line, branch and cover-point coverage of the unit tests under Verilator
 make synth     # full-size synthesis and timing, outside CI
 make pnr       # layout of the reduced build and equivalence of the routed netlist, outside CI
 make netlist   # the reduced build's netlist replays a decode and leaves reset known from x, outside CI
@@ -82,13 +82,15 @@ make accuracy  # frame error rates of the table decoder against sum-product, out
 ```
 
 `.ci/run` installs what the checks need and runs `make test`, `make lint`,
-`make elab`, `make mutants` and `make formal`. The tools that run each step, and their
+`make elab`, `make mutants`, `make formal` and `make coverage`. The tools that run each step, and their
 versions, are listed in `tools/README.rst`. Build parameters select the
 shipped builds in `rtl/build_*.f`: the default (16 lanes, 6,144 edges, 5-bit
 messages) and test builds with 8 and 32 lanes, 2,048 and 12,288 edges, and 4-
-and 6-bit messages. The top-level tests run on every shipped build, and every
-top-level test file also runs once from a random register state;
-`doc/verification.rst` lists which tests run on which build.
+and 6-bit messages. Every top-level test file runs on the default build, and
+all but the record race test also once from a random register state. Each
+other build runs a chosen part of the top-level set (load, encode, decode,
+rate matching with HARQ and the error cases), which `doc/verification.rst`
+lists.
 
 The phase table store and the table load time follow the message width:
 
@@ -108,13 +110,14 @@ The phase table store and the table load time follow the message width:
 | variable-node lane activity | 1.009 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | table loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
 | clock gates at the default build | 16,605 (41 of them in the job queue), and no other latch | | `make elab` |
-| cells at the default build, gated RTL before its last two timing fixes | 1,020,548, with 16,415 clock gates | | `make synth` |
-| worst setup slack at the slow corner, 2.60 ns, same run | +12 ps (layout estimate), -45.9 ps (ideal clocks, output CRC) | 0 or more | `make synth` |
-| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), gated RTL | stopped before its final report: 83,166 hold buffers (about 279,000 before the gates), +140 ps setup after global routing, 0 violations in the detailed router's log | routed and clean, no negative slack at WC and BC | `make pnr` |
-| routed netlist against the RTL | not obtained, the layout run was stopped | equivalent | `make pnr` |
-| synthesized netlist of the reduced build: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
+| cells at the default build, RTL of 36c6254 | 1,018,143, with 16,604 clock gates and 28 SRAM macros | | `make synth` |
+| worst setup slack at the slow corner, 2.60 ns, same run | +40 ps by the layout estimate; -83.0 ps with ideal clocks and wires by fan-out alone, on the encoder buffer's write data (a net of fan-out 128 before buffering) | 0 or more | `make synth` |
+| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), RTL of 9fc95b0 | 612,813 cells, every net routed, 0 router violations, 83,247 hold buffers inserted; setup -63.8 ps at WC (four input-port paths) and +536.9 ps at BC; hold +39.8 ps at WC and +2.2 ps at BC | routed and clean, no negative slack at WC and BC (missed at WC setup) | `make pnr` |
+| routed netlist of that layout against its RTL | equivalent | equivalent | `make pnr` |
+| synthesized netlist of the reduced build, RTL of 9fc95b0: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
 | planted faults | 27 killed, 2 proved equivalent, 1 waived, of 30 | all killed, proved or waived (at most 2) | `make mutants` |
+| line and branch coverage of the unit tests (24 tests under Verilator) | every RTL file and header at 100% of lines and branches, 169 of 169 cover points hit, 165 s on 8 cores | 90% of lines and branches in every file, every cover point hit | `make coverage` |
 
 Accuracy of the table decoder (reference model with the designed tables, 20
 iterations, at least 50 frame errors a point) against double-precision
@@ -160,15 +163,24 @@ Each line is a known weakness, with its reason. None of them fails CI.
 - All four job entries can be held by one ring: a long decode followed by
   three encodes keeps every entry until the decode's record is written, so no
   ring fetches in that time (`doc/design_review.rst`, G4).
-- The layout run of the gated reduced build (`make pnr`) was stopped before
-  its final report, after about 80 minutes, so the routed-net check, the final
-  setup and hold slack at WC and BC and the equivalence of the routed netlist
-  are not known for the gated RTL. Its detailed router logged 0 violations,
-  and it inserted 83,166 hold buffers, many of them against the ideal input
-  delays of the register port.
-- Full-size synthesis (`make synth`) ran on the gated RTL before the output
-  CRC update and the encoder unpacker's fill were moved a register later to
-  fix their ideal-clock setup paths (-45.9 ps), and has not run again since.
+- The layout of the reduced build (`make pnr`, RTL of commit 9fc95b0) misses
+  setup at WC by 63.8 ps on four endpoints, all paths from input ports
+  (`m_axi_bvalid`, `m_axi_rvalid`, `rst_n`) through chains of 59 to 69 hold
+  buffers into logic. Every net is routed, the router reports no violation,
+  hold is met at both corners and the routed netlist is equivalent to its RTL.
+  The RTL since registers the write responses and read burst ends at the AXI
+  port and keeps `rst_n` off the register port's address enables, but that
+  RTL has not been laid out again: this was the second layout of the gated
+  design, and a run takes about 110 minutes.
+- Full-size synthesis (`make synth`, RTL of 36c6254) meets 2.60 ns by its
+  layout estimate (+40 ps), but with ideal clocks and wires by fan-out alone
+  it leaves -83.0 ps (total -22.7 ns) on the encoder buffer's write data: a
+  solve address, an add and a net of fan-out 128 that only layout buffers.
+  The run on 9fc95b0 had these paths at +108 ps, so the figure moves from run
+  to run. The write data is not registered nearer the banks.
+- The netlist checks (`make netlist`) and the layout ran on the RTL of commit
+  9fc95b0, before the fixes of the RTL review (job queue, write channel,
+  decoder list copy, CRC fields) and the AXI input registers.
 - The netlist decode check replays the ports of the RTL run, which the model
   checks, rather than running the cocotb test on the netlist, because the
   testbench's simulator interface is too slow on a netlist of this size. The
@@ -183,22 +195,24 @@ Each line is a known weakness, with its reason. None of them fails CI.
 - The quiescing checker leaves out the job queue's own clock gates, found by
   instance path, because register writes and descriptor fetches open them
   while `STATUS.QUIET` reads 1.
-- The ABORT race with a completion record is driven with the record's write
-  response held and with its W beat held, but not in the two cycles between
-  building the record and its AW request.
 - No legal profile has more than 5,632 edges (44 circulants at Z = 128), so no
   top-level test fills more than that of the 6,144 edges of the default build
   or the 12,288 of the 32-lane build.
-- Coverage is not yet a CI stage, because `make coverage` has not run in full
-  since the clock gates came in. Its unit tests on the RTL before the gates
-  reached 99.8% of lines and 99.2% of branches with every file at 90% or more,
-  and on the gated RTL every file measured so far is at 97.6% of branches or
-  more. The message memory's unit tests do not build under Verilator, because
-  the RAM chip select checker names macro instances of shapes that the build
-  does not use, no top-level test has run under Verilator since the gates came
-  in, and four cover points of the test plan have not been hit in the partial
-  runs (`c_harq_read_error`, `c_limit_32`, `c_table_load_cancel_profile`,
-  `c_table_load_during_profile_load`).
+- The coverage stage measures the unit tests only. A top-level build under
+  coverage costs as much as every unit build together, and the unit tests
+  reach every line, branch and cover point. Continuous assignments are not
+  counted by the line coverage, and `c_table_load_cancel_profile` is reached
+  in the decoder control's unit test only, because at the top level it needs
+  messages of 5 bits or more (`dv/linecov/README.rst`).
+- The RAM chip select checkers watch the select of each macro row in the
+  wrapper, not each macro's own pin, so a wrong port connection on one macro
+  is not seen by them. The RAM unit tests' data checks caught such a fault.
+- `rtl/kl_regs_jobq.v` holds about 690 lines of logic, above the house limit
+  of about 600. Its descriptor fetch and completion records are not split into
+  files of their own, because planted-fault rows name lines in both.
+- Handshake ports between units (job, done, step and table load requests) carry
+  no `s_`/`m_` prefix. The prefixes are used on the AXI ports and the DMA client
+  ports only.
 - The elaboration checks search for races unit by unit, because the search
   over the whole block exceeds the checker's limit. Every clock gate sits
   inside one unit.
