@@ -527,7 +527,7 @@ module kl_regs_jobq_fv #(
   i_fetch_fields :
   assert property (@(posedge clk) !(live && (fetch_state == F_ACCEPT ||
                                              (fetch_state == F_DATA && dut.beat_reg))) ||
-                   (fetch_cookie_reg == dut.d_cookie && fetch_err_reg == dut.fetch_err_reg));
+                   (fetch_cookie_reg == dut.d_cookie_reg && fetch_err_reg == dut.fetch_err_reg));
 
   i_fetch_clean :
   assert property (@(posedge clk) !(live && fetch_state == F_DATA && !dut.beat_reg) ||

@@ -508,19 +508,19 @@ module kl_regs_jobq #(
   end
 
   // descriptor fields, words 0 to 3 in the first beat and 4 to 6 in the second
-  reg  [`KL_OPCODE_W-1:0] d_opcode;
-  reg  [  `KL_SLOT_W-1:0] d_slot;
-  reg                     d_harq_in;
-  reg                     d_harq_out;
-  reg  [  `KL_ITER_W-1:0] d_max_iter;
-  reg  [            31:0] d_cookie;
-  reg  [          LW-1:0] d_e;
-  reg  [          LW-1:0] d_k0;
-  reg  [          LW-1:0] d_s;
-  reg  [          LW-1:0] d_p;
-  reg  [          AW-1:0] d_src;
-  reg  [          AW-1:0] d_dst;
-  reg  [          AW-1:0] d_harq;
+  reg  [`KL_OPCODE_W-1:0] d_opcode_reg;
+  reg  [  `KL_SLOT_W-1:0] d_slot_reg;
+  reg                     d_harq_in_reg;
+  reg                     d_harq_out_reg;
+  reg  [  `KL_ITER_W-1:0] d_max_iter_reg;
+  reg  [            31:0] d_cookie_reg;
+  reg  [          LW-1:0] d_e_reg;
+  reg  [          LW-1:0] d_k0_reg;
+  reg  [          LW-1:0] d_s_reg;
+  reg  [          LW-1:0] d_p_reg;
+  reg  [          AW-1:0] d_src_reg;
+  reg  [          AW-1:0] d_dst_reg;
+  reg  [          AW-1:0] d_harq_reg;
 
   wire                    first_beat_clk;
   wire                    second_beat_clk;
@@ -540,22 +540,22 @@ module kl_regs_jobq #(
   );
 
   always @(posedge first_beat_clk) begin
-    d_opcode   <= m_desc_rdata[7:0];
-    d_slot     <= m_desc_rdata[9:8];
-    d_harq_in  <= m_desc_rdata[16];
-    d_harq_out <= m_desc_rdata[17];
-    d_max_iter <= m_desc_rdata[29:24];
-    d_cookie   <= m_desc_rdata[63:32];
-    d_e        <= m_desc_rdata[79:64];
-    d_k0       <= m_desc_rdata[95:80];
-    d_s        <= m_desc_rdata[111:96];
-    d_p        <= m_desc_rdata[127:112];
+    d_opcode_reg   <= m_desc_rdata[7:0];
+    d_slot_reg     <= m_desc_rdata[9:8];
+    d_harq_in_reg  <= m_desc_rdata[16];
+    d_harq_out_reg <= m_desc_rdata[17];
+    d_max_iter_reg <= m_desc_rdata[29:24];
+    d_cookie_reg   <= m_desc_rdata[63:32];
+    d_e_reg        <= m_desc_rdata[79:64];
+    d_k0_reg       <= m_desc_rdata[95:80];
+    d_s_reg        <= m_desc_rdata[111:96];
+    d_p_reg        <= m_desc_rdata[127:112];
   end
 
   always @(posedge second_beat_clk) begin
-    d_src  <= {m_desc_rdata[31:4], 4'd0};
-    d_dst  <= {m_desc_rdata[63:36], 4'd0};
-    d_harq <= {m_desc_rdata[95:68], 4'd0};
+    d_src_reg  <= {m_desc_rdata[31:4], 4'd0};
+    d_dst_reg  <= {m_desc_rdata[63:36], 4'd0};
+    d_harq_reg <= {m_desc_rdata[95:68], 4'd0};
   end
 
   assign m_desc_rreq_valid  = rreq_valid_reg;
@@ -566,9 +566,9 @@ module kl_regs_jobq #(
   // acceptance
   wire accept_cycle = (fetch_state_reg == F_ACCEPT);
   wire accept_aborting = ring_aborting[fetch_ring_reg];
-  wire d_is_load = (d_opcode == `KL_OP_LOAD_PROFILE);
-  wire d_is_coded = (d_opcode == `KL_OP_DECODE) || (d_opcode == `KL_OP_ENCODE);
-  wire load_blocked = !fetch_err_reg && d_is_load && (load_pending[d_slot] || held_job[d_slot]);
+  wire d_is_load = (d_opcode_reg == `KL_OP_LOAD_PROFILE);
+  wire d_is_coded = (d_opcode_reg == `KL_OP_DECODE) || (d_opcode_reg == `KL_OP_ENCODE);
+  wire load_blocked = !fetch_err_reg && d_is_load && (load_pending[d_slot_reg] || held_job[d_slot_reg]);
   wire accept = accept_cycle && !load_blocked;
 
   reg [JOBS-1:0] free_pick;
@@ -599,9 +599,9 @@ module kl_regs_jobq #(
       accept_unit  = U_LOAD;
       accept_ready = !accept_aborting;
     end else if (d_is_coded) begin
-      accept_unit  = (d_opcode == `KL_OP_DECODE) ? U_DEC : U_ENC;
-      accept_held  = !accept_aborting && load_pending[d_slot];
-      accept_check = !accept_aborting && !load_pending[d_slot];
+      accept_unit  = (d_opcode_reg == `KL_OP_DECODE) ? U_DEC : U_ENC;
+      accept_held  = !accept_aborting && load_pending[d_slot_reg];
+      accept_check = !accept_aborting && !load_pending[d_slot_reg];
     end else begin
       accept_status = `KL_ST_DESC_INVALID;
     end
@@ -614,7 +614,7 @@ module kl_regs_jobq #(
       if (fetch_start) blocked_reg[fetch_pick] <= 1'b0;
       if (accept_cycle && load_blocked) begin
         blocked_reg[fetch_ring_reg] <= 1'b1;
-        blocked_slot_reg[fetch_ring_reg] <= d_slot;
+        blocked_slot_reg[fetch_ring_reg] <= d_slot_reg;
       end
     end
   end
@@ -954,19 +954,19 @@ module kl_regs_jobq #(
           .start_unit          (accept_unit),
           .start_status        (accept_status),
           .d_ring              (fetch_ring_reg),
-          .d_opcode            (fetch_err_reg ? {`KL_OPCODE_W{1'b0}} : d_opcode),
-          .d_slot              (d_slot),
-          .d_harq_in           (d_harq_in),
-          .d_harq_out          (d_harq_out),
-          .d_max_iter          (d_max_iter),
-          .d_cookie            (fetch_err_reg ? 32'd0 : d_cookie),
-          .d_e                 (d_e),
-          .d_k0                (d_k0),
-          .d_s                 (d_s),
-          .d_p                 (d_p),
-          .d_src               (d_src),
-          .d_dst               (d_dst),
-          .d_harq              (d_harq),
+          .d_opcode            (fetch_err_reg ? {`KL_OPCODE_W{1'b0}} : d_opcode_reg),
+          .d_slot              (d_slot_reg),
+          .d_harq_in           (d_harq_in_reg),
+          .d_harq_out          (d_harq_out_reg),
+          .d_max_iter          (d_max_iter_reg),
+          .d_cookie            (fetch_err_reg ? 32'd0 : d_cookie_reg),
+          .d_e                 (d_e_reg),
+          .d_k0                (d_k0_reg),
+          .d_s                 (d_s_reg),
+          .d_p                 (d_p_reg),
+          .d_src               (d_src_reg),
+          .d_dst               (d_dst_reg),
+          .d_harq              (d_harq_reg),
           .d_index             (fetch_index_reg),
           .check_start         (check_start),
           .check_start_tag     (check_tag),

@@ -76,34 +76,34 @@ module kl_regs_jobq_entry #(
     output wire                    ready,
     output wire                    running,
     output wire                    done,
-    output reg                     aborted,
-    output reg                     drop,
-    output reg  [`KL_JOBS_MAX-1:0] older,
+    output wire                    aborted,
+    output wire                    drop,
+    output wire [`KL_JOBS_MAX-1:0] older,
 
     // fields
-    output reg [             1:0] unit,
-    output reg [  `KL_RING_W-1:0] ring,
-    output reg [  `KL_SLOT_W-1:0] slot,
-    output reg [`KL_OPCODE_W-1:0] opcode,
-    output reg                    harq_in,
-    output reg                    harq_out,
-    output reg [  `KL_ITER_W-1:0] max_iter,
-    output reg [            31:0] cookie,
-    output reg [   `KL_LEN_W-1:0] e,
-    output reg [   `KL_LEN_W-1:0] k0,
-    output reg [   `KL_LEN_W-1:0] s,
-    output reg [   `KL_LEN_W-1:0] p,
-    output reg [   `KL_LEN_W-1:0] t,
-    output reg [   `KL_LEN_W-1:0] index,
-    output reg [  `KL_ADDR_W-1:0] src,
-    output reg [  `KL_ADDR_W-1:0] dst,
-    output reg [  `KL_ADDR_W-1:0] harq,
-    output reg [`KL_STATUS_W-1:0] status,
-    output reg [  `KL_ITER_W-1:0] iterations,
-    output reg [`KL_WEIGHT_W-1:0] weight,
-    output reg [   `KL_CRC_W-1:0] crc,
-    output reg                    crc_checked,
-    output reg                    crc_ok
+    output wire [             1:0] unit,
+    output wire [  `KL_RING_W-1:0] ring,
+    output wire [  `KL_SLOT_W-1:0] slot,
+    output wire [`KL_OPCODE_W-1:0] opcode,
+    output wire                    harq_in,
+    output wire                    harq_out,
+    output wire [  `KL_ITER_W-1:0] max_iter,
+    output wire [            31:0] cookie,
+    output wire [   `KL_LEN_W-1:0] e,
+    output wire [   `KL_LEN_W-1:0] k0,
+    output wire [   `KL_LEN_W-1:0] s,
+    output wire [   `KL_LEN_W-1:0] p,
+    output wire [   `KL_LEN_W-1:0] t,
+    output wire [   `KL_LEN_W-1:0] index,
+    output wire [  `KL_ADDR_W-1:0] src,
+    output wire [  `KL_ADDR_W-1:0] dst,
+    output wire [  `KL_ADDR_W-1:0] harq,
+    output wire [`KL_STATUS_W-1:0] status,
+    output wire [  `KL_ITER_W-1:0] iterations,
+    output wire [`KL_WEIGHT_W-1:0] weight,
+    output wire [   `KL_CRC_W-1:0] crc,
+    output wire                    crc_checked,
+    output wire                    crc_ok
 );
 
   localparam [`KL_TAG_W-1:0] OWN_TAG = TAG[`KL_TAG_W-1:0];
@@ -123,6 +123,60 @@ module kl_regs_jobq_entry #(
   assign ready    = (state_reg == E_READY);
   assign running  = (state_reg == E_RUN);
   assign done     = (state_reg == E_DONE);
+
+  reg                    aborted_reg;
+  reg                    drop_reg;
+  reg [`KL_JOBS_MAX-1:0] older_reg;
+  reg [             1:0] unit_reg;
+  reg [  `KL_RING_W-1:0] ring_reg;
+  reg [  `KL_SLOT_W-1:0] slot_reg;
+  reg [`KL_OPCODE_W-1:0] opcode_reg;
+  reg                    harq_in_reg;
+  reg                    harq_out_reg;
+  reg [  `KL_ITER_W-1:0] max_iter_reg;
+  reg [            31:0] cookie_reg;
+  reg [   `KL_LEN_W-1:0] e_reg;
+  reg [   `KL_LEN_W-1:0] k0_reg;
+  reg [   `KL_LEN_W-1:0] s_reg;
+  reg [   `KL_LEN_W-1:0] p_reg;
+  reg [   `KL_LEN_W-1:0] t_reg;
+  reg [   `KL_LEN_W-1:0] index_reg;
+  reg [  `KL_ADDR_W-1:0] src_reg;
+  reg [  `KL_ADDR_W-1:0] dst_reg;
+  reg [  `KL_ADDR_W-1:0] harq_reg;
+  reg [`KL_STATUS_W-1:0] status_reg;
+  reg [  `KL_ITER_W-1:0] iterations_reg;
+  reg [`KL_WEIGHT_W-1:0] weight_reg;
+  reg [   `KL_CRC_W-1:0] crc_reg;
+  reg                    crc_checked_reg;
+  reg                    crc_ok_reg;
+
+  assign aborted = aborted_reg;
+  assign drop = drop_reg;
+  assign older = older_reg;
+  assign unit = unit_reg;
+  assign ring = ring_reg;
+  assign slot = slot_reg;
+  assign opcode = opcode_reg;
+  assign harq_in = harq_in_reg;
+  assign harq_out = harq_out_reg;
+  assign max_iter = max_iter_reg;
+  assign cookie = cookie_reg;
+  assign e = e_reg;
+  assign k0 = k0_reg;
+  assign s = s_reg;
+  assign p = p_reg;
+  assign t = t_reg;
+  assign index = index_reg;
+  assign src = src_reg;
+  assign dst = dst_reg;
+  assign harq = harq_reg;
+  assign status = status_reg;
+  assign iterations = iterations_reg;
+  assign weight = weight_reg;
+  assign crc = crc_reg;
+  assign crc_checked = crc_checked_reg;
+  assign crc_ok = crc_ok_reg;
 
   // An entry freed by an abort during its check can be allocated again before
   // the check ends, so only the job the check was started for takes its result.
@@ -157,9 +211,9 @@ module kl_regs_jobq_entry #(
       state_reg <= E_RUN;
     end else if (loaded || encoded || decoded) begin
       state_reg <= E_DONE;
-    end else if (waiting && aborted) begin
+    end else if (waiting && aborted_reg) begin
       state_reg <= E_DONE;
-    end else if (held && !load_pending[slot]) begin
+    end else if (held && !load_pending[slot_reg]) begin
       state_reg <= E_CHECK;
     end
   end
@@ -169,26 +223,26 @@ module kl_regs_jobq_entry #(
   // accepted after the failure starts marked.
   always @(posedge clk) begin
     if (!rst_n) begin
-      aborted <= 1'b0;
-      drop    <= 1'b0;
+      aborted_reg <= 1'b0;
+      drop_reg    <= 1'b0;
     end else if (allocate) begin
-      aborted <= start_aborted;
-      drop    <= start_drop;
+      aborted_reg <= start_aborted;
+      drop_reg    <= start_drop;
     end else begin
-      if (ring_abort_start[ring] && busy && !(record_held && record_tag == OWN_TAG))
-        aborted <= 1'b1;
-      if (record_fail && record_ring == ring && busy) drop <= 1'b1;
+      if (ring_abort_start[ring_reg] && busy && !(record_held && record_tag == OWN_TAG))
+        aborted_reg <= 1'b1;
+      if (record_fail && record_ring == ring_reg && busy) drop_reg <= 1'b1;
     end
   end
 
   // age: every busy entry is older than a new one
   always @(posedge clk) begin
     if (!rst_n) begin
-      older <= {`KL_JOBS_MAX{1'b0}};
+      older_reg <= {`KL_JOBS_MAX{1'b0}};
     end else if (allocate) begin
-      older <= busy_now;
+      older_reg <= busy_now;
     end else if (accept) begin
-      older <= older & ~free_pick;
+      older_reg <= older_reg & ~free_pick;
     end
   end
 
@@ -232,51 +286,51 @@ module kl_regs_jobq_entry #(
 
   // descriptor fields
   always @(posedge fields_clk) begin
-    unit     <= start_unit;
-    ring     <= d_ring;
-    slot     <= d_slot;
-    opcode   <= d_opcode;
-    cookie   <= d_cookie;
-    harq_in  <= d_harq_in;
-    harq_out <= d_harq_out;
-    max_iter <= d_max_iter;
-    e        <= d_e;
-    k0       <= d_k0;
-    s        <= d_s;
-    p        <= d_p;
-    src      <= d_src;
-    dst      <= d_dst;
-    harq     <= d_harq;
-    index    <= d_index;
+    unit_reg     <= start_unit;
+    ring_reg     <= d_ring;
+    slot_reg     <= d_slot;
+    opcode_reg   <= d_opcode;
+    cookie_reg   <= d_cookie;
+    harq_in_reg  <= d_harq_in;
+    harq_out_reg <= d_harq_out;
+    max_iter_reg <= d_max_iter;
+    e_reg        <= d_e;
+    k0_reg       <= d_k0;
+    s_reg        <= d_s;
+    p_reg        <= d_p;
+    src_reg      <= d_src;
+    dst_reg      <= d_dst;
+    harq_reg     <= d_harq;
+    index_reg    <= d_index;
   end
 
   // outcome
   always @(posedge status_clk) begin
-    if (allocate) status <= start_status;
-    else if (checked) status <= check_status;
-    else if (loaded) status <= load_done_status;
-    else if (encoded) status <= enc_done_status;
-    else status <= dec_done_status;
+    if (allocate) status_reg <= start_status;
+    else if (checked) status_reg <= check_status;
+    else if (loaded) status_reg <= load_done_status;
+    else if (encoded) status_reg <= enc_done_status;
+    else status_reg <= dec_done_status;
   end
 
   always @(posedge length_clk) begin
-    if (allocate) t <= {`KL_LEN_W{1'b0}};
-    else t <= check_t;
+    if (allocate) t_reg <= {`KL_LEN_W{1'b0}};
+    else t_reg <= check_t;
   end
 
   always @(posedge result_clk) begin
     if (allocate) begin
-      iterations  <= {`KL_ITER_W{1'b0}};
-      weight      <= {`KL_WEIGHT_W{1'b0}};
-      crc         <= {`KL_CRC_W{1'b0}};
-      crc_checked <= 1'b0;
-      crc_ok      <= 1'b0;
+      iterations_reg  <= {`KL_ITER_W{1'b0}};
+      weight_reg      <= {`KL_WEIGHT_W{1'b0}};
+      crc_reg         <= {`KL_CRC_W{1'b0}};
+      crc_checked_reg <= 1'b0;
+      crc_ok_reg      <= 1'b0;
     end else begin
-      iterations  <= dec_done_iterations;
-      weight      <= dec_done_weight;
-      crc         <= dec_done_crc;
-      crc_checked <= dec_done_crc_checked;
-      crc_ok      <= dec_done_crc_ok;
+      iterations_reg  <= dec_done_iterations;
+      weight_reg      <= dec_done_weight;
+      crc_reg         <= dec_done_crc;
+      crc_checked_reg <= dec_done_crc_checked;
+      crc_ok_reg      <= dec_done_crc_ok;
     end
   end
 

@@ -90,7 +90,7 @@ module kl_regs_jobq_chk (
     input logic                    fetch_err_reg,
     input logic                    beat_reg,
     input logic                    rreq_valid_reg,
-    input logic [            31:0] d_cookie,
+    input logic [            31:0] d_cookie_reg,
     input logic [            31:0] desc_cookie,
     input logic                    m_desc_rdata_err,
     input logic                    m_cpl_wdone_err,
@@ -438,7 +438,7 @@ module kl_regs_jobq_chk (
 
   a_fetch_fields :
   assert property (fetch_state_reg == F_ACCEPT || (fetch_state_reg == F_DATA && beat_reg) |->
-                   shadow_cookie_reg == d_cookie && shadow_err_reg == fetch_err_reg);
+                   shadow_cookie_reg == d_cookie_reg && shadow_err_reg == fetch_err_reg);
 
   a_fetch_clean :
   assert property (fetch_state_reg == F_DATA && !beat_reg |->

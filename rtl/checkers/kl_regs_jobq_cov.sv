@@ -55,7 +55,7 @@ module kl_regs_jobq_cov (
     input logic [   `KL_RINGS-1:0] ring_can_fetch,
     input logic                    fetch_start,
     input logic [  `KL_RING_W-1:0] fetch_ring_reg,
-    input logic [  `KL_SLOT_W-1:0] d_slot,
+    input logic [  `KL_SLOT_W-1:0] d_slot_reg,
     input logic                    accept_cycle,
     input logic                    load_blocked,
     input logic [   `KL_SLOTS-1:0] held_job,
@@ -147,7 +147,7 @@ module kl_regs_jobq_cov (
   always_comb begin
     other_ring_load = 1'b0;
     for (int entry = 0; entry < JOBS; entry++) begin
-      if (is_load[entry] && (in_ready[entry] || in_run[entry]) && e_slot[entry] == d_slot &&
+      if (is_load[entry] && (in_ready[entry] || in_run[entry]) && e_slot[entry] == d_slot_reg &&
           e_ring[entry] != fetch_ring_reg)
         other_ring_load = 1'b1;
     end
