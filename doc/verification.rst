@@ -123,8 +123,8 @@ Test plan
 Builds
 ------
 
-Every top-level file runs on the default build, and every file but
-``record_race`` once more from a random register state. The ``_rs`` runs in
+Every top-level file runs on the default build, and once more from a random
+register state. The ``_rs`` runs in
 ``dv/tests.txt`` start every register of ``kl_top`` from a random two-state
 value (``KL_RANDOM_STATE``), so logic that relies on a value it was never
 reset to shows up as a mismatch with the model.
@@ -143,8 +143,7 @@ until it fits, and random tables.
      - top-level tests
    * - default
      - 16, 6,144, 5
-     - every file, and every file but ``record_race`` from a random
-       register state
+     - every file, and every file from a random register state
    * - l8
      - 8, 2,048, 4
      - every file except ``targets``, ``races``, ``record_race``,

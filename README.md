@@ -87,7 +87,7 @@ versions, are listed in `tools/README.rst`. Build parameters select the
 shipped builds in `rtl/build_*.f`: the default (16 lanes, 6,144 edges, 5-bit
 messages) and test builds with 8 and 32 lanes, 2,048 and 12,288 edges, and 4-
 and 6-bit messages. Every top-level test file runs on the default build, and
-all but the record race test also once from a random register state. Each
+also once from a random register state. Each
 other build runs a chosen part of the top-level set (load, encode, decode,
 rate matching with HARQ and the error cases), which `doc/verification.rst`
 lists.
