@@ -117,7 +117,7 @@ The phase table store and the table load time follow the message width:
 | synthesized netlist of the reduced build, RTL of 9fc95b0: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
 | planted faults | 27 killed, 2 proved equivalent, 1 waived, of 30 | all killed, proved or waived (at most 2) | `make mutants` |
-| line and branch coverage of the unit tests (24 tests under Verilator) | every RTL file and header at 100% of lines and branches, 169 of 169 cover points hit, 165 s on 8 cores | 90% of lines and branches in every file, every cover point hit | `make coverage` |
+| line and branch coverage of the unit tests (24 tests under Verilator) | every RTL file and header at 100% of lines and branches, 169 of 169 cover points hit, 274 s as a stage of `.ci/run` on 8 cores | 90% of lines and branches in every file, every cover point hit | `make coverage` |
 
 Accuracy of the table decoder (reference model with the designed tables, 20
 iterations, at least 50 frame errors a point) against double-precision
