@@ -73,8 +73,8 @@ already issued, and raises ``idle`` once no burst is outstanding.
 Jobs
 ~~~~
 
-``kl_regs_jobq`` keeps four in-flight entries. The entry number is the job
-tag. Dispatch is one set of shared fields with a valid/ready pair per unit.
+``kl_regs_jobq`` keeps four job entries, one for each active job, and the
+entry number is the job tag. Dispatch is one set of shared fields with a valid/ready pair per unit.
 A unit's ready, once high, must stay high until the unit takes a job (every
 unit's ready is its idle state). ``kl_regs_jobq`` raises a unit's valid only
 when that unit was ready in the cycle before and was not taking a job then,
@@ -83,9 +83,15 @@ for the next job. When several units are ready, the decoder goes first, then
 the encoder, then the profile unit, so a free unit with a checked job waiting
 gets it within three cycles while HALT is clear. Each unit returns a
 completion with the tag on its own valid/ready port.
-``kl_regs_jobq`` holds completions until the ring's records can be written
-in order, and overrides the status with ``ABORTED`` for a job whose ring was
-aborted while it was in flight. It computes T, the circular buffer length,
+When a job's outcome is known, its record fields move from the entry into
+its ring's record store and the entry is free again. Each ring has a store of
+four records, addressed by the low two bits of the job's acceptance count in
+its ring, so a record finds its place whatever order the units finish in, and
+the records leave the store in acceptance order. A ring has at most four jobs
+in flight, so its store never overflows, and records waiting for ring order
+never hold an entry that another ring could use. The record writer overrides
+the status with ``ABORTED`` for a job whose ring was aborted while it was in
+flight. It computes T, the circular buffer length,
 before dispatch.
 
 Decode jobs flow from ``kl_frontend`` (``fe_job_*``, with the channel half
@@ -184,8 +190,11 @@ until the load completes or fails, even while the load still waits for a busy
 profile unit. A LOAD_PROFILE whose slot
 already has a pending load or a held job is dropped after the fetch without
 advancing the consumer index, and its ring fetches again once the slot is
-free. One completion record write is in flight at a time, and a round-robin
-arbiter (``kl_rr_arb``) picks the ring whose oldest job has completed.
+free. Jobs that are no longer active wait for their records in the ring's
+record store (``kl_regs_jobq_record``), which also writes the records. One
+completion record write is in flight at a time, and a round-robin arbiter
+(``kl_rr_arb``) picks a ring whose next record in acceptance order is in its
+store. The descriptor fetch and acceptance sit in ``kl_regs_jobq_fetch``.
 
 Dispatch looks at the oldest waiting job of each unit, taken from the age
 matrix of the entries. A unit may get a job when that job is checked, the

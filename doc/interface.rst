@@ -291,8 +291,9 @@ Rings, descriptors and completion records
 
 Descriptor r.i lies at ``DESC_BASE`` + 32 i. The block fetches a descriptor
 when its ring is enabled, not empty, not halted, not aborting, the global
-``HALT`` is 0, fewer than four jobs are in flight, and the completion ring
-has room for one more record than the ring has jobs in flight (room is
+``HALT`` is 0, fewer than four jobs are active over all rings, the ring has
+fewer than four jobs in flight, and the completion ring has room for one
+more record than the ring has jobs in flight (room is
 ``CPL_SIZE`` - 1 - ((``CPL_PROD`` - ``CPL_CONS``) mod ``CPL_SIZE``)). Among
 rings that can fetch, the lowest ring number wins at every fetch (strict
 priority). A fetched descriptor is accepted, and ``DESC_CONS`` advanced, when
@@ -464,7 +465,23 @@ first.
 Jobs and ordering
 -----------------
 
-At most four jobs are in flight at once over all rings. Decode jobs pass in
+A job is in flight from its acceptance until its completion record is
+written or dropped. It is active from its acceptance until its outcome is
+known: its unit has finished it, or its status was decided without a unit
+(for example ``DESC_INVALID``, ``PROFILE_INVALID`` or ``DESC_FETCH_ERR``).
+At most four jobs are active at once over all rings, and a ring has at most
+four jobs in flight. A job that is no longer active but whose record waits
+for an earlier job of its ring counts against its own ring only, never
+against the four active jobs. So a ring whose records wait behind its own
+long decode never keeps another ring from fetching. For example, ring 3
+posts a DECODE that runs 20 iterations and then three ENCODEs. The encodes
+finish first and their records wait for the decode, and ring 3 now has four
+jobs in flight and fetches no more. Only the decode is active, so ring 0 can
+still have three jobs active, and a job posted on ring 0 is fetched,
+dispatched and completed while the decode runs. Ring 3's four records are
+then written in acceptance order once the decode finishes.
+
+Decode jobs pass in
 acceptance order through the frontend, the decoder and the output stage.
 Encode jobs and profile loads run in their own units beside them, each in
 acceptance order. Completion order across rings is free. Within a ring it is
@@ -819,9 +836,11 @@ Interrupts
 
 ``IRQ_STATUS`` bit r is set when a completion record of ring r has been
 written. Bit 4 + r is set when ring r halts (descriptor fetch error,
-completion write error, or a SIZE out of range). Bit 8 is set when
-``STATUS.IDLE`` rises while ``HALT`` is 1. ``irq`` is the OR of the bits that
-are also set in ``IRQ_ENABLE``.
+completion write error, or a SIZE out of range). Bit 8 is set in the cycle in which
+``STATUS.IDLE`` and ``CTRL.HALT`` become both 1. Writing ``HALT`` while the
+block is already idle therefore sets it too, so software can wait for bit 8
+after every ``HALT`` write. ``irq`` is the OR of the bits that are also set in
+``IRQ_ENABLE``.
 
 Errors
 ------
@@ -918,7 +937,9 @@ Where requests meet
        (``abort_around_record_address``)
    * - ``ABORT`` while a descriptor fetch of the ring is in flight
      - the fetch completes and the job is accepted and completes with
-       ``ABORTED``
+       ``ABORTED``, whatever its opcode. A LOAD_PROFILE fetched this way is
+       accepted even if its slot has a load pending or a held job, and it
+       changes no slot state
      - ``top_races`` (``abort_during_fetch``), unit ``regs_jobq_flow``
    * - completion record write error while a descriptor fetch of the ring
        is in flight
@@ -941,6 +962,14 @@ Where requests meet
    * - two rings ready at one fetch decision
      - the lower ring number is fetched
      - ``top_back_to_back`` (``two_rings_priority``)
+   * - a ring's records wait behind its own long job while another ring
+       posts jobs
+     - the waiting records hold no active place, so the other ring is
+       fetched and completes, as in Jobs and ordering
+     - ``top_ring_priority``
+   * - ``HALT`` written while the block is already idle
+     - ``IRQ_STATUS`` bit 8 is set
+     - ``top_halts`` (``halt_while_idle``)
    * - ``HALT`` set while a job runs
      - the job pauses at its next burst and resumes when ``HALT`` clears
      - ``top_errors`` (``halt_and_resume``)
