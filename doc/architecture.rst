@@ -293,7 +293,11 @@ start symbol by walking the base columns and then generates four codeword
 positions a cycle. ``kl_frontend_combine`` splits a group over as many
 cycles as its fullest bank needs, reads, combines and writes each symbol, and
 forwards a symbol that recurs within three cycles from the pipeline. The
-working tables (``kl_frontend_table``) have one read port per symbol, and the channel memory (``kl_frontend_chmem``) has
+working tables (``kl_frontend_table``) have one read port per symbol, except
+the 64 x 64 combine table, which is held in two copies loaded together, with
+two read ports each: the first serves symbol slots 0 and 1, the second slots
+2 and 3. Like the lane table copies, they carry an attribute that keeps
+synthesis from merging them, and the channel memory (``kl_frontend_chmem``) has
 ``LANES`` one-read-one-write banks per half. A job with HARQ_OUT is handed to
 the decoder only after its HARQ write has been acknowledged, which also
 keeps the HARQ read-after-write order. A fill of 2,048 symbols at m = 2 takes
@@ -321,9 +325,16 @@ RAM read, rotate, lane register. Its write-back records sit in a ring of
 eight nodes of sixteen edges, addressed by node and edge number, and each
 lane bus has its own group parity.
 
-``kl_lane_tbl`` holds seven ``kl_flop_table`` instances, one per table, each
-with two banks and a read port per lookup of every lane, so one set of stored
-bits feeds all read trees (about 60,000 table flops at the default build). ``kl_cnp`` has one
+``kl_lane_tbl`` keeps the load sequence, the bank tags and the bank select
+once, and holds one copy of the two banks for every lane pair
+(``kl_lane_tbl_pair``, 8 at the default build). A copy holds seven
+``kl_flop_table`` instances, one per table, with two read ports each (six on
+CN_CONV) that serve only its own two lanes, so every read tree stays beside
+its lanes. The broadcast word reaches each copy through a register of its
+own, and all copies write the same word in the same cycle through their own
+word and bank gates. Synthesis would merge the identical copies, so they
+carry an attribute that keeps them (about 60,000 table flops per copy at the
+default build). ``kl_cnp`` has one
 shared control and ``LANES`` datapaths (``kl_cnp_lane``). A check-node output
 leaves seven cycles after the row's last arriving edge, and the syndrome
 flag two cycles after it. ``kl_vnp`` has the same structure
