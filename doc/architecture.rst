@@ -87,12 +87,25 @@ When a job's outcome is known, its record fields move from the entry into
 its ring's record store and the entry is free again. Each ring has a store of
 four records, addressed by the low two bits of the job's acceptance count in
 its ring, so a record finds its place whatever order the units finish in, and
-the records leave the store in acceptance order. A ring has at most four jobs
-in flight, so its store never overflows, and records waiting for ring order
-never hold an entry that another ring could use. The record writer overrides
-the status with ``ABORTED`` for a job whose ring was aborted while it was in
-flight. It computes T, the circular buffer length,
-before dispatch.
+the records leave the store in acceptance order. The count advances only
+when a descriptor is accepted, never when a fetch is dropped, and it is not
+reset while the ring has a job in flight, so the store slots of a ring's
+jobs in flight are always distinct. The count of jobs in flight runs from
+acceptance until the record is written or dropped. A ring has at most four
+jobs in flight, so its store never overflows, and records waiting for ring
+order never hold an entry that another ring could use. The completion ring
+room that each fetch requires covers every job in flight, so the record
+writer never waits for room.
+
+The record writer overrides the status with ``ABORTED`` for every record it
+builds while the ring's ``ABORTING`` flag is set. The flag is set by the
+``ABORT`` write and stays set until the last job that was in flight then has
+its record written, and meanwhile the ring accepts no job but one whose fetch
+was already in flight, which is aborted too. A record that waits in the store
+when the abort arrives is therefore written as ``ABORTED``. After a record
+write error the ring halts, and every record of the ring still in the store
+or still to come is dropped and counted. The circular buffer length T is
+computed by ``kl_regs_jobq_check`` before dispatch.
 
 Decode jobs flow from ``kl_frontend`` (``fe_job_*``, with the channel half
 and a status that is ``OK`` or the error that ended the fill) to
@@ -190,7 +203,8 @@ until the load completes or fails, even while the load still waits for a busy
 profile unit. A LOAD_PROFILE whose slot
 already has a pending load or a held job is dropped after the fetch without
 advancing the consumer index, and its ring fetches again once the slot is
-free. Jobs that are no longer active wait for their records in the ring's
+free. A LOAD_PROFILE waits only for earlier jobs on its slot that are still
+active. Jobs that are no longer active wait for their records in the ring's
 record store (``kl_regs_jobq_record``), which also writes the records. One
 completion record write is in flight at a time, and a round-robin arbiter
 (``kl_rr_arb``) picks a ring whose next record in acceptance order is in its
@@ -332,7 +346,10 @@ once, and holds one copy of the two banks for every lane pair
 CN_CONV) that serve only its own two lanes, so every read tree stays beside
 its lanes. The broadcast word reaches each copy through a register of its
 own, and all copies write the same word in the same cycle through their own
-word and bank gates. Synthesis would merge the identical copies, so they
+word and bank gates. The word index, bank and valid travel with the word
+through the copy register, a cancel clears that valid, and a bank's tag
+becomes valid only after its last word is written in every copy.
+Synthesis would merge the identical copies, so they
 carry an attribute that keeps them (about 60,000 table flops per copy at the
 default build). ``kl_cnp`` has one
 shared control and ``LANES`` datapaths (``kl_cnp_lane``). A check-node output

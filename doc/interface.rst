@@ -470,7 +470,11 @@ written or dropped. It is active from its acceptance until its outcome is
 known: its unit has finished it, or its status was decided without a unit
 (for example ``DESC_INVALID``, ``PROFILE_INVALID`` or ``DESC_FETCH_ERR``).
 At most four jobs are active at once over all rings, and a ring has at most
-four jobs in flight. A job that is no longer active but whose record waits
+four jobs in flight. ``RING_STATUS`` counts the jobs in flight, ``STATUS.BUSY``
+is 1 while any ring has one, and a ring's protected registers stay locked
+until its last record is written or dropped. The completion ring room
+required at each fetch covers every job in flight, so a record never waits
+for room. A job that is no longer active but whose record waits
 for an earlier job of its ring counts against its own ring only, never
 against the four active jobs. So a ring whose records wait behind its own
 long decode never keeps another ring from fetching. For example, ring 3
@@ -504,7 +508,8 @@ Profile loads are ordered by acceptance:
   descriptor) while slot s has a load pending or a held job. This keeps at
   most one pending load per slot.
 * Accepting it sets the slot's load-pending flag. The load starts once every
-  job on slot s accepted before it has completed. Jobs on slot s accepted
+  job on slot s accepted before it is no longer active. A record that waits
+  for ring order does not hold the load back. Jobs on slot s accepted
   while the load is pending are held: they count as in flight but do nothing
   until the load ends. Other jobs and rings go on.
 * While the load is pending and has not started, the jobs accepted before it
