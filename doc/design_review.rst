@@ -13,6 +13,12 @@ same way, by one reviewer with the requirements and the changed architecture.
 Its rows are G1 to G7. Where a reported fault turned out to be a gap in the
 document rather than in the design, the fix column says so.
 
+The release change built the lane table banks per lane pair and the two
+combine table copies that the requirements name, and gave each ring a record
+store so that finished jobs no longer hold job entries. It was reviewed the
+same way, by one reviewer with the requirements and the changed architecture
+only. Its rows are C1 to C11, and it also closes G4 and G7.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 6 30 30
@@ -176,10 +182,13 @@ document rather than in the design, the fix column says so.
      - A ring holds a long decode and three encodes. The encodes finish, but
        their records wait for the decode to keep ring order, so all four
        entries stay taken and no ring fetches for the length of the decode.
-     - low
-     - None. At most four jobs are in flight, as specified, and a record is
-       written only in ring order. Listed in the README's known issues.
-     - No test.
+     - high
+     - A finished job's record moves into its ring's record store of four
+       records and frees its entry. At most four jobs are active over all
+       rings and at most four are in flight on one ring, so waiting records
+       never keep another ring from being fetched.
+     - ``top_ring_priority`` (the ring 3 case at the top level),
+       ``regs_jobq_flow`` and the ``regs_jobq_order`` proof.
    * - G5
      - The gating text says that no gated bank is reset, but the ring set-up
        registers of the job queue have reset values.
@@ -200,11 +209,99 @@ document rather than in the design, the fix column says so.
        keeps one copy of each table with a read port per lane (per symbol in
        the frontend).
      - medium
-     - A departure from the requirements' wording, kept for the customer to
-       accept. The stored bits are those that synthesis already kept when it
-       merged the eight identical copies, so the netlist does not grow, and
-       each copy needs its own gates once the banks are gated. The cost is
-       the fan-out of every stored bit to the read trees of all lanes.
-     - ``make synth`` and ``make pnr`` time and route the shared tables. The reduced build routes with
-       0 router violations, and its register-to-register paths meet setup at WC (R7).
-       Listed in the README's known issues.
+     - Built as the requirements say: one copy of the two banks per lane
+       pair (``kl_lane_tbl_pair``) with two read ports per table, six on
+       CN_CONV, and two combine table copies with two read ports each. The
+       copies carry an attribute that keeps synthesis from merging them.
+     - ``lane_tbl_banks`` reads every entry through every port of every
+       pair, ``frontend_fill`` and ``top_rate_match`` combine through both
+       copies, and ``make synth`` reports the lane table flops of every
+       copy.
+   * - C1
+     - Ring 3 has a long decode on slot 0 and a finished encode on slot 1
+       whose record waits. Ring 0's LOAD_PROFILE on slot 1 waits for that
+       encode, because it is still in flight, and ring 0's held decodes fill
+       the entries.
+     - medium
+     - A load waits only for earlier jobs on its slot that are still active.
+       A record waiting for ring order does not hold it back.
+     - ``top_ring_priority`` (a load behind a waiting record).
+   * - C2
+     - The gate, flop and cell budgets were not recomputed for the copies.
+       Each pair copy has its own gates, and the table flops grow about
+       eight times.
+     - medium
+     - Recounted by elaboration and synthesis of the release RTL, in the
+       README's results and the gated-banks table.
+     - ``make elab`` and ``make synth``.
+   * - C3
+     - The record store is missing from the job queue's gated-bank table.
+     - low
+     - Document fixed, with the store's gates counted.
+     - Reading of ``doc/architecture.rst`` and ``make elab``.
+   * - C4
+     - The limit of four jobs in flight per ring does not say when a job
+       stops counting. If it stops when the entry is freed, a fifth job
+       reuses a store slot and overwrites a waiting record.
+     - low
+     - Document fixed: a job is in flight until its record is written or
+       dropped, and the limit, ``RING_STATUS``, ``STATUS.BUSY`` and the lock
+       of the ring registers all use that count.
+     - ``top_ring_priority`` (a ring with four jobs in flight),
+       ``regs_jobq_flow`` and the ``regs_jobq_order`` proof.
+   * - C5
+     - If the acceptance count advances on a dropped fetch or is reset on a
+       ring enable, a store slot is skipped or shared and the ring hangs or
+       loses a record.
+     - low
+     - Document fixed: the count advances only on acceptance and is never
+       reset while the ring has a job in flight.
+     - ``regs_jobq_flow`` and the ``regs_jobq_order`` proof.
+   * - C6
+     - The ``ABORTED`` override is not defined for a record already in the
+       store or for a completion in the cycle of the abort.
+     - low
+     - Document fixed: every record built while the ring's ``ABORTING`` flag
+       is set says ``ABORTED``, and the flag stays set until the last job in
+       flight at the abort has its record.
+     - ``regs_jobq_flow`` (abort with records in the store),
+       ``top_record_race``.
+   * - C7
+     - An aborted LOAD_PROFILE that had not started might leave its slot's
+       load-pending flag set, holding the slot's jobs forever.
+     - low
+     - None needed: the interface already specifies that a load aborted
+       before it starts leaves the slot as it was and releases its held
+       jobs.
+     - ``top_errors`` (``abort_profile_load``).
+   * - C8
+     - The record writer could wait for room in a full completion ring and
+       stop the records of every ring, and a record write error with
+       records in the store is not specified.
+     - low
+     - Document fixed: the room required at each fetch covers every job in
+       flight, so a record never waits for room. After a write error the
+       store's records are dropped and counted.
+     - ``regs_jobq_flow`` (a record write error with records in the store),
+       ``top_halts``.
+   * - C9
+     - Ring idle, ``STATUS.BUSY`` and the lock of the ring registers might
+       ignore records waiting in the store, so software could move the
+       completion ring under them.
+     - low
+     - Document fixed, as in C4.
+     - ``top_ring_priority`` (busy and lock while records wait).
+   * - C10
+     - The tag of a loaded lane bank and a cancel are not timed against the
+       copy register, so a tag could become valid a cycle before the last
+       word lands, or a cancelled word could land late.
+     - low
+     - Document fixed: index, bank and valid travel through the copy
+       register, a cancel clears the valid, and a tag becomes valid only
+       after the last word is written in every copy.
+     - ``lane_tbl_banks`` and the ``lane_tbl_banks`` proof.
+   * - C11
+     - A sentence placed the computation of T in the record writer.
+     - low
+     - Document fixed.
+     - Reading of ``doc/architecture.rst``.
