@@ -255,7 +255,12 @@ def main():
     width = max((len(t.name) for t in tests), default=4)
     results = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, t, args.seed, args.timeout) for t in tests]
+        # top-level runs are the longest, so they start first
+        # and results are still printed in list order
+        submitted = {}
+        for test in sorted(tests, key=lambda t: t.kind != "cocotb"):
+            submitted[id(test)] = pool.submit(run_one, test, args.seed, args.timeout)
+        futures = [submitted[id(t)] for t in tests]
         for future in futures:
             result = future.result()
             results.append(result)
