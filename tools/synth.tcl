@@ -1,8 +1,8 @@
-# Full-size synthesis of kl_top and its timing at the ASAP7 slow corner
+# Synthesis of one top and its timing at the ASAP7 slow corner
 #
-#   gatesyn tools/synth.tcl ROOT BUILD OUT THREADS
+#   gatesyn tools/synth.tcl ROOT LIST TOP OUT THREADS
 
-lassign $argv root build out threads
+lassign $argv root list top out threads
 set platform $::env(FLOW_HOME)/platforms/asap7
 set macros {
   fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34
@@ -46,13 +46,13 @@ foreach macro $macros {
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 
-read_rtl -top kl_top -ignore_assertions
-read_list $root/rtl/build_$build.f
-link_design kl_top
+read_rtl -top $top -ignore_assertions
+read_list $list
+link_design $top
 read_sdc $root/syn/kl_top.sdc
 
 synthesize -stages $out/stages
-write_netlist $out/kl_top.v
+write_netlist $out/$top.v
 
 report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
