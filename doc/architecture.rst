@@ -300,6 +300,15 @@ keeps the HARQ read-after-write order. A fill of 2,048 symbols at m = 2 takes
 ``kl_encoder_walk`` walks the rate-matched positions and
 ``kl_encoder_pack`` packs the transmission into beats.
 
+Both writers of the buffer go through one more register stage (enable,
+address and data) in front of the banks. Every data bit fans out to all the
+words of its bank (128 at the default build), and without that stage the
+parity write went from the solve's row address through the multiply and
+that net in one cycle. The syndrome and transmission reads start at least
+three cycles after the last write they need, so the stage adds no cycle to
+a job. ``kl_encoder_chk`` asserts that no buffer read comes in a cycle in
+which a registered write is pending.
+
 Decoder core
 ~~~~~~~~~~~~
 

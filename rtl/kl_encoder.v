@@ -285,6 +285,9 @@ module kl_encoder #(
   wire buf_wr_en;
   wire [BUF_AW-1:0] buf_wr_addr;
   wire [GROUP_BITS-1:0] buf_wr_data;
+  reg buf_wr_en_reg;
+  reg [BUF_AW-1:0] buf_wr_addr_reg;
+  reg [GROUP_BITS-1:0] buf_wr_data_reg;
   wire buf_rd_en;
   wire [`KL_COL_W-1:0] buf_rd_col;
   wire [`KL_SHIFT_W-1:0] buf_rd_offset;
@@ -317,9 +320,9 @@ module kl_encoder #(
           .rd_en  (buf_rd_en),
           .rd_addr({buf_rd_col, word}),
           .rd_data(buf_rd_data[bank*SYM_W+:SYM_W]),
-          .wr_en  (buf_wr_en),
-          .wr_addr(buf_wr_addr),
-          .wr_data(buf_wr_data[bank*SYM_W+:SYM_W])
+          .wr_en  (buf_wr_en_reg),
+          .wr_addr(buf_wr_addr_reg),
+          .wr_data(buf_wr_data_reg[bank*SYM_W+:SYM_W])
       );
     end
   endgenerate
@@ -463,6 +466,23 @@ module kl_encoder #(
   assign buf_wr_en   = group_write || parity_write;
   assign buf_wr_addr = parity_write ? {parity_col, parity_word} : {fill_col_reg, fill_word_reg};
   assign buf_wr_data = parity_write ? parity_data : group_data;
+
+  // The buffer write is registered once more before the banks, because every
+  // data bit fans out to every word of its bank and the solve's multiply sits
+  // in front of it. The syndrome and transmission reads start at least
+  // three cycles after the last write they need, so the extra cycle is never
+  // seen.
+  always @(posedge clk) begin
+    if (!rst_n) buf_wr_en_reg <= 1'b0;
+    else buf_wr_en_reg <= buf_wr_en;
+  end
+
+  always @(posedge clk) begin
+    if (buf_wr_en) begin
+      buf_wr_addr_reg <= buf_wr_addr;
+      buf_wr_data_reg <= buf_wr_data;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Transmission

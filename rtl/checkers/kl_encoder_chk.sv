@@ -51,6 +51,8 @@ module kl_encoder_chk #(
     input wire parity_write,
     input wire unpack_done_reg,
     input wire synd_read,
+    input wire buf_rd_en,
+    input wire buf_wr_en_reg,
     input wire seg_valid,
     input wire seg_accept,
     input wire [`KL_SHIFT_W-1:0] seg_offset,
@@ -118,6 +120,8 @@ module kl_encoder_chk #(
   assert property (!(group_write && parity_write));
   assert_one_reader :
   assert property (!(synd_read && seg_accept));
+  assert_read_after_write :
+  assert property (!(buf_rd_en && buf_wr_en_reg));
   assert_groups_bounded :
   assert property (group_write |-> state_reg == ST_UNPACK && !unpack_done_reg);
   assert_reads_in_unpack :
@@ -136,6 +140,8 @@ module kl_encoder_chk #(
   assert property (@(posedge clk) !rst_n || !(group_write && parity_write));
   formal_one_reader :
   assert property (@(posedge clk) !rst_n || !(synd_read && seg_accept));
+  formal_read_after_write :
+  assert property (@(posedge clk) !rst_n || !(buf_rd_en && buf_wr_en_reg));
   formal_beat_room :
   assert property (@(posedge clk) !rst_n || !pack_out_valid || out_s_ready);
   formal_idle_quiet :
