@@ -314,8 +314,11 @@ Decoder core
 
 ``kl_iter_ctl_steps`` copies the row and column lists of a profile from list
 port A into local tables once per profile change, then issues one step a
-cycle with the degree-drop bubbles. ``kl_iter_ctl`` sequences the passes,
-counts the syndrome weight and runs the table-bank policy.
+cycle with the degree-drop bubbles. The copies keep, per row, the last
+row-order index and the degree, and per column the first column-order index
+and the degree (208 bits), each entry behind its own clock gate.
+``kl_iter_ctl`` sequences the passes, counts the syndrome weight and runs the
+table-bank policy.
 ``kl_msgmem_perm`` is a four-stage pipeline from step to lane bus: address,
 RAM read, rotate, lane register. Its write-back records sit in a ring of
 eight nodes of sixteen edges, addressed by node and edge number, and each
@@ -418,8 +421,12 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - 4 slots of 88 bits
      - 4
      - slot gate
+   * - list copies (``kl_iter_ctl_steps``)
+     - 8 row entries of 10 bits, 16 column entries of 8 bits
+     - 26
+     - table gate, entry gate
 
-That is 16,564 gates in all (12,078 at the 8-lane build, which has 2,048
+That is 16,590 gates in all (12,104 at the 8-lane build, which has 2,048
 edges, both counted by elaborating the build). ``kl_regs_jobq``
 gates its ring registers, descriptor beats and job entries itself, with 41
 more gates at the default build. The macro RAMs (the phase and frontend table
@@ -431,8 +438,6 @@ are small, or for the reason given:
 
 * pipeline and stage registers, which hold a value for a few cycles
 * FIFOs (``kl_fifo``, at most 16 entries)
-* the list copies in ``kl_iter_ctl_steps`` (208 bits), which the formal
-  harnesses read with the clock gate model left out
 * the two-group stores of ``kl_vnp_lane``, the degree store of ``kl_cnp``,
   and the node degrees and decision records of ``kl_msgmem_perm`` (8 entries
   each)
@@ -457,9 +462,11 @@ decodes its entry one stage early, so its entry gates take their enables
 straight from flops.
 
 ``test_en`` opens every gate for scan test and is held low in functional
-operation. The simulation model of the gate is a latch that is transparent
-while the clock is low, so it starts correctly from any initial state once
-the clock has been low.
+operation. The gates of the list copies in ``kl_iter_ctl_steps`` are the
+exception. Their ``test_en`` is tied low, because ``kl_iter_ctl`` has no
+``test_en`` port. The simulation model of the gate is a latch that is
+transparent while the clock is low, so it starts correctly from any initial
+state once the clock has been low.
 
 Quiescing
 ~~~~~~~~~

@@ -13,9 +13,14 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I rtl -I rtl/common rtl/common/kl_popcount.v rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl.v kl_iter_ctl_fv.sv --top kl_iter_ctl_fv
+read_slang -U SYNTHESIS -I rtl -I rtl/common rtl/common/kl_clock_gate.v rtl/common/kl_popcount.v rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl.v kl_iter_ctl_fv.sv --top kl_iter_ctl_fv
 prep -top kl_iter_ctl_fv
 flatten
+# the clock gates become enables of their registers on the plain clock, a
+# second pass for the gates that hang under another gate
+simplemap t:$logic_and t:$logic_or t:$logic_not t:$dlatch
+formalff -declockgate
+formalff -declockgate
 # out-of-range selects give x bits; leave them free rather than fixed
 techmap t:$shiftx
 setundef -anyseq

@@ -411,7 +411,62 @@ module kl_iter_ctl_fv #(
   assert property (@(posedge clk) !(live && state == ST_OUT && !job_decoding_reg) ||
                    (dut.out_status_reg == job_status_reg && job_status_reg != STATUS_OK));
 
+  // The list copies sit behind clock gates, which the proof reads as
+  // enables. A shadow of every entry, loaded on the write enable alone, shows
+  // that the gated flops load on a write and hold otherwise.
+  localparam integer ROWS = `KL_MB_MAX;
+  localparam integer COLS = `KL_NB_MAX;
+
+  logic [ROWS-1:0] row_written_reg = '0;
+  logic [COLS-1:0] col_written_reg = '0;
+  logic [`KL_CIRC_W+`KL_DEG_W-1:0] row_shadow_reg[ROWS];
+  logic [`KL_CIRC_W+`KL_VDEG_W-1:0] col_shadow_reg[COLS];
+  logic [ROWS-1:0] row_copy_ok;
+  logic [COLS-1:0] col_copy_ok;
+
+  wire build_active = dut.u_steps.build_active_reg;
+  wire [`KL_CIRC_W-1:0] build_index = dut.u_steps.build_index_reg;
+  wire [`KL_ROW_W-1:0] build_row = dut.u_steps.build_row_reg;
+  wire [`KL_COL_W-1:0] build_col = dut.u_steps.build_col_reg;
+  wire row_entry_last = list_a_row_entry[`KL_RE_LAST_BIT];
+  wire col_entry_first = list_a_col_entry[`KL_CE_FIRST_BIT];
+
+  always_ff @(posedge clk) begin
+    for (int row = 0; row < ROWS; row++) begin
+      if (build_active && row_entry_last && build_row == row) begin
+        row_written_reg[row] <= 1'b1;
+        row_shadow_reg[row]  <= {build_index, list_a_row_entry[`KL_RE_DEG_LSB+:`KL_DEG_W]};
+      end
+    end
+    for (int col = 0; col < COLS; col++) begin
+      if (build_active && col_entry_first && build_col == col) begin
+        col_written_reg[col] <= 1'b1;
+        col_shadow_reg[col]  <= {build_index, list_a_col_entry[`KL_CE_DEG_LSB+:`KL_VDEG_W]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
+      row_copy_ok[row] = !row_written_reg[row] ||
+          row_shadow_reg[row] == {dut.u_steps.row_last_mem[row], dut.u_steps.row_degree_mem[row]};
+    end
+    for (int col = 0; col < COLS; col++) begin
+      col_copy_ok[col] = !col_written_reg[col] ||
+          col_shadow_reg[col] == {dut.u_steps.col_first_mem[col], dut.u_steps.col_degree_mem[col]};
+    end
+  end
+
+  i_list_copies :
+  assert property (@(posedge clk) &row_copy_ok && &col_copy_ok);
+
   // reachability
+  c_row_copy_write :
+  cover property (@(posedge clk) live && dut.u_steps.row_write && build_row == 3'd1);
+
+  c_col_copy_write :
+  cover property (@(posedge clk) live && dut.u_steps.col_write && build_col == 4'd2);
+
   c_converged :
   cover property (@(posedge clk) live && decoded && out_job_status == STATUS_OK);
 

@@ -12,9 +12,14 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I rtl -I rtl/common rtl/common/kl_popcount.v stubs/kl_flop_table.sv rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl.v rtl/kl_lane_tbl.v kl_lane_tbl_fv.sv --top kl_lane_tbl_fv
+read_slang -U SYNTHESIS -I rtl -I rtl/common rtl/common/kl_clock_gate.v rtl/common/kl_popcount.v stubs/kl_flop_table.sv rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl.v rtl/kl_lane_tbl.v kl_lane_tbl_fv.sv --top kl_lane_tbl_fv
 prep -top kl_lane_tbl_fv
 flatten
+# the clock gates of kl_iter_ctl_steps become enables of their registers on
+# the plain clock, a second pass for the gates that hang under another gate
+simplemap t:$logic_and t:$logic_or t:$logic_not t:$dlatch
+formalff -declockgate
+formalff -declockgate
 # out-of-range selects give x bits; leave them free rather than fixed
 techmap t:$shiftx
 setundef -anyseq

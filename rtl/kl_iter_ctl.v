@@ -373,6 +373,9 @@ module kl_iter_ctl #(
   ) u_steps (
       .clk             (clk),
       .rst_n           (rst_n),
+      // kl_iter_ctl has no test_en port, so the list-copy gates stay shut in
+      // scan test
+      .test_en         (1'b0),
       .job_slot        (job_slot_reg),
       .job_ncirc       (job_ncirc_reg),
       .job_mb          (job_mb_reg),

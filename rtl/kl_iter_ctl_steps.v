@@ -12,6 +12,7 @@ module kl_iter_ctl_steps #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // profile of the job
     input wire [`KL_SLOT_W-1:0] job_slot,
@@ -79,10 +80,10 @@ module kl_iter_ctl_steps #(
   reg  [`KL_CIRC_W-1:0] build_index_reg;
   reg  [ `KL_ROW_W-1:0] build_row_reg;
   reg  [ `KL_COL_W-1:0] build_col_reg;
-  reg  [`KL_CIRC_W-1:0] row_last_mem                                                    [0:ROWS-1];
-  reg  [ `KL_DEG_W-1:0] row_degree_mem                                                  [0:ROWS-1];
-  reg  [`KL_CIRC_W-1:0] col_first_mem                                                   [0:COLS-1];
-  reg  [`KL_VDEG_W-1:0] col_degree_mem                                                  [0:COLS-1];
+  wire [`KL_CIRC_W-1:0] row_last_mem                                                    [0:ROWS-1];
+  wire [ `KL_DEG_W-1:0] row_degree_mem                                                  [0:ROWS-1];
+  wire [`KL_CIRC_W-1:0] col_first_mem                                                   [0:COLS-1];
+  wire [`KL_VDEG_W-1:0] col_degree_mem                                                  [0:COLS-1];
 
   wire                  build_row_last = list_a_row_entry[`KL_RE_LAST_BIT];
   wire                  build_col_first = list_a_col_entry[`KL_CE_FIRST_BIT];
@@ -116,19 +117,72 @@ module kl_iter_ctl_steps #(
     end
   end
 
-  always @(posedge clk) begin
-    if (build_active_reg && build_row_last) begin
-      row_last_mem[build_row_reg]   <= build_index_reg;
-      row_degree_mem[build_row_reg] <= entry_row_degree;
-    end
-  end
+  // list copies, one gate per table and one per entry under it
+  wire row_write = build_active_reg && build_row_last;
+  wire col_write = build_active_reg && build_col_first;
+  wire row_table_clk;
+  wire col_table_clk;
 
-  always @(posedge clk) begin
-    if (build_active_reg && build_col_first) begin
-      col_first_mem[build_col_reg]  <= build_index_reg;
-      col_degree_mem[build_col_reg] <= entry_col_degree;
+  kl_clock_gate u_row_gate (
+      .clk    (clk),
+      .en     (row_write),
+      .test_en(test_en),
+      .gclk   (row_table_clk)
+  );
+
+  kl_clock_gate u_col_gate (
+      .clk    (clk),
+      .en     (col_write),
+      .test_en(test_en),
+      .gclk   (col_table_clk)
+  );
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ROWS; entry = entry + 1) begin : g_row
+      localparam [`KL_ROW_W-1:0] ROW_ID = entry;
+      reg [`KL_CIRC_W-1:0] last_reg;
+      reg [`KL_DEG_W-1:0] degree_reg;
+      wire entry_clk;
+
+      kl_clock_gate u_entry_gate (
+          .clk    (row_table_clk),
+          .en     (row_write && (build_row_reg == ROW_ID)),
+          .test_en(test_en),
+          .gclk   (entry_clk)
+      );
+
+      always @(posedge entry_clk) begin
+        last_reg   <= build_index_reg;
+        degree_reg <= entry_row_degree;
+      end
+
+      assign row_last_mem[entry]   = last_reg;
+      assign row_degree_mem[entry] = degree_reg;
     end
-  end
+
+    for (entry = 0; entry < COLS; entry = entry + 1) begin : g_col
+      localparam [`KL_COL_W-1:0] COL_ID = entry;
+      reg [`KL_CIRC_W-1:0] first_reg;
+      reg [`KL_VDEG_W-1:0] degree_reg;
+      wire entry_clk;
+
+      kl_clock_gate u_entry_gate (
+          .clk    (col_table_clk),
+          .en     (col_write && (build_col_reg == COL_ID)),
+          .test_en(test_en),
+          .gclk   (entry_clk)
+      );
+
+      always @(posedge entry_clk) begin
+        first_reg  <= build_index_reg;
+        degree_reg <= entry_col_degree;
+      end
+
+      assign col_first_mem[entry]  = first_reg;
+      assign col_degree_mem[entry] = degree_reg;
+    end
+  endgenerate
 
   assign build_done = build_done_reg;
 
