@@ -327,13 +327,25 @@ keeps the HARQ read-after-write order. A fill of 2,048 symbols at m = 2 takes
 ``kl_encoder_walk`` walks the rate-matched positions and
 ``kl_encoder_pack`` packs the transmission into beats.
 
+Both writers of the buffer go through one more register stage (enable,
+address and data) in front of the banks. Every data bit fans out to all the
+words of its bank (128 at the default build), and without that stage the
+parity write went from the solve's row address through the multiply and
+that net in one cycle. The syndrome and transmission reads start at least
+three cycles after the last write they need, so the stage adds no cycle to
+a job. ``kl_encoder_chk`` asserts that no buffer read comes in a cycle in
+which a registered write is pending.
+
 Decoder core
 ~~~~~~~~~~~~
 
 ``kl_iter_ctl_steps`` copies the row and column lists of a profile from list
 port A into local tables once per profile change, then issues one step a
-cycle with the degree-drop bubbles. ``kl_iter_ctl`` sequences the passes,
-counts the syndrome weight and runs the table-bank policy.
+cycle with the degree-drop bubbles. The copies keep, per row, the last
+row-order index and the degree, and per column the first column-order index
+and the degree (208 bits), each entry behind its own clock gate.
+``kl_iter_ctl`` sequences the passes, counts the syndrome weight and runs the
+table-bank policy.
 ``kl_msgmem_perm`` is a four-stage pipeline from step to lane bus: address,
 RAM read, rotate, lane register. Its write-back records sit in a ring of
 eight nodes of sixteen edges, addressed by node and edge number, and each
@@ -446,8 +458,12 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - 4 slots of 88 bits
      - 4
      - slot gate
+   * - list copies (``kl_iter_ctl_steps``)
+     - 8 row entries of 10 bits, 16 column entries of 8 bits
+     - 26
+     - table gate, entry gate
 
-That is 16,564 gates in all (12,078 at the 8-lane build, which has 2,048
+That is 16,590 gates in all (12,104 at the 8-lane build, which has 2,048
 edges, both counted by elaborating the build). ``kl_regs_jobq``
 gates its ring registers, descriptor beats and job entries itself, with 41
 more gates at the default build. The macro RAMs (the phase and frontend table
@@ -459,8 +475,6 @@ are small, or for the reason given:
 
 * pipeline and stage registers, which hold a value for a few cycles
 * FIFOs (``kl_fifo``, at most 16 entries)
-* the list copies in ``kl_iter_ctl_steps`` (208 bits), which the formal
-  harnesses read with the clock gate model left out
 * the two-group stores of ``kl_vnp_lane``, the degree store of ``kl_cnp``,
   and the node degrees and decision records of ``kl_msgmem_perm`` (8 entries
   each)
@@ -485,9 +499,11 @@ decodes its entry one stage early, so its entry gates take their enables
 straight from flops.
 
 ``test_en`` opens every gate for scan test and is held low in functional
-operation. The simulation model of the gate is a latch that is transparent
-while the clock is low, so it starts correctly from any initial state once
-the clock has been low.
+operation. The gates of the list copies in ``kl_iter_ctl_steps`` are the
+exception. Their ``test_en`` is tied low, because ``kl_iter_ctl`` has no
+``test_en`` port. The simulation model of the gate is a latch that is
+transparent while the clock is low, so it starts correctly from any initial
+state once the clock has been low.
 
 Quiescing
 ~~~~~~~~~
