@@ -499,9 +499,7 @@ decodes its entry one stage early, so its entry gates take their enables
 straight from flops.
 
 ``test_en`` opens every gate for scan test and is held low in functional
-operation. The gates of the list copies in ``kl_iter_ctl_steps`` are the
-exception. Their ``test_en`` is tied low, because ``kl_iter_ctl`` has no
-``test_en`` port. The simulation model of the gate is a latch that is
+operation. The simulation model of the gate is a latch that is
 transparent while the clock is low, so it starts correctly from any initial
 state once the clock has been low.
 

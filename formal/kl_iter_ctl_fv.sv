@@ -112,6 +112,7 @@ module kl_iter_ctl_fv #(
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (1'b0),
       .fe_job_valid      (fe_job_valid),
       .fe_job_ready      (fe_job_ready),
       .fe_job_tag        (fe_job_tag),

@@ -126,6 +126,7 @@ module kl_lane_tbl_fv #(
   ) u_iter_ctl (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (1'b0),
       .fe_job_valid      (fe_job_valid),
       .fe_job_ready      (fe_job_ready),
       .fe_job_tag        (fe_job_tag),

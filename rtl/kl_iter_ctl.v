@@ -14,6 +14,7 @@ module kl_iter_ctl #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
 
     // filled channel half from the frontend
     input  wire                    fe_job_valid,
@@ -373,9 +374,7 @@ module kl_iter_ctl #(
   ) u_steps (
       .clk             (clk),
       .rst_n           (rst_n),
-      // kl_iter_ctl has no test_en port, so the list-copy gates stay shut in
-      // scan test
-      .test_en         (1'b0),
+      .test_en         (test_en),
       .job_slot        (job_slot_reg),
       .job_ncirc       (job_ncirc_reg),
       .job_mb          (job_mb_reg),

@@ -707,6 +707,7 @@ module kl_top #(
   ) u_iter_ctl (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .fe_job_valid      (fe_job_valid),
       .fe_job_ready      (fe_job_ready),
       .fe_job_tag        (fe_job_tag),
