@@ -6,6 +6,7 @@ checkers/kl_profile_tbl_chk.sv
 checkers/kl_ram_dp_chk.sv
 checkers/kl_iter_ctl_chk.sv
 checkers/kl_lane_tbl_chk.sv
+checkers/kl_lane_tbl_pair_chk.sv
 checkers/kl_cnp_chk.sv
 checkers/kl_vnp_chk.sv
 checkers/kl_dma_chk.sv

@@ -35,6 +35,7 @@ kl_encoder_unpack.v
 kl_encoder_walk.v
 kl_output.v
 kl_lane_tbl.v
+kl_lane_tbl_pair.v
 kl_msgmem_perm.v
 kl_cnp.v
 kl_cnp_lane.v

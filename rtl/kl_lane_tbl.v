@@ -1,10 +1,11 @@
 `include "kl_defs.vh"
 
-// Phase tables of the decoder lanes, one copy with two banks and a read port per
-// lookup. A phase image is broadcast one 256-bit word a cycle into the idle bank
-// while the lanes read the active bank through combinational ports. Each bank
-// carries a tag (slot, generation, phase) that is valid only after a complete load
-// and is dropped as soon as its profile slot is being rewritten.
+// Phase tables of the decoder lanes, with one copy of the two banks for every
+// lane pair (kl_lane_tbl_pair). A phase image is broadcast one 256-bit word a
+// cycle, registered here and again in every copy, and written into the idle
+// bank of all copies in the same cycle while the lanes read the active bank.
+// Each bank carries a tag (slot, generation, phase) that is valid only after a
+// complete load and is dropped as soon as its profile slot is being rewritten.
 module kl_lane_tbl #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -64,14 +65,9 @@ module kl_lane_tbl #(
 
   `include "kl_params.vh"
 
-  // word address widths of each table, as the flop table computes them
-  localparam integer MUL_WORD_W = (TBL_MUL_WORDS > 1) ? $clog2(TBL_MUL_WORDS) : 1;
-  localparam integer CONV_WORD_W = (TBL_CONV_WORDS > 1) ? $clog2(TBL_CONV_WORDS) : 1;
-  localparam integer INV_WORD_W = (TBL_INV_WORDS > 1) ? $clog2(TBL_INV_WORDS) : 1;
-  localparam integer CH2MSG_WORD_W = (TBL_CH2MSG_WORDS > 1) ? $clog2(TBL_CH2MSG_WORDS) : 1;
-  localparam integer VNA_WORD_W = (TBL_VNA_WORDS > 1) ? $clog2(TBL_VNA_WORDS) : 1;
-  localparam integer VNB_WORD_W = (TBL_VNB_WORDS > 1) ? $clog2(TBL_VNB_WORDS) : 1;
-  localparam integer DEC_WORD_W = (TBL_DEC_WORDS > 1) ? $clog2(TBL_DEC_WORDS) : 1;
+  localparam integer PAIRS = LANES / 2;
+  localparam integer MUL_AW = `KL_LABEL_W + MSG_W;
+  localparam integer VNA_AW = `KL_CH_W + MSG_W;
 
   // load states
   localparam [1:0] ST_IDLE = 2'd0;
@@ -102,6 +98,10 @@ module kl_lane_tbl #(
   wire cancel = load_cancel && (state_reg != ST_IDLE);
   wire word_accept = tl_word_valid && (state_reg == ST_RECV) && !load_cancel;
 
+  // A load finishes once the shared word register is empty. The copies write
+  // their last word on the same edge that raises load_done and the tag.
+  wire finish = (state_reg == ST_FINISH) && !word_valid_reg && !load_cancel;
+
   // load sequence
   always @(*) begin
     state_next = state_reg;
@@ -109,7 +109,7 @@ module kl_lane_tbl #(
       ST_IDLE:   if (load_valid) state_next = ST_REQ;
       ST_REQ:    if (tl_req_ready) state_next = ST_RECV;
       ST_RECV:   if (tl_done) state_next = ST_FINISH;
-      ST_FINISH: state_next = ST_IDLE;
+      ST_FINISH: if (!word_valid_reg) state_next = ST_IDLE;
       default:   state_next = ST_IDLE;
     endcase
     if (cancel) state_next = ST_IDLE;
@@ -122,7 +122,7 @@ module kl_lane_tbl #(
       load_done_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
-      load_done_reg <= (state_reg == ST_FINISH) && !load_cancel;
+      load_done_reg <= finish;
       if (load_accept) stale_reg <= 1'b0;
       else if (state_reg != ST_IDLE && prof_busy[current_slot_reg]) stale_reg <= 1'b1;
     end
@@ -141,7 +141,7 @@ module kl_lane_tbl #(
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_tag
-      wire finish_here = (state_reg == ST_FINISH) && !load_cancel && (current_bank_reg == bank);
+      wire finish_here = finish && (current_bank_reg == bank);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -183,147 +183,46 @@ module kl_lane_tbl #(
     end
   end
 
-  // table selected by the word index
-  localparam integer IDX_W = `KL_PH_IDX_W;
-  localparam [IDX_W-1:0] MUL_BASE = TBL_MUL_BASE[IDX_W-1:0];
-  localparam [IDX_W-1:0] CONV_BASE = TBL_CONV_BASE[IDX_W-1:0];
-  localparam [IDX_W-1:0] INV_BASE = TBL_INV_BASE[IDX_W-1:0];
-  localparam [IDX_W-1:0] CH2MSG_BASE = TBL_CH2MSG_BASE[IDX_W-1:0];
-  localparam [IDX_W-1:0] VNA_BASE = TBL_VNA_BASE[IDX_W-1:0];
-  localparam [IDX_W-1:0] VNB_BASE = TBL_VNB_BASE[IDX_W-1:0];
-  localparam [IDX_W-1:0] DEC_BASE = TBL_DEC_BASE[IDX_W-1:0];
-  localparam [IDX_W-1:0] IMAGE_END = PH_WORDS[IDX_W-1:0];
+  // One copy of the banks per lane pair, each loaded with the same word in
+  // the same cycle. A cancel also drops the word on its way to the copies.
+  wire word_load = word_valid_reg && !load_cancel;
 
-  wire [MUL_WORD_W-1:0] mul_word = word_index_reg[MUL_WORD_W-1:0] - MUL_BASE[MUL_WORD_W-1:0];
-  wire [CONV_WORD_W-1:0] conv_word = word_index_reg[CONV_WORD_W-1:0] - CONV_BASE[CONV_WORD_W-1:0];
-  wire [INV_WORD_W-1:0] inv_word = word_index_reg[INV_WORD_W-1:0] - INV_BASE[INV_WORD_W-1:0];
-  wire [CH2MSG_WORD_W-1:0] ch2msg_word = word_index_reg[CH2MSG_WORD_W-1:0]
-      - CH2MSG_BASE[CH2MSG_WORD_W-1:0];
-  wire [VNA_WORD_W-1:0] vna_word = word_index_reg[VNA_WORD_W-1:0] - VNA_BASE[VNA_WORD_W-1:0];
-  wire [VNB_WORD_W-1:0] vnb_word = word_index_reg[VNB_WORD_W-1:0] - VNB_BASE[VNB_WORD_W-1:0];
-  wire [DEC_WORD_W-1:0] dec_word = word_index_reg[DEC_WORD_W-1:0] - DEC_BASE[DEC_WORD_W-1:0];
-
-  wire mul_load = word_valid_reg && word_index_reg < CONV_BASE;
-  wire conv_load = word_valid_reg && word_index_reg >= CONV_BASE && word_index_reg < INV_BASE;
-  wire inv_load = word_valid_reg && word_index_reg >= INV_BASE && word_index_reg < CH2MSG_BASE;
-  wire ch2msg_load = word_valid_reg && word_index_reg >= CH2MSG_BASE && word_index_reg < VNA_BASE;
-  wire vna_load = word_valid_reg && word_index_reg >= VNA_BASE && word_index_reg < VNB_BASE;
-  wire vnb_load = word_valid_reg && word_index_reg >= VNB_BASE && word_index_reg < DEC_BASE;
-  wire dec_load = word_valid_reg && word_index_reg >= DEC_BASE && word_index_reg < IMAGE_END;
-
-  // One table of each kind, shared by all lanes. Every lane loads the same
-  // broadcast, so one set of stored bits and clock gates feeds all read trees.
-  kl_flop_table #(
-      .ENTRY_W   (MSG_W),
-      .ENTRIES   (LABEL_N * MSG_N),
-      .READ_PORTS(LANES)
-  ) u_mul (
-      .clk      (clk),
-      .test_en  (test_en),
-      .load_en  (mul_load),
-      .load_bank(current_bank_reg),
-      .load_word(mul_word),
-      .load_data(word_data_reg),
-      .read_bank(sel_bank),
-      .rd_addr  (cn_mul_addr),
-      .rd_data  (cn_mul_data)
-  );
-
-  kl_flop_table #(
-      .ENTRY_W   (MSG_W),
-      .ENTRIES   (MSG_N * MSG_N),
-      .READ_PORTS(3 * LANES)
-  ) u_conv (
-      .clk      (clk),
-      .test_en  (test_en),
-      .load_en  (conv_load),
-      .load_bank(current_bank_reg),
-      .load_word(conv_word),
-      .load_data(word_data_reg),
-      .read_bank(sel_bank),
-      .rd_addr  (cn_conv_addr),
-      .rd_data  (cn_conv_data)
-  );
-
-  kl_flop_table #(
-      .ENTRY_W   (MSG_W),
-      .ENTRIES   (LABEL_N * MSG_N),
-      .READ_PORTS(LANES)
-  ) u_inv (
-      .clk      (clk),
-      .test_en  (test_en),
-      .load_en  (inv_load),
-      .load_bank(current_bank_reg),
-      .load_word(inv_word),
-      .load_data(word_data_reg),
-      .read_bank(sel_bank),
-      .rd_addr  (cn_inv_addr),
-      .rd_data  (cn_inv_data)
-  );
-
-  kl_flop_table #(
-      .ENTRY_W   (MSG_W),
-      .ENTRIES   (CH_N),
-      .READ_PORTS(LANES)
-  ) u_ch2msg (
-      .clk      (clk),
-      .test_en  (test_en),
-      .load_en  (ch2msg_load),
-      .load_bank(current_bank_reg),
-      .load_word(ch2msg_word),
-      .load_data(word_data_reg),
-      .read_bank(sel_bank),
-      .rd_addr  (cn_ch2msg_addr),
-      .rd_data  (cn_ch2msg_data)
-  );
-
-  kl_flop_table #(
-      .ENTRY_W   (MSG_W),
-      .ENTRIES   (CH_N * MSG_N),
-      .READ_PORTS(LANES)
-  ) u_vn_a (
-      .clk      (clk),
-      .test_en  (test_en),
-      .load_en  (vna_load),
-      .load_bank(current_bank_reg),
-      .load_word(vna_word),
-      .load_data(word_data_reg),
-      .read_bank(sel_bank),
-      .rd_addr  (vn_a_addr),
-      .rd_data  (vn_a_data)
-  );
-
-  kl_flop_table #(
-      .ENTRY_W   (MSG_W),
-      .ENTRIES   (MSG_N * MSG_N),
-      .READ_PORTS(LANES)
-  ) u_vn_b (
-      .clk      (clk),
-      .test_en  (test_en),
-      .load_en  (vnb_load),
-      .load_bank(current_bank_reg),
-      .load_word(vnb_word),
-      .load_data(word_data_reg),
-      .read_bank(sel_bank),
-      .rd_addr  (vn_b_addr),
-      .rd_data  (vn_b_data)
-  );
-
-  kl_flop_table #(
-      .ENTRY_W   (`KL_SYM_W),
-      .ENTRIES   (MSG_N * MSG_N),
-      .READ_PORTS(LANES)
-  ) u_vn_dec (
-      .clk      (clk),
-      .test_en  (test_en),
-      .load_en  (dec_load),
-      .load_bank(current_bank_reg),
-      .load_word(dec_word),
-      .load_data(word_data_reg),
-      .read_bank(sel_bank),
-      .rd_addr  (vn_dec_addr),
-      .rd_data  (vn_dec_data)
-  );
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      // The copies are identical, so synthesis would merge them into one and
+      // bring back the wide read trees that the copies exist to avoid.
+      (* keep_hierarchy *)
+      kl_lane_tbl_pair #(
+          .LANES(LANES),
+          .EDGES(EDGES),
+          .MSG_W(MSG_W)
+      ) u_pair (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .test_en       (test_en),
+          .word_load     (word_load),
+          .word_bank     (current_bank_reg),
+          .word_index    (word_index_reg),
+          .word_data     (word_data_reg),
+          .read_bank     (sel_bank),
+          .cn_mul_addr   (cn_mul_addr[pair*2*MUL_AW+:2*MUL_AW]),
+          .cn_mul_data   (cn_mul_data[pair*2*MSG_W+:2*MSG_W]),
+          .cn_conv_addr  (cn_conv_addr[pair*12*MSG_W+:12*MSG_W]),
+          .cn_conv_data  (cn_conv_data[pair*6*MSG_W+:6*MSG_W]),
+          .cn_inv_addr   (cn_inv_addr[pair*2*MUL_AW+:2*MUL_AW]),
+          .cn_inv_data   (cn_inv_data[pair*2*MSG_W+:2*MSG_W]),
+          .cn_ch2msg_addr(cn_ch2msg_addr[pair*2*`KL_CH_W+:2*`KL_CH_W]),
+          .cn_ch2msg_data(cn_ch2msg_data[pair*2*MSG_W+:2*MSG_W]),
+          .vn_a_addr     (vn_a_addr[pair*2*VNA_AW+:2*VNA_AW]),
+          .vn_a_data     (vn_a_data[pair*2*MSG_W+:2*MSG_W]),
+          .vn_b_addr     (vn_b_addr[pair*4*MSG_W+:4*MSG_W]),
+          .vn_b_data     (vn_b_data[pair*2*MSG_W+:2*MSG_W]),
+          .vn_dec_addr   (vn_dec_addr[pair*4*MSG_W+:4*MSG_W]),
+          .vn_dec_data   (vn_dec_data[pair*2*`KL_SYM_W+:2*`KL_SYM_W])
+      );
+    end
+  endgenerate
 
   // outputs
   assign load_ready = (state_reg == ST_IDLE);

@@ -153,5 +153,5 @@ bind kl_lane_tbl kl_lane_tbl_chk u_kl_lane_tbl_chk (
     .tl_done      (tl_done),
     .word_valid   (word_valid_reg),
     .word_bank    (current_bank_reg),
-    .image_words  (IMAGE_END)
+    .image_words  (PH_WORDS[8:0])
 );

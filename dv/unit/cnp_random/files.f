@@ -3,9 +3,11 @@
 ../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_flop_table.v
 ../../../rtl/kl_lane_tbl.v
+../../../rtl/kl_lane_tbl_pair.v
 ../../../rtl/kl_cnp_lane.v
 ../../../rtl/kl_cnp.v
 ../../../rtl/checkers/kl_lane_tbl_chk.sv
+../../../rtl/checkers/kl_lane_tbl_pair_chk.sv
 ../../../rtl/checkers/kl_cnp_chk.sv
 ../../../rtl/checkers/kl_cnp_lane_chk.sv
 ../lane_tbl_banks/tb_image_source.sv

@@ -1,0 +1,38 @@
+// Assertions for one copy of the lane tables (kl_lane_tbl_pair)
+module kl_lane_tbl_pair_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       read_bank,
+    input logic       write_valid,
+    input logic       write_bank,
+    input logic [1:0] loading,
+    input logic       load_done,
+    input logic       word_pending
+);
+
+  // A lane never reads a bank that is being loaded, in any copy.
+  a_write_not_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> write_bank != read_bank)
+  else $error("%m: table word written into the active bank %0d", read_bank);
+
+  a_write_while_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> loading[write_bank])
+  else $error("%m: table word written into bank %0d after its load ended", write_bank);
+
+  // the last word is in every copy when load_done rises
+  a_done_after_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> !write_valid && !word_pending)
+  else $error("%m: load_done with a table word still on its way");
+
+endmodule
+
+bind kl_lane_tbl_pair kl_lane_tbl_pair_chk u_kl_lane_tbl_pair_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .read_bank   (read_bank),
+    .write_valid (stage_valid_reg),
+    .write_bank  (stage_bank_reg),
+    .loading     (kl_lane_tbl.loading),
+    .load_done   (kl_lane_tbl.load_done),
+    .word_pending(word_load)
+);
