@@ -1,5 +1,5 @@
-// Formal harness for the lane table banks under kl_iter_ctl: no lane reads a
-// bank while it is loaded
+// Formal harness for the lane table banks under kl_iter_ctl: no lane of any
+// lane pair reads a bank while it is loaded
 `include "kl_defs.vh"
 
 module kl_lane_tbl_fv #(
@@ -271,6 +271,26 @@ module kl_lane_tbl_fv #(
   assert property (@(posedge clk) !(live && u_lane_tbl.word_valid_reg) ||
                    u_lane_tbl.current_bank_reg != sel_bank);
 
+  // every copy writes only into the bank being loaded, and has written the
+  // last word when load_done rises
+  genvar pair;
+  generate
+    for (pair = 0; pair < LANES / 2; pair = pair + 1) begin : g_pair
+      wire write_valid = u_lane_tbl.g_pair[pair].u_pair.stage_valid_reg;
+      wire write_bank = u_lane_tbl.g_pair[pair].u_pair.stage_bank_reg;
+
+      p_copy_write_not_selected :
+      assert property (@(posedge clk) !(live && write_valid) || write_bank != sel_bank);
+
+      p_copy_write_loading :
+      assert property (@(posedge clk) !(live && write_valid) || loading[write_bank]);
+
+      p_copy_written_at_done :
+      assert property (@(posedge clk) !(live && load_done) ||
+                       !(write_valid || u_lane_tbl.word_valid_reg));
+    end
+  endgenerate
+
   // reachability
   c_load_done :
   cover property (@(posedge clk) live && load_done);
@@ -280,5 +300,11 @@ module kl_lane_tbl_fv #(
 
   c_load_during_pass :
   cover property (@(posedge clk) live && u_lane_tbl.word_valid_reg && step_valid);
+
+  c_copy_write_during_pass :
+  cover property (@(posedge clk) live && g_pair[LANES/2-1].write_valid && step_valid);
+
+  c_done_with_last_word :
+  cover property (@(posedge clk) live && u_lane_tbl.state_reg == 2'd3 && u_lane_tbl.word_valid_reg);
 
 endmodule

@@ -1,4 +1,4 @@
-// Lane table banks: loads, bank switch, every read port, cancel and tag drop
+// Lane table banks: loads, bank switch, every read port of every pair, cancel and tag drop
 `timescale 1ns / 1ps
 
 module tb;
@@ -147,9 +147,11 @@ module tb;
   endtask
 
   // Drive one load and wait for its end. A cancel_after of zero or more cancels
-  // it that many cycles after acceptance.
+  // it that many cycles after acceptance. With read_at_done the lanes switch to
+  // the loaded bank in the cycle of load_done and read the last word at once.
   task automatic load(input bit bank, input int slot, input int gen, input int phase,
-                      input int cancel_after = -1, input int busy_after = -1);
+                      input int cancel_after = -1, input int busy_after = -1,
+                      input bit read_at_done = 0);
     int waited = 0;
     load_valid = 1;
     load_bank  = bank;
@@ -179,6 +181,10 @@ module tb;
       if (tag_valid[bank] || !loading[bank]) fail("bank tag valid or loading low during its load");
       step();
       waited++;
+    end
+    if (read_at_done) begin
+      sel_bank = bank;
+      check_last_word(slot, phase);
     end
     step();
     if (loading != 2'b00) fail("loading still high after load_done");
@@ -256,6 +262,20 @@ module tb;
       end
       step();
     end
+  endtask
+
+  // The last image word holds the top entries of VN_DEC. Every lane reads one
+  // of them, so every copy shows whether that word has arrived.
+  task automatic check_last_word(input int slot, input int phase);
+    int address_of[LANES];
+    for (int lane = 0; lane < LANES; lane++) begin
+      address_of[lane] = MSG_N * MSG_N - 1 - lane;
+      vn_dec_addr[lane*2*MSG_W+:2*MSG_W] = address_of[lane][2*MSG_W-1:0];
+    end
+    #0.5;
+    for (int lane = 0; lane < LANES; lane++)
+      compare(lane, "VN_DEC at load_done", {28'd0, vn_dec_data[lane*4+:4]}, source.entry(
+              slot, phase, DEC, address_of[lane]));
   endtask
 
   task automatic compare(input int lane, input string name, input logic [31:0] got,
@@ -365,8 +385,25 @@ module tb;
     step();
     check_ports(3, 3, 2 * MSG_N * MSG_N, 0);
 
+    // done in the same cycle as the last word, without gaps, read at load_done
+    source.done_with_last = 1;
+    source.gaps = 0;
+    load(1, 1, 4, 0, -1, -1, 1);
+    check_tag(1, 1, 4, 0);
+    check_ports(1, 0, entries_max, 1);
+    source.gaps = 1;
+    load(0, 2, 8, 3, -1, -1, 1);
+    check_tag(0, 2, 8, 3);
+    check_ports(2, 3, entries_max, 1);
+    source.done_with_last = 0;
+    source.gaps = 0;
+    sel_bank = 0;
+    load(1, 0, 11, 2, -1, -1, 1);
+    check_tag(1, 0, 11, 2);
+    check_ports(0, 2, 2 * MSG_N * MSG_N, 0);
+
     if (done_pulses != load_pulses) fail("load_done and load_pulse counts differ");
-    if (done_pulses != 6) fail($sformatf("%0d load_done pulses, expected 6", done_pulses));
+    if (done_pulses != 9) fail($sformatf("%0d load_done pulses, expected 9", done_pulses));
     $display("%0d port reads checked, %0d loads done, %0d errors", checks, done_pulses, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

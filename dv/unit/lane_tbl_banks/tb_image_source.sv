@@ -59,6 +59,7 @@ module tb_image_source
   int cancels;
   int words_sent;
   bit gaps = 1;
+  bit done_with_last = 0;
 
   initial begin
     int expected;
@@ -164,12 +165,15 @@ module tb_image_source
           tl_word_data  = image[slot][phase][word];
           word++;
           words_sent++;
+          tl_done = done_with_last && word == IMAGE_WORDS;
         end
         @(posedge clk);
         #2;
         tl_word_valid = 0;
       end
-      if (!cancelled && !tl_cancel && rst_n) begin
+      if (tl_done) begin
+        tl_done = 0;
+      end else if (!cancelled && !tl_cancel && rst_n) begin
         tl_done = 1;
         @(posedge clk);
         #2;
