@@ -312,9 +312,27 @@ RAM read, rotate, lane register. Its write-back records sit in a ring of
 eight nodes of sixteen edges, addressed by node and edge number, and each
 lane bus has its own group parity.
 
-``kl_lane_tbl`` holds seven ``kl_flop_table`` instances, one per table, each
-with two banks and a read port per lookup of every lane, so one set of stored
-bits feeds all read trees (about 60,000 table flops at the default build). ``kl_cnp`` has one
+``kl_lane_tbl`` runs the load sequence and keeps the bank tags and the bank
+select once. The tables themselves are held in one copy of the two banks per
+lane pair (``kl_lane_tbl_pair``, 8 copies at the default build, 4 at 8 lanes
+and 16 at 32). A copy holds seven ``kl_flop_table`` instances with two read
+ports each (six on CN_CONV), serving only its own two lanes, so a stored bit
+feeds 2 or 6 read trees instead of 16 or 48 and the layout can place each copy
+beside its lanes. Each copy stores 60,032 bits at the default build, 480,256
+in all.
+
+A broadcast word is taken into the shared word register of ``kl_lane_tbl``
+and, one cycle later, into a word register in every copy, behind a clock gate
+of its own. All copies then write the same word into the idle bank in the
+same cycle, through their own bank and word gates. A load finishes once the
+shared word register is empty, so the copies write the last word on the edge
+that raises ``load_done`` and the tag. The profile store sends ``tl_done`` a
+cycle after the last word, so ``load_done`` still comes three cycles after
+that word, as it did with one copy. A cancel also drops the word on its way
+from the shared register to the copies, so no copy writes a bank after its
+load has ended. The copies are identical, and synthesis would merge them, so
+each instance carries the ``keep_hierarchy`` attribute and stays a module of
+its own in the netlist. ``kl_cnp`` has one
 shared control and ``LANES`` datapaths (``kl_cnp_lane``). A check-node output
 leaves seven cycles after the row's last arriving edge, and the syndrome
 flag two cycles after it. ``kl_vnp`` has the same structure
@@ -361,10 +379,10 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - storage
      - gates
      - structure
-   * - lane tables (``kl_lane_tbl``, ``kl_flop_table``)
-     - 7 tables, 2 banks of 118 words of 256 bits in all
-     - 250
-     - bank gate, word gate
+   * - lane tables (``kl_lane_tbl_pair``, ``kl_flop_table``)
+     - 8 copies of 7 tables, 2 banks of 118 words of 256 bits in each copy
+     - 2,008
+     - word register gate per copy, then bank gate, word gate
    * - frontend working tables (``kl_frontend_table``)
      - 4 tables, 150 words of 256 bits
      - 154
@@ -410,8 +428,9 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - 4
      - slot gate
 
-That is 16,564 gates in all (12,078 at the 8-lane build, which has 2,048
-edges, both counted by elaborating the build). ``kl_regs_jobq``
+That is 18,322 gates in all (12,346 at the 8-lane build, which has 2,048
+edges and 4 lane table copies of 89 gates, both counted by elaborating the
+build with ``make elab`` and ``tools/elab --build l8``). ``kl_regs_jobq``
 gates its ring registers, descriptor beats and job entries itself, with 41
 more gates at the default build. The macro RAMs (the phase and frontend table
 stores, and the macros of any larger build) are not gated further, because
