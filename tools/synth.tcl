@@ -59,3 +59,30 @@ report_cell_usage > $out/cells.txt
 report_checks -path_count 50 -format end > $out/endpoints.txt
 report_checks > $out/worst_path.txt
 report_estimate -path_count 20 > $out/estimate.txt
+
+# Lane table flops, in all and for each copy, added to results.txt. A copy
+# that synthesis merged into another shows as a missing line or a low count.
+set shared 0
+set copies [dict create]
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {[regexp {^u_lane_tbl\.g_pair\[([0-9]+)\]\.u_pair[./]} $name -> pair]} {
+    dict incr copies $pair
+  } elseif {[string match u_lane_tbl.* $name]} {
+    incr shared
+  }
+}
+if {[dict size $copies] == 0} {
+  error "no lane table copy among the registers of the netlist"
+}
+set total $shared
+dict for {pair count} $copies {
+  incr total $count
+}
+set handle [open $out/results.txt a]
+puts $handle "lane table flops $total"
+puts $handle "lane table flops outside the copies $shared"
+foreach pair [lsort -integer [dict keys $copies]] {
+  puts $handle "lane table copy $pair flops [dict get $copies $pair]"
+}
+close $handle
