@@ -284,11 +284,22 @@ start symbol by walking the base columns and then generates four codeword
 positions a cycle. ``kl_frontend_combine`` splits a group over as many
 cycles as its fullest bank needs, reads, combines and writes each symbol, and
 forwards a symbol that recurs within three cycles from the pipeline. The
-working tables (``kl_frontend_table``) have one read port per symbol, and the channel memory (``kl_frontend_chmem``) has
-``LANES`` one-read-one-write banks per half. A job with HARQ_OUT is handed to
-the decoder only after its HARQ write has been acknowledged, which also
-keeps the HARQ read-after-write order. A fill of 2,048 symbols at m = 2 takes
-524 cycles of sample processing and 682 cycles in all.
+channel memory (``kl_frontend_chmem``) has ``LANES`` one-read-one-write banks
+per half.
+
+The working tables (``kl_frontend_table``) sit in flops. T1, T2 and T3 are
+held once, with one read port per symbol. The 64 x 64 combine table is held
+in two copies of two read ports each: symbol slots 0 and 1 read the first
+copy (``u_comb_low``) and slots 2 and 3 the second (``u_comb_high``). The
+fill writes both copies from the same words in the same cycles, and each copy
+has its own table and word gates. The word registers carry the ``keep``
+attribute so that synthesis, which joins equal registers, leaves both copies
+in place.
+
+A job with HARQ_OUT is handed to the decoder only after its HARQ write has
+been acknowledged, which also keeps the HARQ read-after-write order. A fill
+of 2,048 symbols at m = 2 takes 524 cycles of sample processing and 682
+cycles in all.
 
 ``kl_encoder``
 ~~~~~~~~~~~~~~
@@ -366,8 +377,8 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - 250
      - bank gate, word gate
    * - frontend working tables (``kl_frontend_table``)
-     - 4 tables, 150 words of 256 bits
-     - 154
+     - 5 tables (the combine table twice), 246 words of 256 bits
+     - 251
      - table gate, word gate
    * - channel memory (``kl_frontend_chmem``)
      - 32 banks of 128 x 6

@@ -7,6 +7,8 @@
 // combine (C), write (W). The RAM returns old data when it is written in the
 // cycle of the read, so a symbol read within three cycles of an earlier
 // combine of itself takes the value from the C, W or shadow stage instead.
+// The combine table is held twice, loaded together: slots 0 and 1 read one
+// copy and slots 2 and 3 the other.
 module kl_frontend_combine #(
     parameter integer LANES  = 16,
     parameter integer EDGES  = 6144,
@@ -238,19 +240,38 @@ module kl_frontend_combine #(
     end
   endgenerate
 
-  // combine table, one read port per slot
+  // combine table, two copies of two read ports
+  localparam integer COMB_ENTRIES = 4096;
+  localparam integer COPY_SLOTS = 2;
+  localparam integer COPY_ADDR_W = COPY_SLOTS * 2 * CH_W;
+  localparam integer COPY_DATA_W = COPY_SLOTS * CH_W;
+
   kl_frontend_table #(
       .ENTRY_W   (CH_W),
-      .ENTRIES   (4096),
-      .READ_PORTS(SLOTS)
-  ) u_comb (
+      .ENTRIES   (COMB_ENTRIES),
+      .READ_PORTS(COPY_SLOTS)
+  ) u_comb_low (
       .clk      (clk),
       .test_en  (test_en),
       .load_en  (load_comb),
       .load_word(comb_word),
       .load_data(load_data),
-      .rd_addr  (comb_addr),
-      .rd_data  (comb_data)
+      .rd_addr  (comb_addr[0+:COPY_ADDR_W]),
+      .rd_data  (comb_data[0+:COPY_DATA_W])
+  );
+
+  kl_frontend_table #(
+      .ENTRY_W   (CH_W),
+      .ENTRIES   (COMB_ENTRIES),
+      .READ_PORTS(COPY_SLOTS)
+  ) u_comb_high (
+      .clk      (clk),
+      .test_en  (test_en),
+      .load_en  (load_comb),
+      .load_word(comb_word),
+      .load_data(load_data),
+      .rd_addr  (comb_addr[COPY_ADDR_W+:COPY_ADDR_W]),
+      .rd_data  (comb_data[COPY_DATA_W+:COPY_DATA_W])
   );
 
   // bank crossbars, at most one slot per bank and cycle
