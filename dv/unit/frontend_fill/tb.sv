@@ -613,6 +613,44 @@ module tb;
     end
   endfunction
 
+  // combine table copies: slots 0 and 1 read the low copy, 2 and 3 the high
+  // one, and every combine read must return the model's entry
+  int loaded_slot = -1;
+  int copy_reads[2] = '{0, 0};
+  int four_slot_combines = 0;
+
+  always @(posedge clk) begin
+    if (ft_done) loaded_slot <= ft_slot;
+  end
+
+  always @(posedge clk) begin
+    automatic int combining = 0;
+    for (int k = 0; k < 4; k++) begin
+      if (dut.u_combine.c_valid_reg[k] && !dut.u_combine.c_first_reg[k]) begin
+        automatic int port = k % 2;
+        automatic int addr;
+        automatic int got;
+        automatic int expected;
+        if (k < 2) begin
+          addr = dut.u_combine.u_comb_low.rd_addr[port*12+:12];
+          got  = dut.u_combine.u_comb_low.rd_data[port*6+:6];
+        end else begin
+          addr = dut.u_combine.u_comb_high.rd_addr[port*12+:12];
+          got  = dut.u_combine.u_comb_high.rd_data[port*6+:6];
+        end
+        expected = table_entry(loaded_slot, 54, addr);
+        if (got != expected) begin
+          if (errors < 20)
+            $error("combine slot %0d entry %0d: got %0d expected %0d", k, addr, got, expected);
+          errors++;
+        end
+        copy_reads[k/2]++;
+        combining++;
+      end
+    end
+    if (combining == 4) four_slot_combines++;
+  end
+
   // profile reload between jobs: new image and generation
   task automatic reload_slot(int slot);
     wait (issued == job_count && done_count == job_count && !busy);
@@ -728,6 +766,13 @@ module tb;
     add_job(1, 9, 0, 0, 0, 0, 0, 0);
     add_job(1, 41, 3, 0, 0, 0, 0, 0);
     wait_jobs();
+
+    $display("combine reads: %0d on the low copy, %0d on the high copy, %0d cycles with four",
+             copy_reads[0], copy_reads[1], four_slot_combines);
+    if (copy_reads[0] == 0 || copy_reads[1] == 0 || four_slot_combines == 0) begin
+      $error("a combine table copy was not read, or no cycle combined four symbols");
+      errors++;
+    end
 
     repeat (20) @(posedge clk);
     if (busy) begin
