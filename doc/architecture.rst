@@ -292,9 +292,11 @@ held once, with one read port per symbol. The 64 x 64 combine table is held
 in two copies of two read ports each: symbol slots 0 and 1 read the first
 copy (``u_comb_low``) and slots 2 and 3 the second (``u_comb_high``). The
 fill writes both copies from the same words in the same cycles, and each copy
-has its own table and word gates. The word registers carry the ``keep``
-attribute so that synthesis, which joins equal registers, leaves both copies
-in place.
+has its own table and word gates. The blocks that write the word registers
+carry the ``keep`` attribute so that synthesis, which joins equal registers,
+leaves both copies in place. The attribute stands on the block and not on
+the register, because on a register it also keeps the output net, and
+synthesis then puts an inverter behind every flop of the inverting flop cell.
 
 A job with HARQ_OUT is handed to the decoder only after its HARQ write has
 been acknowledged, which also keeps the HARQ read-after-write order. A fill

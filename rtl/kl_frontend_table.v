@@ -42,9 +42,7 @@ module kl_frontend_table #(
     for (word = 0; word < WORDS; word = word + 1) begin : g_word
       localparam [WORD_AW-1:0] WORD_ID = word;
       wire word_clk;
-      // Keep the word registers, because synthesis joins equal registers and
-      // the combine table is held twice with the same words.
-      (* keep *) reg [WORD_W-1:0] word_reg;
+      reg [WORD_W-1:0] word_reg;
 
       kl_clock_gate u_gate (
           .clk    (table_clk),
@@ -53,6 +51,9 @@ module kl_frontend_table #(
           .gclk   (word_clk)
       );
 
+      // Keep the word registers apart, because synthesis joins equal registers
+      // and the combine table is held twice with the same words.
+      (* keep *)
       always @(posedge word_clk) begin
         word_reg <= load_data;
       end
