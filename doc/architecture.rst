@@ -307,15 +307,24 @@ start symbol by walking the base columns and then generates four codeword
 positions a cycle. ``kl_frontend_combine`` splits a group over as many
 cycles as its fullest bank needs, reads, combines and writes each symbol, and
 forwards a symbol that recurs within three cycles from the pipeline. The
-working tables (``kl_frontend_table``) have one read port per symbol, except
-the 64 x 64 combine table, which is held in two copies loaded together, with
-two read ports each: the first serves symbol slots 0 and 1, the second slots
-2 and 3. Like the lane table copies, they carry an attribute that keeps
-synthesis from merging them, and the channel memory (``kl_frontend_chmem``) has
-``LANES`` one-read-one-write banks per half. A job with HARQ_OUT is handed to
-the decoder only after its HARQ write has been acknowledged, which also
-keeps the HARQ read-after-write order. A fill of 2,048 symbols at m = 2 takes
-524 cycles of sample processing and 682 cycles in all.
+channel memory (``kl_frontend_chmem``) has ``LANES`` one-read-one-write banks
+per half.
+
+The working tables (``kl_frontend_table``) sit in flops. T1, T2 and T3 are
+held once, with one read port per symbol. The 64 x 64 combine table is held
+in two copies of two read ports each: symbol slots 0 and 1 read the first
+copy (``u_comb_low``) and slots 2 and 3 the second (``u_comb_high``). The
+fill writes both copies from the same words in the same cycles, and each copy
+has its own table and word gates. The blocks that write the word registers
+carry the ``keep`` attribute so that synthesis, which joins equal registers,
+leaves both copies in place. The attribute stands on the block and not on
+the register, because on a register it also keeps the output net, and
+synthesis then puts an inverter behind every flop of the inverting flop cell.
+
+A job with HARQ_OUT is handed to the decoder only after its HARQ write has
+been acknowledged, which also keeps the HARQ read-after-write order. A fill
+of 2,048 symbols at m = 2 takes 524 cycles of sample processing and 682
+cycles in all.
 
 ``kl_encoder``
 ~~~~~~~~~~~~~~
@@ -423,8 +432,8 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - 2,008
      - word register gate per copy, then bank gate, word gate
    * - frontend working tables (``kl_frontend_table``)
-     - 4 tables, 150 words of 256 bits
-     - 154
+     - 5 tables (the combine table twice), 246 words of 256 bits
+     - 251
      - table gate, word gate
    * - channel memory (``kl_frontend_chmem``)
      - 32 banks of 128 x 6
@@ -471,7 +480,7 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - 26
      - table gate, entry gate
 
-That is 18,348 gates in all (12,372 at the 8-lane build, which has 2,048
+That is 18,445 gates in all (12,469 at the 8-lane build, which has 2,048
 edges and 4 lane table copies of 89 gates, both counted by elaborating the
 build with ``make elab`` and ``tools/elab --build l8``). ``kl_regs_jobq``
 gates its ring registers, descriptor beats and job entries itself, with 41

@@ -51,6 +51,9 @@ module kl_frontend_table #(
           .gclk   (word_clk)
       );
 
+      // Keep the word registers apart, because synthesis joins equal registers
+      // and the combine table is held twice with the same words.
+      (* keep *)
       always @(posedge word_clk) begin
         word_reg <= load_data;
       end
