@@ -188,7 +188,11 @@ Units as built
 
 The register port (``kl_regs_jobq_axil``) takes one read and one write at a
 time, with AW and W in either order, and is ready in the first cycle after
-reset. Each ring has its own register block and fetch rule
+reset. Its ready outputs are gated with ``rst_n``. A ready flop cannot see
+the reset change before the next edge, so it would still be high at the first
+edge of a reset, where an access from a master that is not reset with the
+block would be taken and never answered, and it would rise one edge late
+after reset. Each ring has its own register block and fetch rule
 (``kl_regs_jobq_ring``). Descriptors are fetched as one two-beat read. A
 fetched job takes one of four entries (``kl_regs_jobq_entry``), and the entry
 number is its tag. The field checks and the circular buffer length T run in

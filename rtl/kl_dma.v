@@ -226,8 +226,8 @@ module kl_dma #(
     else if (!ar_issue && r_burst_end) rd_out_reg <= rd_out_reg - 1'b1;
   end
 
-  // AXI wants every VALID and READY low in each cycle of reset, the first
-  // one included, so they are gated with rst_n ahead of their flops.
+  // The valids and RREADY are gated with rst_n behind their flops, so they are
+  // low in every cycle of reset, the first one included.
   assign m_axi_arvalid = rst_n && arvalid_reg;
   assign m_axi_arid    = arid_reg;
   assign m_axi_araddr  = araddr_reg;
@@ -536,7 +536,11 @@ module kl_dma #(
     end
   end
 
-  assign m_axi_bready  = rst_n && bready_reg;
+  // BREADY comes straight from its flop to keep rst_n off the port, so it is
+  // still high at the first edge of a reset. No response can arrive there,
+  // because the block is reset alone only when idle and otherwise together
+  // with the memory, which then holds BVALID low.
+  assign m_axi_bready  = bready_reg;
   assign s_wdone_valid = wdone_valid_reg;
   assign s_wdone_err   = wdone_err_reg;
 

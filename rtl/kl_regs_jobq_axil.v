@@ -48,8 +48,8 @@ module kl_regs_jobq_axil (
   reg                     rvalid_reg;
   reg [  `KL_AXIL_DW-1:0] rdata_reg;
 
-  // Ready is combinational with rst_n so that an access is taken in the first
-  // cycle after reset and none while reset is asserted.
+  // Ready is gated with rst_n, so an access is taken at the first edge after
+  // reset and none at any edge in reset. A ready flop would miss both by a cycle.
   assign s_axil_awready = rst_n && !aw_held_reg && !bvalid_reg;
   assign s_axil_wready  = rst_n && !w_held_reg && !bvalid_reg;
   assign s_axil_arready = rst_n && !ar_held_reg && !rvalid_reg;

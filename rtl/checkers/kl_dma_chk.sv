@@ -220,7 +220,7 @@ module kl_dma_chk (
       (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && rd_out_reg == 4'd0 &&
        wr_out_reg == 4'd0 && rd_open_reg == '0 && wr_open_reg == '0));
 
-  // Nothing moves while reset is asserted, its first cycle included. These two
+  // Nothing moves while reset is asserted, its first cycle included. These
   // override the default disable, which would otherwise switch them off in
   // exactly the cycles they check. They skip a cycle with rst_n unknown,
   // because a testbench clock may tick at time 0 before it drives rst_n.
@@ -230,6 +230,9 @@ module kl_dma_chk (
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0)
       rst_n !== 1'b0 || (s_rreq_ready == '0 && s_wreq_ready == '0));
+  a_reset_no_response :
+  assert property (@(posedge clk) disable iff (1'b0)
+      rst_n !== 1'b0 || !(m_axi_bvalid && m_axi_bready));
   a_reset_bus :
   assert property (@(posedge clk) !$past(
       !rst_n

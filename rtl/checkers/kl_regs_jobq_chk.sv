@@ -139,8 +139,13 @@ module kl_regs_jobq_chk (
   localparam logic [2:0] C_DROP = 3'd4;
 
   // register port
+
+  // No ready while reset is asserted, its first cycle included. The explicit
+  // disable overrides the default one, which would otherwise switch the check
+  // off in exactly the cycles it covers.
   a_no_ready_in_reset :
-  assert property (@(posedge clk) rst_n || (!s_axil_awready && !s_axil_wready && !s_axil_arready));
+  assert property (@(posedge clk) disable iff (1'b0)
+      rst_n !== 1'b0 || (!s_axil_awready && !s_axil_wready && !s_axil_arready));
   a_b_hold :
   assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_r_hold :
