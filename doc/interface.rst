@@ -55,7 +55,8 @@ One clock and one synchronous active-low reset drive the whole block.
    * - ``rst_n``
      - in
      - 1
-     - synchronous reset, active low
+     - synchronous reset, active low, registered once inside the block (see
+       HALT and reset)
    * - ``test_en``
      - in
      - 1
@@ -892,8 +893,23 @@ complete with ``PROFILE_INVALID`` if the slot is invalid.
 HALT and reset
 --------------
 
-While ``rst_n`` is low the block accepts no transfer on either port and
-issues none. Reset returns every register to its reset value, disables the
+The block registers ``rst_n`` once, and its logic is held in reset at every
+clock edge that follows an edge at which ``rst_n`` was sampled low. Every
+valid and ready output of both ports comes straight from a flop that is
+cleared at each edge at which ``rst_n`` is sampled low. So at every edge at
+which the logic is in reset, no valid or ready output is high, and no
+transfer is accepted or issued. Seen at the ports, the reset takes effect
+one edge late:
+
+* At the first edge at which ``rst_n`` is sampled low, the ports still work
+  as in the cycle before, and a transfer may complete there. From the next
+  edge on, every valid and ready output is low.
+* The first edge at which ``rst_n`` is sampled high again is still a reset
+  edge for the logic. The ports are ready from the cycle after it, so a
+  register access presented in the first cycle after ``rst_n`` rises is
+  taken at the second edge at which ``rst_n`` is high.
+
+Reset returns every register to its reset value, disables the
 rings, invalidates every profile slot and drops every job in flight. AXI4
 write data carries no ID, so a reset in the middle of a write burst would
 leave the interconnect waiting for beats. The interconnect and the memory
@@ -907,8 +923,7 @@ reach IDLE:
 3. ``STATUS.IDLE`` then reads 1 (and ``IRQ_STATUS`` bit 8 is set). No burst
    can start while ``HALT`` stays 1, so the block may now be reset alone.
 
-Clearing ``HALT`` without a reset resumes every job where it stopped. The
-block accepts a register access in the first cycle after ``rst_n`` rises.
+Clearing ``HALT`` without a reset resumes every job where it stopped.
 
 Where requests meet
 -------------------
