@@ -902,12 +902,15 @@ transfer is accepted or issued. Seen at the ports, the reset takes effect
 one edge late:
 
 * At the first edge at which ``rst_n`` is sampled low, the ports still work
-  as in the cycle before, and a transfer may complete there. From the next
-  edge on, every valid and ready output is low.
+  as in the cycle before, and a transfer may complete there. A burst whose
+  AR or AW is taken at that edge is abandoned like every other burst in
+  flight. From the next edge on, every valid and ready output is low.
 * The first edge at which ``rst_n`` is sampled high again is still a reset
-  edge for the logic. The ports are ready from the cycle after it, so a
-  register access presented in the first cycle after ``rst_n`` rises is
-  taken at the second edge at which ``rst_n`` is high.
+  edge for the logic. In the cycle after it the register port's
+  ``AWREADY``, ``WREADY`` and ``ARREADY`` are high, so a register access
+  presented in the first cycle after ``rst_n`` rises is taken at the second
+  edge at which ``rst_n`` is high. From then on both ports follow their
+  normal rules, and AW and W may come in either order.
 
 Reset returns every register to its reset value, disables the
 rings, invalidates every profile slot and drops every job in flight. AXI4
