@@ -842,10 +842,10 @@ Interrupts
 
 ``IRQ_STATUS`` bit r is set when a completion record of ring r has been
 written. Bit 4 + r is set when ring r halts (descriptor fetch error,
-completion write error, or a SIZE out of range). Bit 8 is set in the cycle in which
-``STATUS.IDLE`` and ``CTRL.HALT`` become both 1. Writing ``HALT`` while the
-block is already idle therefore sets it too, so software can wait for bit 8
-after every ``HALT`` write. ``irq`` is the OR of the bits that are also set in
+completion write error, or a SIZE out of range). Bit 8 is set when ``STATUS.IDLE``
+rises while ``CTRL.HALT`` is 1, and by every write of 1 to ``CTRL.HALT``
+that finds ``STATUS.IDLE`` at 1, whether ``HALT`` was 0 or 1 before. So
+software can wait for bit 8 after every ``HALT`` write. ``irq`` is the OR of the bits that are also set in
 ``IRQ_ENABLE``.
 
 Errors
