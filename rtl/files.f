@@ -10,6 +10,7 @@ common/kl_fifo.v
 common/kl_rotate.v
 common/kl_popcount.v
 common/kl_rr_arb.v
+common/kl_reset_reg.v
 kl_regs_jobq.v
 kl_regs_jobq_axil.v
 kl_regs_jobq_check.v

@@ -5,7 +5,8 @@
 // read and write address channels are granted round robin with at most eight
 // bursts of each direction outstanding. Read beats are routed back by ID, with
 // rdata_last marking the end of each client request, and write beats are
-// streamed in AW order from a queue of issued bursts, ahead of AWREADY.
+// streamed in AW order from a queue of issued bursts, ahead of AWREADY. Every
+// valid and ready of the AXI port comes straight from a flop.
 module kl_dma #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -13,6 +14,8 @@ module kl_dma #(
 ) (
     input wire clk,
     input wire rst_n,
+    // rst_n before its register, for the AXI valid and ready flops
+    input wire bus_rst_n,
 
     // AXI4 master
     output wire [`KL_AXI_IDW-1:0] m_axi_awid,
@@ -90,13 +93,14 @@ module kl_dma #(
   localparam integer REQ_QUEUE_DEPTH = 4;
   localparam integer BURST_QUEUE_DEPTH = 8;
   localparam integer R_BUF_W = `KL_AXI_IDW + 1 + `KL_AXI_DW;
+  localparam integer R_BUF_DEPTH = 4;
   localparam integer W_QUEUE_W = WR_IDX_W + 5;
   localparam [2:0] AXI_SIZE_16 = 3'd4;
   localparam [1:0] AXI_BURST_INCR = 2'd1;
 
   genvar g;
 
-  // ports follow the reset, so nothing moves on the bus while rst_n is low
+  // no new burst in the first cycle out of reset
   reg run_reg;
   always @(posedge clk) begin
     if (!rst_n) run_reg <= 1'b0;
@@ -189,8 +193,12 @@ module kl_dma #(
 
   assign rd_burst_take = ar_grant & {RD{ar_issue}};
 
+  // The valids clear at the first edge with bus_rst_n low, one edge before
+  // the rest of the unit. An issue in the cycle between only reaches state
+  // that the next edge resets (splitters, arbiters, counts, queues) and
+  // address flops that nothing reads while the valid is low.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !bus_rst_n) begin
       arvalid_reg <= 1'b0;
     end else if (ar_issue) begin
       arvalid_reg <= 1'b1;
@@ -226,9 +234,7 @@ module kl_dma #(
     else if (!ar_issue && r_burst_end) rd_out_reg <= rd_out_reg - 1'b1;
   end
 
-  // The valids and RREADY are gated with rst_n behind their flops, so they are
-  // low in every cycle of reset, the first one included.
-  assign m_axi_arvalid = rst_n && arvalid_reg;
+  assign m_axi_arvalid = arvalid_reg;
   assign m_axi_arid    = arid_reg;
   assign m_axi_araddr  = araddr_reg;
   assign m_axi_arlen   = arlen_reg;
@@ -244,15 +250,26 @@ module kl_dma #(
   wire               r_buf_ready;
   wire               r_buf_valid;
   wire [R_BUF_W-1:0] r_buf_data;
-  wire [        1:0] r_buf_count;
+  wire [        2:0] r_buf_count;
   wire               r_buf_take;
+  wire [        2:0] r_buf_fill;
+  reg                rready_reg;
 
-  // RREADY comes from the buffer fill alone, so it does not wait on a client
-  assign m_axi_rready = rst_n && run_reg && !r_buf_count[1];
+  // RREADY is set a cycle ahead from the buffer fill alone, so it does not
+  // wait on a client. It counts the beat taken at this edge but not the one
+  // leaving, so the buffer keeps one place more than a current-cycle rule
+  // would need and never overflows.
+  assign r_buf_fill = r_buf_count + {2'd0, m_axi_rvalid && rready_reg};
+
+  always @(posedge clk) begin
+    rready_reg <= bus_rst_n && (!rst_n || r_buf_fill < R_BUF_DEPTH[2:0]);
+  end
+
+  assign m_axi_rready = rready_reg;
 
   kl_fifo #(
       .WIDTH(R_BUF_W),
-      .DEPTH(2)
+      .DEPTH(R_BUF_DEPTH)
   ) u_r_buf (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -397,7 +414,7 @@ module kl_dma #(
   );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !bus_rst_n) begin
       awvalid_reg <= 1'b0;
     end else if (aw_issue) begin
       awvalid_reg <= 1'b1;
@@ -420,7 +437,7 @@ module kl_dma #(
     else if (!aw_issue && b_fire) wr_out_reg <= wr_out_reg - 1'b1;
   end
 
-  assign m_axi_awvalid = rst_n && awvalid_reg;
+  assign m_axi_awvalid = awvalid_reg;
   assign m_axi_awid    = awid_reg;
   assign m_axi_awaddr  = awaddr_reg;
   assign m_axi_awlen   = awlen_reg;
@@ -476,16 +493,18 @@ module kl_dma #(
     end
   endgenerate
 
+  // WVALID clears early like the address valids. A client beat loaded in the
+  // cycle between is dropped with the client's own state at the next edge.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      wvalid_reg  <= 1'b0;
-      w_count_reg <= 5'd0;
-    end else begin
-      if (w_load) wvalid_reg <= 1'b1;
-      else if (m_axi_wready) wvalid_reg <= 1'b0;
-      if (w_queue_pop) w_count_reg <= 5'd0;
-      else if (w_load) w_count_reg <= w_count_reg + 5'd1;
-    end
+    if (!rst_n || !bus_rst_n) wvalid_reg <= 1'b0;
+    else if (w_load) wvalid_reg <= 1'b1;
+    else if (m_axi_wready) wvalid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) w_count_reg <= 5'd0;
+    else if (w_queue_pop) w_count_reg <= 5'd0;
+    else if (w_load) w_count_reg <= w_count_reg + 5'd1;
   end
 
   always @(posedge clk) begin
@@ -496,7 +515,7 @@ module kl_dma #(
     end
   end
 
-  assign m_axi_wvalid = rst_n && wvalid_reg;
+  assign m_axi_wvalid = wvalid_reg;
   assign m_axi_wdata  = wdata_reg;
   assign m_axi_wstrb  = wstrb_reg;
   assign m_axi_wlast  = wlast_reg;
@@ -513,8 +532,7 @@ module kl_dma #(
   wire                b_error = b_error_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) bready_reg <= 1'b0;
-    else bready_reg <= 1'b1;
+    bready_reg <= bus_rst_n;
   end
 
   always @(posedge clk) begin
@@ -536,10 +554,6 @@ module kl_dma #(
     end
   end
 
-  // BREADY comes straight from its flop to keep rst_n off the port, so it is
-  // still high at the first edge of a reset. No response can arrive there,
-  // because the block is reset alone only when idle and otherwise together
-  // with the memory, which then holds BVALID low.
   assign m_axi_bready  = bready_reg;
   assign s_wdone_valid = wdone_valid_reg;
   assign s_wdone_err   = wdone_err_reg;

@@ -13,6 +13,8 @@ module kl_regs_jobq #(
 ) (
     input wire clk,
     input wire rst_n,
+    // rst_n before its register, for the register port's ready and valid flops
+    input wire bus_rst_n,
     input wire test_en,
 
     // register port
@@ -201,6 +203,7 @@ module kl_regs_jobq #(
   kl_regs_jobq_axil u_axil (
       .clk           (clk),
       .rst_n         (rst_n),
+      .bus_rst_n     (bus_rst_n),
       .s_axil_awaddr (s_axil_awaddr[`KL_AXIL_AW-1:2]),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),

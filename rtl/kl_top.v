@@ -321,13 +321,25 @@ module kl_top #(
   assign core_quiet = ~(profile_busy | frontend_busy | encoder_busy | iter_busy | cnp_busy |
                         vnp_busy | output_busy);
 
+  // Every unit takes the registered reset. The port rst_n reaches only this
+  // register and the AXI valid and ready flops of the register and memory
+  // ports, so no output depends on it through logic.
+  wire unit_rst_n;
+
+  kl_reset_reg u_reset_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   kl_regs_jobq #(
       .LANES(LANES),
       .EDGES(EDGES),
       .MSG_W(MSG_W)
   ) u_regs_jobq (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (unit_rst_n),
+      .bus_rst_n           (rst_n),
       .test_en             (test_en),
       .s_axil_awaddr       (s_axil_awaddr),
       .s_axil_awprot       (s_axil_awprot),
@@ -429,7 +441,8 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_dma (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
+      .bus_rst_n    (rst_n),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -494,7 +507,7 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_profile_tbl (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .test_en           (test_en),
       .job_valid         (job_load_valid),
       .job_ready         (job_load_ready),
@@ -561,7 +574,7 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_frontend (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n),
       .test_en          (test_en),
       .job_valid        (job_dec_valid),
       .job_ready        (job_dec_ready),
@@ -650,7 +663,7 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_encoder (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .test_en           (test_en),
       .job_valid         (job_enc_valid),
       .job_ready         (job_enc_ready),
@@ -706,7 +719,7 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_iter_ctl (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .test_en           (test_en),
       .fe_job_valid      (fe_job_valid),
       .fe_job_ready      (fe_job_ready),
@@ -788,7 +801,7 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_msgmem_perm (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .test_en         (test_en),
       .step_valid      (step_valid),
       .step_ready      (step_ready),
@@ -853,7 +866,7 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_lane_tbl (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .test_en       (test_en),
       .sel_bank      (tbl_sel_bank),
       .load_valid    (tbl_load_valid),
@@ -902,7 +915,7 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_cnp (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .test_en         (test_en),
       .gf_m            (gf_m),
       .cn_in_valid     (cn_in_valid),
@@ -942,7 +955,7 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_vnp (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .vn_in_valid     (vn_in_valid),
       .vn_in_node_start(vn_in_node_start),
       .vn_in_node_end  (vn_in_node_end),
@@ -974,7 +987,7 @@ module kl_top #(
       .MSG_W(MSG_W)
   ) u_output (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .out_job_valid     (out_job_valid),
       .out_job_ready     (out_job_ready),
       .out_job_tag       (out_job_tag),

@@ -145,9 +145,11 @@ module tb_replay;
       stimulus = next_stimulus;
       cycles++;
       #(HALF_PERIOD_NS / 4);
-      // The first line is skipped. Its clock edge is the rise from x at time
-      // 0, which the RTL takes as a rising edge and the cell models do not.
-      if (cycles > 1 && (seen ==? expected) !== 1'b1) begin
+      // The first two lines are skipped. The RTL takes the rise from x at
+      // time 0 as a rising edge and the cell models do not, so the RTL's
+      // reset register samples rst_n one edge earlier and its logic, irq
+      // included, leaves x one edge ahead of the netlist.
+      if (cycles > 2 && (seen ==? expected) !== 1'b1) begin
         errors++;
         if (errors <= 10) report(cycles);
       end

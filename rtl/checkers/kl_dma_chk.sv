@@ -4,6 +4,7 @@
 module kl_dma_chk (
     input logic clk,
     input logic rst_n,
+    input logic bus_rst_n,
 
     input logic [`KL_AXI_IDW-1:0] m_axi_awid,
     input logic [ `KL_ADDR_W-1:0] m_axi_awaddr,
@@ -63,7 +64,7 @@ module kl_dma_chk (
     input logic [                 3:0] wr_out_reg,
     input logic                        r_buf_ready,
     input logic                        r_buf_valid,
-    input logic [                 1:0] r_buf_count,
+    input logic [                 2:0] r_buf_count,
     input logic [     `KL_AXI_IDW-1:0] r_buf_id,
     input logic [  `KL_RD_CLIENTS-1:0] rd_queue_valid,
     input logic [`KL_RD_CLIENTS*3-1:0] rd_queue_count,
@@ -81,7 +82,11 @@ module kl_dma_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // The first edge after power-up follows no edge, so the unit is not yet in
+  // reset there and its state is arbitrary. These checks skip every edge with
+  // bus_rst_n low, that edge included, because a testbench holds rst_n low
+  // from time 0.
+  default disable iff (!rst_n || !bus_rst_n);
 
   localparam int RD = `KL_RD_CLIENTS;
   localparam int WR = `KL_WR_CLIENTS;
@@ -220,23 +225,22 @@ module kl_dma_chk (
       (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && rd_out_reg == 4'd0 &&
        wr_out_reg == 4'd0 && rd_open_reg == '0 && wr_open_reg == '0));
 
-  // Nothing moves while reset is asserted, its first cycle included. These
-  // override the default disable, which would otherwise switch them off in
-  // exactly the cycles they check. They skip a cycle with rst_n unknown,
-  // because a testbench clock may tick at time 0 before it drives rst_n.
-  a_reset_valid_low :
+  // Reset. The unit is in reset at every edge after one with bus_rst_n low.
+  // No valid or ready is high there, and both readies are high with every
+  // valid low in the first cycle after the last such edge. These override
+  // the default disable, which would otherwise switch them off in exactly the
+  // cycles they check. They skip a cycle with a reset unknown.
+  a_reset_bus :
   assert property (@(posedge clk) disable iff (1'b0)
-      rst_n !== 1'b0 || (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid));
+      bus_rst_n === 1'b0 |=>
+      !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready);
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0)
       rst_n !== 1'b0 || (s_rreq_ready == '0 && s_wreq_ready == '0));
-  a_reset_no_response :
+  a_reset_ready :
   assert property (@(posedge clk) disable iff (1'b0)
-      rst_n !== 1'b0 || !(m_axi_bvalid && m_axi_bready));
-  a_reset_bus :
-  assert property (@(posedge clk) !$past(
-      !rst_n
-  ) || (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready));
+      $past(bus_rst_n) === 1'b0 && bus_rst_n === 1'b1 |=>
+      m_axi_rready && m_axi_bready && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
 
   // client side
   a_rdata_one :
@@ -291,7 +295,7 @@ module kl_dma_chk (
   a_r_buf_room :
   assert property (@(posedge clk) !rst_n || !(m_axi_rvalid && m_axi_rready) || r_buf_ready);
   a_r_buf_depth :
-  assert property (@(posedge clk) !rst_n || r_buf_count <= 2'd2);
+  assert property (@(posedge clk) !rst_n || r_buf_count <= 3'd4);
   a_r_buf_id :
   assert property (@(posedge clk) !rst_n || !r_buf_valid || r_buf_id < 4'd5);
   a_w_queue_room :

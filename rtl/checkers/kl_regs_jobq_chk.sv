@@ -4,6 +4,7 @@
 module kl_regs_jobq_chk (
     input logic clk,
     input logic rst_n,
+    input logic bus_rst_n,
 
     input logic [`KL_AXIL_AW-1:0] s_axil_awaddr,
     input logic [            2:0] s_axil_awprot,
@@ -140,12 +141,19 @@ module kl_regs_jobq_chk (
 
   // register port
 
-  // No ready while reset is asserted, its first cycle included. The explicit
-  // disable overrides the default one, which would otherwise switch the check
-  // off in exactly the cycles it covers.
+  // Reset. The unit is in reset at every edge after one with bus_rst_n low.
+  // No ready or valid is high there, and the three readies are high in the
+  // first cycle after the last such edge. The explicit disable overrides the
+  // default one, which would otherwise switch these off in exactly the cycles
+  // they cover. A cycle with the reset unknown is skipped.
   a_no_ready_in_reset :
   assert property (@(posedge clk) disable iff (1'b0)
-      rst_n !== 1'b0 || (!s_axil_awready && !s_axil_wready && !s_axil_arready));
+      bus_rst_n === 1'b0 |=>
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (1'b0)
+      $past(bus_rst_n) === 1'b0 && bus_rst_n === 1'b1 |=>
+      s_axil_awready && s_axil_wready && s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
   a_b_hold :
   assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_r_hold :

@@ -48,7 +48,7 @@ bind kl_top kl_top_chk #(
     .LANE_CNT_W(LANE_CNT_W)
 ) u_kl_top_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (unit_rst_n),
     .test_en         (test_en),
     .status_idle     (u_regs_jobq.status_idle),
     .status_busy     (u_regs_jobq.status_busy),

@@ -1,6 +1,7 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
 ../../../rtl/common/kl_fifo.v
+../../../rtl/common/kl_reset_reg.v
 ../../../rtl/kl_dma_split.v
 ../../../rtl/common/kl_rr_arb.v
 ../../../rtl/kl_dma.v

@@ -44,9 +44,19 @@ module tb;
   logic wdone_err;
   logic halt, idle;
 
+  // the unit's reset is registered as in kl_top, and its bus flops take rst_n
+  logic unit_rst_n;
+
+  kl_reset_reg u_reset_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   kl_dma dut (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
+      .bus_rst_n    (rst_n),
       .m_axi_awid   (awid),
       .m_axi_awaddr (awaddr),
       .m_axi_awlen  (awlen),

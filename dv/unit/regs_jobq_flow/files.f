@@ -3,6 +3,7 @@
 ../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_popcount.v
 ../../../rtl/common/kl_rr_arb.v
+../../../rtl/common/kl_reset_reg.v
 ../../../rtl/kl_regs_jobq_axil.v
 ../../../rtl/kl_regs_jobq_ring.v
 ../../../rtl/kl_regs_jobq_check.v

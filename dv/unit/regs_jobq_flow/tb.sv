@@ -109,9 +109,19 @@ module tb;
   logic [LANE_CNT_W-1:0] cn_count, vn_count, syn_count;
   logic table_pulse;
 
+  // the unit's reset is registered as in kl_top, and its port flops take rst_n
+  logic unit_rst_n;
+
+  kl_reset_reg u_reset_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   kl_regs_jobq dut (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (unit_rst_n),
+      .bus_rst_n           (rst_n),
       .test_en             (1'b0),
       .s_axil_awaddr       (awaddr),
       .s_axil_awprot       (awprot),
@@ -826,7 +836,16 @@ module tb;
     rready  = 1'b0;
     awprot  = '0;
     arprot  = '0;
-    repeat (5) tick();
+
+    // The port flops clear at the first edge with rst_n low, so the port is
+    // quiet from the second edge on.
+    tick();
+    repeat (4) begin
+      tick();
+      if (awready_seen || wready_seen || arready_seen || bvalid_seen || rvalid_seen)
+        fail("register port ready or valid at an edge in reset");
+    end
+
     jobs.delete();
     memory.delete();
     desc_error_line.delete();
@@ -848,12 +867,17 @@ module tb;
       slot_gen[s] = 0;
     end
     slot_valid = '{1, 0, 1, 1};
-    // the first access arrives in the first cycle out of reset
+    // The first edge with rst_n high still resets the logic, so a read
+    // presented in the cycle after rst_n rises is taken at the second edge.
     rst_n = 1'b1;
     araddr = 12'(R_ID);
     arvalid = 1'b1;
     tick();
-    if (!arready_seen) fail("no read accepted in the first cycle after reset");
+    if (awready_seen || wready_seen || arready_seen || bvalid_seen || rvalid_seen)
+      fail("register port ready or valid at the first edge with rst_n high");
+    tick();
+    if (!arready_seen) fail("no read taken at the second edge with rst_n high");
+    if (!awready_seen || !wready_seen) fail("write channels not ready out of reset");
     arvalid = 1'b0;
     rready  = 1'b1;
     tick();
