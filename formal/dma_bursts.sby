@@ -9,7 +9,7 @@ prove: depth 4
 cover: mode cover
 cover: depth 24
 reset: mode prove
-reset: depth 2
+reset: depth 4
 
 [engines]
 prove: smtbmc yices
@@ -17,8 +17,8 @@ cover: smtbmc bitwuzla
 reset: smtbmc yices
 
 [script]
-reset: read_slang -D RESET_QUIET -I rtl -I rtl/common rtl/common/kl_fifo.v rtl/common/kl_rr_arb.v rtl/kl_dma_split.v rtl/kl_dma.v kl_dma_fv.sv --top kl_dma_fv
-~reset: read_slang -I rtl -I rtl/common rtl/common/kl_fifo.v rtl/common/kl_rr_arb.v rtl/kl_dma_split.v rtl/kl_dma.v kl_dma_fv.sv --top kl_dma_fv
+reset: read_slang -D RESET_QUIET -I rtl -I rtl/common rtl/common/kl_fifo.v rtl/common/kl_rr_arb.v rtl/common/kl_reset_reg.v rtl/kl_dma_split.v rtl/kl_dma.v kl_dma_fv.sv --top kl_dma_fv
+~reset: read_slang -I rtl -I rtl/common rtl/common/kl_fifo.v rtl/common/kl_rr_arb.v rtl/common/kl_reset_reg.v rtl/kl_dma_split.v rtl/kl_dma.v kl_dma_fv.sv --top kl_dma_fv
 prep -top kl_dma_fv
 flatten
 # out-of-range selects give x bits; leave them free rather than fixed

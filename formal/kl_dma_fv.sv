@@ -7,6 +7,7 @@ module kl_dma_fv #(
     parameter integer MSG_W = 4
 ) (
     input logic clk,
+    // the block's reset port, free after the first cycle
     input logic rst_n,
 
     // AXI slave, free within the assumptions below
@@ -75,13 +76,23 @@ module kl_dma_fv #(
   logic                      s_wdone_err;
   logic                      idle;
 
+  // the unit's own reset, registered as in kl_top
+  logic                      unit_rst_n;
+
+  kl_reset_reg u_reset_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   kl_dma #(
       .LANES(LANES),
       .EDGES(EDGES),
       .MSG_W(MSG_W)
   ) dut (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
+      .bus_rst_n    (rst_n),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -140,10 +151,12 @@ module kl_dma_fv #(
       .idle         (idle)
   );
 
-  // reset in the first cycle
+  // Reset in the first cycle. The unit is live in every cycle after an edge
+  // at which rst_n was high. The slave is reset with it, so the harness state
+  // below follows unit_rst_n.
   logic init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
-  wire live = !init_reg && rst_n;
+  wire live = !init_reg && unit_rst_n;
 
   a_reset_first :
   assume property (@(posedge clk) !init_reg || !rst_n);
@@ -162,7 +175,7 @@ module kl_dma_fv #(
   logic [OUT_W-1:0] wr_written_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       rd_open_reg    <= '0;
       wr_open_reg    <= '0;
       wr_written_reg <= '0;
@@ -201,7 +214,7 @@ module kl_dma_fv #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       queue_head_reg  <= '0;
       queue_tail_reg  <= '0;
       queue_count_reg <= '0;
@@ -265,8 +278,8 @@ module kl_dma_fv #(
 
   always_ff @(posedge clk) begin
     halt_reg    <= halt;
-    arvalid_reg <= rst_n && m_axi_arvalid;
-    awvalid_reg <= rst_n && m_axi_awvalid;
+    arvalid_reg <= m_axi_arvalid;
+    awvalid_reg <= m_axi_awvalid;
   end
 
   p_halt_ar :
@@ -274,6 +287,10 @@ module kl_dma_fv #(
 
   p_halt_aw :
   assert property (@(posedge clk) !(live && m_axi_awvalid && !awvalid_reg) || !halt_reg);
+
+  // no read beat taken without room in the read buffer
+  p_r_buf_room :
+  assert property (@(posedge clk) !(live && m_axi_rvalid && m_axi_rready) || dut.r_buf_ready);
 
   // idle only with nothing on the bus
   p_idle :
@@ -334,6 +351,10 @@ module kl_dma_fv #(
                     6'(queue_count_reg) + 6'(wr_written_reg) ==
                     6'(wr_open_reg) + 6'(m_axi_awvalid && !aw_offer)));
 
+  // read buffer fill within its depth, for p_r_buf_room
+  i_r_buf :
+  assert property (@(posedge clk) !live || dut.r_buf_count <= 3'd4);
+
   // W queue of the unit against the bursts the harness saw taken
   wire [3:0] w_count = dut.u_w_queue.count_reg;
   wire [2:0] w_read = dut.u_w_queue.read_ptr_reg;
@@ -380,10 +401,22 @@ module kl_dma_fv #(
                                        (dut.w_count_reg == '0 && !dut.wvalid_reg))))));
 
 `ifdef RESET_QUIET
-  // AXI wants every master VALID low in each cycle of reset, the first one
-  // included, when no flop has been reset yet.
-  p_valid_low_in_reset :
-  assert property (@(posedge clk) rst_n || (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid));
+  // No valid or ready at any edge at which the unit is in reset, and both
+  // readies up with every valid low in the first cycle out of it. The port
+  // flops clear at the first edge with rst_n low, one edge before the unit.
+  logic unit_rst_past_reg;
+
+  always_ff @(posedge clk) unit_rst_past_reg <= unit_rst_n;
+
+  p_quiet_in_reset :
+  assert property (@(posedge clk) init_reg || unit_rst_n ||
+                   (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready &&
+                    !m_axi_bready));
+
+  p_ready_after_reset :
+  assert property (@(posedge clk) init_reg || !unit_rst_n || unit_rst_past_reg ||
+                   (m_axi_rready && m_axi_bready && !m_axi_arvalid && !m_axi_awvalid &&
+                    !m_axi_wvalid));
 `endif
 
   // reachability

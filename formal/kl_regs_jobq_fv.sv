@@ -122,6 +122,15 @@ module kl_regs_jobq_fv #(
   logic [  `KL_RINGS-1:0] abort_ring;
   logic                   halt;
 
+  // the unit's own reset, registered as in kl_top
+  logic unit_rst_n;
+
+  kl_reset_reg u_reset_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   kl_regs_jobq #(
       .LANES     (LANES),
       .EDGES     (EDGES),
@@ -129,7 +138,8 @@ module kl_regs_jobq_fv #(
       .LANE_CNT_W(LANE_CNT_W)
   ) dut (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (unit_rst_n),
+      .bus_rst_n           (rst_n),
       .test_en             (1'b0),
       .s_axil_awaddr       (s_axil_awaddr),
       .s_axil_awprot       (s_axil_awprot),
@@ -225,10 +235,11 @@ module kl_regs_jobq_fv #(
       .table_load_pulse    (table_load_pulse)
   );
 
-  // reset in the first cycle
+  // Reset in the first cycle. The unit is live in every cycle after an edge
+  // at which rst_n was high, and the harness state below follows unit_rst_n.
   logic init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
-  wire live = !init_reg && rst_n;
+  wire live = !init_reg && unit_rst_n;
 
   a_reset_first :
   assume property (@(posedge clk) !init_reg || !rst_n);
@@ -247,7 +258,7 @@ module kl_regs_jobq_fv #(
   wire cpl_beat = m_cpl_wdata_valid && m_cpl_wdata_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       desc_owed_reg     <= '0;
       cpl_req_owed_reg  <= '0;
       cpl_data_owed_reg <= '0;
@@ -277,7 +288,7 @@ module kl_regs_jobq_fv #(
 
   always_ff @(posedge clk) begin
     for (int tag = 0; tag < JOBS; tag++) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         unit_of_reg[tag] <= UNIT_NONE;
       end else if (dispatch && job_tag == tag) begin
         unit_of_reg[tag] <= dispatch_unit;
@@ -353,7 +364,7 @@ module kl_regs_jobq_fv #(
   logic [RINGS-1:0][SEQ_W-1:0] recorded_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       flight_reg <= '0;
       for (int ring = 0; ring < RINGS; ring++) begin
         accepted_reg[ring] <= '0;

@@ -5,6 +5,8 @@
 module kl_regs_jobq_axil (
     input wire clk,
     input wire rst_n,
+    // rst_n before its register, for the ready and valid flops only
+    input wire bus_rst_n,
 
     input  wire [  `KL_AXIL_AW-1:2] s_axil_awaddr,
     input  wire                     s_axil_awvalid,
