@@ -40,6 +40,45 @@ DMA client numbers as macros, and ``rtl/kl_params.vh`` the localparams that
 follow from ``LANES``, ``EDGES`` and ``MSG_W`` (table sizes and offsets,
 memory depths). Every unit includes both.
 
+Reset
+-----
+
+``rst_n`` is synchronous. ``kl_top`` registers it once in ``kl_reset_reg``,
+and every unit takes that registered copy (``unit_rst_n``) as its own
+``rst_n``. The port itself reaches only this register and the valid and ready
+flops of the two AXI ports, which ``kl_regs_jobq_axil`` and ``kl_dma`` take as
+``bus_rst_n``. Those flops clear at the first edge at which ``rst_n`` is
+sampled low, one edge ahead of the logic, so no valid or ready is high at an
+edge at which the logic resets. No output depends on the ``rst_n`` port
+through logic, and the registered reset reaches the whole block, whose fan-out
+the layout buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - flops cleared by ``bus_rst_n``
+   * - ``kl_regs_jobq_axil``
+     - AWREADY, WREADY, ARREADY, BVALID, RVALID
+   * - ``kl_dma``
+     - ARVALID, AWVALID, WVALID, RREADY, BREADY
+
+As an example, let ``rst_n`` be sampled low at edge 1 only. At edge 1 both
+ports still work as before, and a transfer may complete there. Between edges
+1 and 2 every valid and ready is low. Edge 2 resets the logic, and from the
+cycle after it the readies of the register port, RREADY and BREADY are high.
+A register read presented in the cycle after ``rst_n`` rises is therefore
+taken at edge 3.
+
+Each ready and valid flop of ``kl_regs_jobq_axil`` is loaded with the value
+its channel state will have after the edge, so outside reset it always agrees
+with that state. In ``kl_dma`` the three valid flops are the channel state
+itself. Clearing them one edge early lets the unit issue a burst or load a W
+beat in the cycle before its reset, but everything that touches (splitters,
+arbiters, counters, queues and the client that gave the beat) is reset at
+the next edge, and the address and data flops are not read while their valid
+is low.
+
 Internal interfaces
 -------------------
 
@@ -188,11 +227,7 @@ Units as built
 
 The register port (``kl_regs_jobq_axil``) takes one read and one write at a
 time, with AW and W in either order, and is ready in the first cycle after
-reset. Its ready outputs are gated with ``rst_n``. A ready flop cannot see
-the reset change before the next edge, so it would still be high at the first
-edge of a reset, where an access from a master that is not reset with the
-block would be taken and never answered, and it would rise one edge late
-after reset. Each ring has its own register block and fetch rule
+the logic leaves reset (see Reset). Each ring has its own register block and fetch rule
 (``kl_regs_jobq_ring``). Descriptors are fetched as one two-beat read. A
 fetched job takes one of four entries (``kl_regs_jobq_entry``), and the entry
 number is its tag. The field checks and the circular buffer length T run in
@@ -286,6 +321,13 @@ burst enters a FIFO when its AW is issued, before the slave takes the
 address, and the FIFO streams each client's W beats in AW order. A slave
 that waits for WVALID before it raises AWREADY therefore gets its data.
 Per-client counters turn B responses into one ``wdone`` per request.
+
+R beats wait in a buffer, and RREADY is a flop set one cycle ahead from the
+buffer fill, so it never waits on a client. The rule counts the beat taken at
+the edge but not the one leaving. With a client taking a beat every cycle the
+buffer holds one beat and takes a second at each edge, so the rule sees two,
+and a third place keeps RREADY high.
+The FIFO depth is a power of two, so the buffer has four places.
 
 ``kl_profile_tbl``
 ~~~~~~~~~~~~~~~~~~
