@@ -189,6 +189,23 @@ module kl_frontend_rmatch #(
   wire cur_done = ({{(LEN_W - 3) {1'b0}}, take_cur} == cur_left_reg);
   wire group_done = (fill + taken == 3'd4) || ({{(`KL_LEN_W - 3) {1'b0}}, taken} == left_reg);
 
+  // The slot symbols and the first-symbol count are summed for every take
+  // count ahead, so the take counts only pick a sum.
+  wire [SYM_W-1:0] cur_sym_step[0:7];
+  wire [SYM_W-1:0] next_sym_step[0:7];
+  wire [`KL_LEN_W-1:0] first_left_step[0:7];
+
+  genvar step;
+  generate
+    for (step = 0; step < 8; step = step + 1) begin : g_step
+      localparam [`KL_LEN_W-1:0] STEP = step;
+      assign cur_sym_step[step] = cur_sym_reg + STEP[SYM_W-1:0];
+      assign next_sym_step[step] = next_sym_reg + STEP[SYM_W-1:0];
+      assign first_left_step[step] = (first_left_reg > STEP) ? first_left_reg - STEP :
+          {`KL_LEN_W{1'b0}};
+    end
+  endgenerate
+
   // setup sequence
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -254,8 +271,7 @@ module kl_frontend_rmatch #(
       sent_reg <= {`KL_LEN_W{1'b0}};
       fill_reg <= 3'd0;
     end else if (gen_go) begin
-      first_left_reg <= (first_left_reg > {{(`KL_LEN_W - 3) {1'b0}}, taken}) ?
-          first_left_reg - {{(`KL_LEN_W - 3) {1'b0}}, taken} : {`KL_LEN_W{1'b0}};
+      first_left_reg <= first_left_step[taken];
       sent_reg <= sent_reg + {{(`KL_LEN_W - 3) {1'b0}}, taken};
       fill_reg <= group_done ? 3'd0 : fill + taken;
     end
@@ -269,8 +285,8 @@ module kl_frontend_rmatch #(
       wire [2:0] rel = SLOT_ID - fill;
       wire in_cur = (SLOT_ID >= fill) && (rel < take_cur);
       wire in_next = (SLOT_ID >= fill) && !in_cur && (rel < taken);
-      wire [SYM_W-1:0] sym = in_cur ? cur_sym_reg + {{(SYM_W - 3) {1'b0}}, rel} :
-          next_sym_reg + {{(SYM_W - 3) {1'b0}}, rel - take_cur};
+      wire [2:0] rel_next = rel - take_cur;
+      wire [SYM_W-1:0] sym = in_cur ? cur_sym_step[rel] : next_sym_step[rel_next];
 
       always @(posedge clk) begin
         if (!rst_n) begin
