@@ -34,6 +34,11 @@ module kl_cnp_chk #(
     input logic                  syn_held
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANE_CNT_W'(LANES);
 
   // Input bookkeeping: the open group, the previous edge, and the distance to the
@@ -53,7 +58,7 @@ module kl_cnp_chk #(
   wire in_mode_changed = {cn_in_first_pass, cn_in_table_en, cn_in_syn_en} != mode_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       open_reg <= 1'b0;
       seen_group_reg <= 1'b0;
       table_seen_reg <= 1'b0;
@@ -81,58 +86,58 @@ module kl_cnp_chk #(
 
   // row group protocol on the inputs
   a_degree_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid |-> cn_in_degree >= 4'd4 && cn_in_degree <= 4'd12)
   else $error("kl_cnp: degree %0d outside 4 to 12", cn_in_degree);
 
   a_edge_range :
-  assert property (@(posedge clk) disable iff (!rst_n) cn_in_valid |-> cn_in_edge < cn_in_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_in_valid |-> cn_in_edge < cn_in_degree)
   else $error("kl_cnp: edge %0d of degree %0d", cn_in_edge, cn_in_degree);
 
   a_start_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid |-> cn_in_node_start == (cn_in_edge == cn_in_degree - 4'd1))
   else $error("kl_cnp: node_start does not mark edge d - 1");
 
   a_end_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid |-> cn_in_node_end == (cn_in_edge == 4'd0))
   else $error("kl_cnp: node_end does not mark edge 0");
 
   a_reverse_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid && open_reg |-> !cn_in_node_start && cn_in_edge == edge_reg - 4'd1
       && cn_in_degree == degree_reg && cn_in_group == group_reg && !in_mode_changed)
   else $error("kl_cnp: edge %0d does not follow edge %0d of its row group", cn_in_edge, edge_reg);
 
   a_group_toggles :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid && cn_in_node_start && seen_group_reg |-> cn_in_group != group_reg)
   else $error("kl_cnp: group bit did not toggle");
 
   a_label_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) cn_in_valid |-> cn_in_label != 4'd0)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_in_valid |-> cn_in_label != 4'd0)
   else $error("kl_cnp: label 0");
 
   a_field_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid && cn_in_syn_en |-> gf_m >= 3'd2 && gf_m <= 3'd4)
   else $error("kl_cnp: GF order %0d", gf_m);
 
   a_field_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(gf_m) |-> !syn_held)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) $changed(gf_m) |-> !syn_held)
   else $error("kl_cnp: gf_m changed while the lanes were busy");
 
   // The table datapath is switched on or off only while it is empty.
   a_table_mode_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid && seen_edge_reg && cn_in_table_en != last_table_en_reg |-> !table_held)
   else $error("kl_cnp: table_en changed while table groups were in the lane");
 
   // Bubbles where the degree drops: a table group must not complete its arrival
   // before the previous table group has had its degree in cycles to leave.
   a_degree_drop_bubbles :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid && cn_in_node_end && cn_in_table_en && table_seen_reg
       |-> since_table_end_reg >= {1'b0, table_degree_reg})
   else
@@ -145,12 +150,12 @@ module kl_cnp_chk #(
   // A lane holds at most two row groups: a group starts writing its slot only when
   // the group that used the slot before has left.
   a_two_groups :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       t_valid && t_start |-> !arrived[t_group] && !(depart_active && depart_slot == t_group))
   else $error("kl_cnp: row group overwrites slot %0d before it has left", t_group);
 
   a_one_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) arrived != 2'b11)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) arrived != 2'b11)
   else $error("kl_cnp: two row groups waiting to leave");
 
   // outputs in forward edge order
@@ -159,7 +164,7 @@ module kl_cnp_chk #(
   logic out_group_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       out_seen_reg <= 1'b0;
     end else if (cn_out_valid) begin
       out_seen_reg  <= 1'b1;
@@ -169,50 +174,50 @@ module kl_cnp_chk #(
   end
 
   a_out_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_out_valid && out_seen_reg && cn_out_edge != 4'd0
       |-> cn_out_edge == out_edge_reg + 4'd1 && cn_out_group == out_group_reg)
   else $error("kl_cnp: output edge %0d follows edge %0d", cn_out_edge, out_edge_reg);
 
   a_out_edge_range :
-  assert property (@(posedge clk) disable iff (!rst_n) cn_out_valid |-> cn_out_edge < 4'd12)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_out_valid |-> cn_out_edge < 4'd12)
   else $error("kl_cnp: output edge %0d", cn_out_edge);
 
   // one syndrome report per row group, two cycles after its last edge
   a_syn_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid && cn_in_syn_en && cn_in_node_end |-> ##2 cn_syn_valid)
   else $error("kl_cnp: syndrome not reported");
 
   a_syn_only_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) cn_syn_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_syn_valid |-> $past(
       cn_in_valid && cn_in_syn_en && cn_in_node_end, 2
   ))
   else $error("kl_cnp: syndrome reported without a row group end");
 
   // activity
   a_active_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_active_count == '0 || cn_active_count == ALL_LANES)
   else $error("kl_cnp: cn_active_count %0d", cn_active_count);
 
   a_syn_active_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       syn_active_count == '0 || syn_active_count == ALL_LANES)
   else $error("kl_cnp: syn_active_count %0d", syn_active_count);
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       !busy |-> cn_active_count == '0 && syn_active_count == '0 && !cn_out_valid && !cn_syn_valid)
   else $error("kl_cnp: activity while not busy");
 
   a_no_output_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) cn_out_valid |-> busy)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_out_valid |-> busy)
   else $error("kl_cnp: output while not busy");
 
   a_reset_state :
   assert property (@(posedge clk)
-      !rst_n |=> !cn_out_valid && !cn_syn_valid && !table_held && !syn_held)
+      reset_seen && !rst_n |=> !cn_out_valid && !cn_syn_valid && !table_held && !syn_held)
   else $error("kl_cnp: output or busy after reset");
 
 endmodule

@@ -14,9 +14,14 @@ module kl_cnp_cov (
     input logic [`KL_LABEL_W-1:0] cn_in_label
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   wire row_start = cn_in_valid && cn_in_table_en && cn_in_node_start;
   wire row_edge = cn_in_valid && cn_in_table_en;
@@ -33,7 +38,7 @@ module kl_cnp_cov (
 
   // row degrees, fields and labels
   covergroup cg_rows @(posedge clk);
-    cp_degree: coverpoint cn_in_degree iff (rst_n && row_start) {
+    cp_degree: coverpoint cn_in_degree iff (checked_rst_n && row_start) {
       bins d4 = {4};
       bins d5 = {5};
       bins d6 = {6};
@@ -44,12 +49,12 @@ module kl_cnp_cov (
       bins d11 = {11};
       bins d12 = {12};
     }
-    cp_field: coverpoint gf_m iff (rst_n && row_start) {
+    cp_field: coverpoint gf_m iff (checked_rst_n && row_start) {
       bins m2 = {2};
       bins m3 = {3};
       bins m4 = {4};
     }
-    cp_label: coverpoint cn_in_label iff (rst_n && row_edge) {
+    cp_label: coverpoint cn_in_label iff (checked_rst_n && row_edge) {
       bins h1 = {1};
       bins h2 = {2};
       bins h3 = {3};

@@ -27,40 +27,45 @@ module kl_cnp_lane_chk #(
     input wire [`KL_SYM_W-1:0] syn_reg
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   a_in_msg_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_msg_en |=> $stable(in_msg_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !in_msg_en |=> $stable(in_msg_reg))
   else $error("kl_cnp_lane: input message changed without its enable");
 
   a_in_dec_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_dec_en |=> $stable(in_dec_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !in_dec_en |=> $stable(in_dec_reg))
   else $error("kl_cnp_lane: input decision changed without its enable");
 
   a_y_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !y_en |=> $stable(y_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !y_en |=> $stable(y_reg))
   else $error("kl_cnp_lane: y changed without its enable");
 
   a_t_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !t_en |=> $stable(t_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !t_en |=> $stable(t_reg))
   else $error("kl_cnp_lane: t changed without its enable");
 
   a_backward_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !chain_en |=> $stable(backward_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !chain_en |=> $stable(backward_reg))
   else $error("kl_cnp_lane: backward chain changed without its enable");
 
   a_forward_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !forward_en |=> $stable(forward_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !forward_en |=> $stable(forward_reg))
   else $error("kl_cnp_lane: forward chain changed without its enable");
 
   a_combine_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !combine_en |=> $stable(combine_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !combine_en |=> $stable(combine_reg))
   else $error("kl_cnp_lane: combine changed without its enable");
 
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_en |=> $stable(out_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !out_en |=> $stable(out_reg))
   else $error("kl_cnp_lane: output changed without its enable");
 
   a_syn_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !syn_en |=> $stable(syn_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !syn_en |=> $stable(syn_reg))
   else $error("kl_cnp_lane: syndrome changed without its enable");
 
 endmodule

@@ -80,13 +80,18 @@ module kl_dma_chk (
     input logic [                 3:0] w_queue_count
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
   // The first edge after power-up follows no edge, so the unit is not yet in
   // reset there and its state is arbitrary. These checks skip every edge with
   // bus_rst_n low, that edge included, because a testbench holds rst_n low
   // from time 0.
-  default disable iff (!rst_n || !bus_rst_n);
+  default disable iff (!checked_rst_n || !bus_rst_n);
 
   localparam int RD = `KL_RD_CLIENTS;
   localparam int WR = `KL_WR_CLIENTS;
@@ -105,32 +110,32 @@ module kl_dma_chk (
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
   a_ar_shape :
-  assert property (@(posedge clk) !rst_n || !m_axi_arvalid ||
+  assert property (@(posedge clk) !checked_rst_n || !m_axi_arvalid ||
       (m_axi_arlen <= 8'd15 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'd1 &&
        m_axi_araddr[3:0] == 4'd0 &&
        {1'b0, m_axi_araddr[11:0]} + {1'b0, m_axi_arlen, 4'd0} + 13'd16 <= 13'd4096));
   a_aw_shape :
-  assert property (@(posedge clk) !rst_n || !m_axi_awvalid ||
+  assert property (@(posedge clk) !checked_rst_n || !m_axi_awvalid ||
       (m_axi_awlen <= 8'd15 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'd1 &&
        m_axi_awaddr[3:0] == 4'd0 &&
        {1'b0, m_axi_awaddr[11:0]} + {1'b0, m_axi_awlen, 4'd0} + 13'd16 <= 13'd4096));
   // lock, cache and protection are tied to 0 on both address channels
   a_ar_attributes :
-  assert property (@(posedge clk) !rst_n || !m_axi_arvalid ||
+  assert property (@(posedge clk) !checked_rst_n || !m_axi_arvalid ||
       (!m_axi_arlock && m_axi_arcache == 4'd0 && m_axi_arprot == 3'd0));
   a_aw_attributes :
-  assert property (@(posedge clk) !rst_n || !m_axi_awvalid ||
+  assert property (@(posedge clk) !checked_rst_n || !m_axi_awvalid ||
       (!m_axi_awlock && m_axi_awcache == 4'd0 && m_axi_awprot == 3'd0));
   a_ar_id :
-  assert property (@(posedge clk) !rst_n || !m_axi_arvalid || m_axi_arid < 4'd5);
+  assert property (@(posedge clk) !checked_rst_n || !m_axi_arvalid || m_axi_arid < 4'd5);
   a_aw_id :
-  assert property (@(posedge clk) !rst_n || !m_axi_awvalid || m_axi_awid < 4'd4);
+  assert property (@(posedge clk) !checked_rst_n || !m_axi_awvalid || m_axi_awid < 4'd4);
 
   // outstanding bursts
   a_rd_out :
-  assert property (@(posedge clk) !rst_n || rd_out_reg <= 4'd8);
+  assert property (@(posedge clk) !checked_rst_n || rd_out_reg <= 4'd8);
   a_wr_out :
-  assert property (@(posedge clk) !rst_n || wr_out_reg <= 4'd8);
+  assert property (@(posedge clk) !checked_rst_n || wr_out_reg <= 4'd8);
   a_r_known_id :
   assert property (m_axi_rvalid |-> m_axi_rid < 4'd5 && !$isunknown(m_axi_rresp));
   a_b_known_id :
@@ -149,7 +154,7 @@ module kl_dma_chk (
   logic [OPEN_W-1:0] wr_open_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       rd_open_reg <= '0;
       wr_open_reg <= '0;
     end else begin
@@ -159,9 +164,9 @@ module kl_dma_chk (
   end
 
   a_rd_open :
-  assert property (@(posedge clk) !rst_n || rd_open_reg + OPEN_W'(m_axi_arvalid) <= 5'd8);
+  assert property (@(posedge clk) !checked_rst_n || rd_open_reg + OPEN_W'(m_axi_arvalid) <= 5'd8);
   a_wr_open :
-  assert property (@(posedge clk) !rst_n || wr_open_reg + OPEN_W'(m_axi_awvalid) <= 5'd8);
+  assert property (@(posedge clk) !checked_rst_n || wr_open_reg + OPEN_W'(m_axi_awvalid) <= 5'd8);
 
   // W beats against the burst lengths of the AW requests, in order. A W beat
   // may come before its AW handshake, so bursts are tracked from the first
@@ -185,7 +190,7 @@ module kl_dma_chk (
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       track_head_reg  <= '0;
       track_tail_reg  <= '0;
       track_count_reg <= '0;
@@ -202,9 +207,9 @@ module kl_dma_chk (
   end
 
   a_w_after_aw :
-  assert property (@(posedge clk) !rst_n || !m_axi_wvalid || track_count_reg != '0);
+  assert property (@(posedge clk) !checked_rst_n || !m_axi_wvalid || track_count_reg != '0);
   a_wlast :
-  assert property (@(posedge clk) !rst_n || !m_axi_wvalid ||
+  assert property (@(posedge clk) !checked_rst_n || !m_axi_wvalid ||
       (m_axi_wlast == (w_beat_reg + 5'd1 == head_beats) && w_beat_reg < head_beats));
 
   // The master does not wait for AWREADY before WVALID. When the only burst
@@ -221,7 +226,7 @@ module kl_dma_chk (
   a_halt_aw :
   assert property ($rose(m_axi_awvalid) |-> !$past(halt));
   a_idle :
-  assert property (@(posedge clk) !rst_n || !idle ||
+  assert property (@(posedge clk) !checked_rst_n || !idle ||
       (!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && rd_out_reg == 4'd0 &&
        wr_out_reg == 4'd0 && rd_open_reg == '0 && wr_open_reg == '0));
 
@@ -244,9 +249,9 @@ module kl_dma_chk (
 
   // client side
   a_rdata_one :
-  assert property (@(posedge clk) !rst_n || $onehot0(s_rdata_valid));
+  assert property (@(posedge clk) !checked_rst_n || $onehot0(s_rdata_valid));
   a_wdone_one :
-  assert property (@(posedge clk) !rst_n || $onehot0(s_wdone_valid));
+  assert property (@(posedge clk) !checked_rst_n || $onehot0(s_wdone_valid));
   a_rdata_hold :
   assert property ((s_rdata_valid & ~s_rdata_ready) != '0 |=> $stable(
       s_rdata_valid
@@ -268,7 +273,7 @@ module kl_dma_chk (
       a_data_owned :
       assert property (s_rdata_valid[c] |-> rd_queue_valid[c]);
       a_queue_depth :
-      assert property (@(posedge clk) !rst_n || rd_queue_count[c*3+:3] <= 3'd4);
+      assert property (@(posedge clk) !checked_rst_n || rd_queue_count[c*3+:3] <= 3'd4);
       a_last_ends :
       assert property (rd_burst_take[c] && rd_burst_last[c] |=> !rd_burst_valid[c]);
     end
@@ -283,9 +288,9 @@ module kl_dma_chk (
       assert property (s_wreq_valid[c] |->
           s_wreq_addr[c*`KL_ADDR_W+:4] == 4'd0 && s_wreq_beats[c*`KL_LEN_W+:`KL_LEN_W] != '0);
       a_b_queue_room :
-      assert property (@(posedge clk) !rst_n || !wr_burst_take[c] || b_queue_ready[c]);
+      assert property (@(posedge clk) !checked_rst_n || !wr_burst_take[c] || b_queue_ready[c]);
       a_b_queue_depth :
-      assert property (@(posedge clk) !rst_n || b_queue_count[c*4+:4] <= 4'd8);
+      assert property (@(posedge clk) !checked_rst_n || b_queue_count[c*4+:4] <= 4'd8);
       a_b_expected :
       assert property (m_axi_bvalid && m_axi_bready && m_axi_bid == c |-> b_queue_valid[c]);
     end
@@ -293,15 +298,15 @@ module kl_dma_chk (
 
   // internal queues never overflow
   a_r_buf_room :
-  assert property (@(posedge clk) !rst_n || !(m_axi_rvalid && m_axi_rready) || r_buf_ready);
+  assert property (@(posedge clk) !checked_rst_n || !(m_axi_rvalid && m_axi_rready) || r_buf_ready);
   a_r_buf_depth :
-  assert property (@(posedge clk) !rst_n || r_buf_count <= 3'd4);
+  assert property (@(posedge clk) !checked_rst_n || r_buf_count <= 3'd4);
   a_r_buf_id :
-  assert property (@(posedge clk) !rst_n || !r_buf_valid || r_buf_id < 4'd5);
+  assert property (@(posedge clk) !checked_rst_n || !r_buf_valid || r_buf_id < 4'd5);
   a_w_queue_room :
-  assert property (@(posedge clk) !rst_n || !w_queue_push || w_queue_ready);
+  assert property (@(posedge clk) !checked_rst_n || !w_queue_push || w_queue_ready);
   a_w_queue_depth :
-  assert property (@(posedge clk) !rst_n || w_queue_count <= 4'd8);
+  assert property (@(posedge clk) !checked_rst_n || w_queue_count <= 4'd8);
 
   // a full burst of reads carries RLAST on its last beat only once per burst
   c_full_burst :

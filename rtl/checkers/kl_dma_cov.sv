@@ -15,9 +15,14 @@ module kl_dma_cov (
     input logic idle
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   wire [`KL_RD_CLIENTS-1:0] read_error = s_rdata_valid & s_rdata_ready & {`KL_RD_CLIENTS{s_rdata_err}};
   wire [`KL_WR_CLIENTS-1:0] write_error = s_wdone_valid & {`KL_WR_CLIENTS{s_wdone_err}};

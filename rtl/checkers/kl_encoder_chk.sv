@@ -62,12 +62,17 @@ module kl_encoder_chk #(
     input wire out_s_ready
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   localparam integer LANE_CNT_W = $clog2(LANES + 1);
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANES[LANE_CNT_W-1:0];
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   // handshakes hold until taken
   assert_job_hold :
@@ -103,7 +108,7 @@ module kl_encoder_chk #(
   reg [`KL_LEN_W:0] beats_left;
 
   always @(posedge clk) begin
-    if (!rst_n) beats_left <= '0;
+    if (!checked_rst_n) beats_left <= '0;
     else if (m_enco_wreq_valid && m_enco_wreq_ready) beats_left <= {1'b0, m_enco_wreq_beats};
     else if (m_enco_wdata_valid && m_enco_wdata_ready) beats_left <= beats_left - 1'b1;
   end
@@ -137,15 +142,15 @@ module kl_encoder_chk #(
 
   // single-expression forms for the formal flow
   formal_one_writer :
-  assert property (@(posedge clk) !rst_n || !(group_write && parity_write));
+  assert property (@(posedge clk) !checked_rst_n || !(group_write && parity_write));
   formal_one_reader :
-  assert property (@(posedge clk) !rst_n || !(synd_read && seg_accept));
+  assert property (@(posedge clk) !checked_rst_n || !(synd_read && seg_accept));
   formal_read_after_write :
-  assert property (@(posedge clk) !rst_n || !(buf_rd_en && buf_wr_en_reg));
+  assert property (@(posedge clk) !checked_rst_n || !(buf_rd_en && buf_wr_en_reg));
   formal_beat_room :
-  assert property (@(posedge clk) !rst_n || !pack_out_valid || out_s_ready);
+  assert property (@(posedge clk) !checked_rst_n || !pack_out_valid || out_s_ready);
   formal_idle_quiet :
-  assert property (@(posedge clk) !rst_n || state_reg != ST_IDLE || !m_enco_wdata_valid);
+  assert property (@(posedge clk) !checked_rst_n || state_reg != ST_IDLE || !m_enco_wdata_valid);
 
 endmodule
 

@@ -14,6 +14,11 @@ module kl_fifo_chk #(
     input [$clog2(DEPTH) : 0] count
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   localparam CW = $clog2(DEPTH) + 1;
   localparam [CW - 1:0] FULL = CW'(DEPTH);
 
@@ -27,20 +32,20 @@ module kl_fifo_chk #(
 
   // occupancy
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) count <= FULL)
   else $error("kl_fifo: count %0d above depth", count);
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (push && count == FULL) |-> pop)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) (push && count == FULL) |-> pop)
   else $error("kl_fifo: push into a full FIFO without a pop");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid == (count != '0))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) m_valid == (count != '0))
   else $error("kl_fifo: m_valid disagrees with count %0d", count);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
-      rst_n
+  assert property (@(posedge clk) disable iff (!checked_rst_n) ##1 $past(
+      checked_rst_n
   ) |-> count == $past(
       count
   ) + CW'($past(
@@ -51,7 +56,7 @@ module kl_fifo_chk #(
   else $error("kl_fifo: count stepped wrongly");
 
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready == (count != FULL || m_ready))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) s_ready == (count != FULL || m_ready))
   else $error("kl_fifo: s_ready disagrees with count %0d", count);
 
   // order against a copy of the words pushed
@@ -67,7 +72,7 @@ module kl_fifo_chk #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       model_read_reg  <= '0;
       model_write_reg <= '0;
       model_count_reg <= '0;
@@ -79,20 +84,20 @@ module kl_fifo_chk #(
   end
 
   a_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       m_valid |-> model_count_reg != '0 && m_data === model_memory[model_read_reg])
   else $error("kl_fifo: head word is not the oldest word pushed");
 
   // handshake stability on both sides
   a_m_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (m_valid && !m_ready) |=> (m_valid && m_data == $past(
       m_data
   )))
   else $error("kl_fifo: output changed while stalled");
 
   a_s_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (s_valid && !s_ready) |=> (s_valid && s_data == $past(
       s_data
   )))

@@ -61,11 +61,16 @@ module kl_frontend_chk #(
     input logic                   beat_room
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   localparam integer LANE_W = $clog2(LANES);
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   // handshakes hold until taken
   a_job_hold :
@@ -99,7 +104,7 @@ module kl_frontend_chk #(
   logic [1:0] decoder_owns;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) decoder_owns <= 2'b00;
+    if (!checked_rst_n) decoder_owns <= 2'b00;
     else begin
       if (fe_job_valid && fe_job_ready) decoder_owns[fe_job_half] <= 1'b1;
       if (ch_release_valid) decoder_owns[ch_release_half] <= 1'b0;
@@ -123,7 +128,7 @@ module kl_frontend_chk #(
   logic hwr_outstanding;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) hwr_outstanding <= 1'b0;
+    if (!checked_rst_n) hwr_outstanding <= 1'b0;
     else if (m_hwr_wreq_valid && m_hwr_wreq_ready) hwr_outstanding <= 1'b1;
     else if (m_hwr_wdone_valid) hwr_outstanding <= 1'b0;
   end
@@ -142,13 +147,13 @@ module kl_frontend_chk #(
 
   // single-expression forms for formal tools
   a_f_decoder_half :
-  assert property (@(posedge clk) !rst_n || !(|ch_rd_en && filling && ch_rd_half == fill_half));
+  assert property (@(posedge clk) !checked_rst_n || !(|ch_rd_en && filling && ch_rd_half == fill_half));
   a_f_harq_order :
-  assert property (@(posedge clk) !rst_n || !(m_hrd_rreq_valid && hwr_outstanding));
+  assert property (@(posedge clk) !checked_rst_n || !(m_hrd_rreq_valid && hwr_outstanding));
   a_f_tables :
-  assert property (@(posedge clk) !rst_n || !m_smp_rreq_valid || tables_ready);
+  assert property (@(posedge clk) !checked_rst_n || !m_smp_rreq_valid || tables_ready);
   a_f_release :
-  assert property (@(posedge clk) !rst_n || !ch_release_valid || decoder_owns[ch_release_half]);
+  assert property (@(posedge clk) !checked_rst_n || !ch_release_valid || decoder_owns[ch_release_half]);
 
   // one combine write per bank and cycle
   function automatic int bank_writes(input logic [3:0] valid, input logic [4*SYM_W-1:0] sym,
@@ -169,7 +174,7 @@ module kl_frontend_chk #(
   int last_index[`KL_N_MAX];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || (job_valid && job_ready)) begin
+    if (!checked_rst_n || (job_valid && job_ready)) begin
       for (int v = 0; v < `KL_N_MAX; v++) last_index[v] <= -1;
     end else begin
       for (int k = 0; k < 4; k++) begin

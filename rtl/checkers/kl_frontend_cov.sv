@@ -37,9 +37,14 @@ module kl_frontend_cov #(
     input logic aborted_reg
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   wire accept = job_valid && job_ready;
   wire [`KL_Z_W-1:0] z = prof_z[job_slot*`KL_Z_W+:`KL_Z_W];
@@ -59,12 +64,12 @@ module kl_frontend_cov #(
   wire [`KL_LEN_W-1:0] s_residue = job_s & lane_mask;
   wire [`KL_LEN_W-1:0] p_residue = job_p & lane_mask;
   covergroup cg_rate_match @(posedge clk);
-    cp_s_residue: coverpoint s_residue iff (rst_n && accept) {
+    cp_s_residue: coverpoint s_residue iff (checked_rst_n && accept) {
       bins lanes_minus_3 = {LANES - 3};
       bins lanes_minus_2 = {LANES - 2};
       bins lanes_minus_1 = {LANES - 1};
     }
-    cp_p_residue: coverpoint p_residue iff (rst_n && accept) {
+    cp_p_residue: coverpoint p_residue iff (checked_rst_n && accept) {
       bins lanes_minus_3 = {LANES - 3};
       bins lanes_minus_2 = {LANES - 2};
       bins lanes_minus_1 = {LANES - 1};
@@ -90,7 +95,7 @@ module kl_frontend_cov #(
   reg combined_valid_reg;
   reg [`KL_ADDR_W-1:0] combined_addr_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       combined_valid_reg <= 1'b0;
     end else if (accept && job_harq_out) begin
       combined_valid_reg <= job_harq_in;

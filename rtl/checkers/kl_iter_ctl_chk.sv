@@ -73,6 +73,11 @@ module kl_iter_ctl_chk #(
     input wire                  build_done
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   localparam [1:0] STEP_VN = 2'd1;
   localparam [1:0] STEP_CHECK = 2'd2;
   localparam [2:0] ST_RUN = 3'd4;
@@ -83,7 +88,7 @@ module kl_iter_ctl_chk #(
 
   // handshakes
   a_fe_job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (fe_job_valid && !fe_job_ready) |=> fe_job_valid &&
       $stable(
       {fe_job_tag, fe_job_slot, fe_job_max_iter, fe_job_half, fe_job_status}
@@ -91,7 +96,7 @@ module kl_iter_ctl_chk #(
   else $error("kl_iter_ctl: frontend job changed while waiting");
 
   a_out_job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (out_job_valid && !out_job_ready) |=> out_job_valid &&
       $stable(
       {out_job_tag, out_job_status, out_job_iterations, out_job_weight}
@@ -99,7 +104,7 @@ module kl_iter_ctl_chk #(
   else $error("kl_iter_ctl: out_job changed while waiting");
 
   a_load_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (tbl_load_valid && !tbl_load_ready) |=> tbl_load_valid &&
       $stable(
       {tbl_load_bank, tbl_load_slot, tbl_load_gen, tbl_load_phase}
@@ -107,7 +112,7 @@ module kl_iter_ctl_chk #(
   else $error("kl_iter_ctl: load request changed while waiting");
 
   a_step_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (step_valid && !step_ready) |=> step_valid && $stable(
       {
     step_kind,
@@ -129,63 +134,63 @@ module kl_iter_ctl_chk #(
 
   // lane tables
   a_load_not_selected :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_load_valid |-> tbl_load_bank != tbl_sel_bank)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) tbl_load_valid |-> tbl_load_bank != tbl_sel_bank)
   else $error("kl_iter_ctl: load aimed at the selected bank");
 
   a_read_not_loading :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (step_valid && step_kind != STEP_CHECK) |-> !tbl_loading[tbl_sel_bank])
   else $error("kl_iter_ctl: steps issued while the selected bank loads");
 
   a_load_slot_usable :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!checked_rst_n) $rose(
       tbl_load_valid
   ) |-> prof_valid[tbl_load_slot] && !prof_busy[tbl_load_slot])
   else $error("kl_iter_ctl: load requested from slot %0d while invalid or busy", tbl_load_slot);
 
   // the list copy does not outlive a load of its slot
   a_list_copy_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       list_valid_reg && prof_busy[list_slot_reg] && !build_done |=> !list_valid_reg)
   else $error("kl_iter_ctl: list copy of slot %0d kept across a load", list_slot_reg);
 
   a_one_load :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_load_valid && load_busy_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !(tbl_load_valid && load_busy_reg))
   else $error("kl_iter_ctl: second load while one runs");
 
   a_cancel_running :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_load_cancel |-> $past(load_busy_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) tbl_load_cancel |-> $past(load_busy_reg))
   else $error("kl_iter_ctl: cancel with no load running");
 
   a_bank_stable_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) state_reg == ST_RUN |=> $stable(
+  assert property (@(posedge clk) disable iff (!checked_rst_n) state_reg == ST_RUN |=> $stable(
       tbl_sel_bank
   ))
   else $error("kl_iter_ctl: bank select changed during a pass");
 
   // steps
   a_steps_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       step_valid |-> state_reg == ST_RUN || state_reg == ST_ABORT)
   else $error("kl_iter_ctl: step outside a pass");
 
   a_step_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> step_edge < step_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) step_valid |-> step_edge < step_degree)
   else $error("kl_iter_ctl: step edge outside its degree");
 
   a_decisions_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (step_valid && step_kind == STEP_VN && iter_reg == ITER_ONE) |-> dec_owned_reg)
   else $error("kl_iter_ctl: first variable-node pass before dec_release");
 
   a_syn_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_syn_valid |-> syn_outstanding_reg != '0 || (step_valid && step_ready && step_node_end && step_syn))
   else $error("kl_iter_ctl: syndrome result with no row group outstanding");
 
   // success only with a zero syndrome
   a_ok_zero_weight :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (out_job_valid && out_job_status == STATUS_OK) |-> out_job_weight == '0)
   else $error("kl_iter_ctl: OK with syndrome weight %0d", out_job_weight);
 
@@ -208,7 +213,7 @@ module kl_iter_ctl_chk #(
   // The count restarts at the unit's own pass start, so a pass that starts
   // late or skips a row group ends short of the job's row groups.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       syn_pending_reg  <= '0;
       pass_results_reg <= '0;
       pass_weight_reg  <= '0;
@@ -237,24 +242,24 @@ module kl_iter_ctl_chk #(
       (out_job_status == STATUS_OK || out_job_status == STATUS_NOT_CONVERGED);
 
   a_ok_whole_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (out_job_valid && out_job_status == STATUS_OK) |->
       job_decoding_reg && pass_weight_reg == '0 && syn_pending_reg == '0 &&
       pass_results_reg == job_groups_reg)
   else $error("kl_iter_ctl: OK before a whole pass with a zero syndrome");
 
   a_weight_of_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) decoded |-> out_job_weight == pass_weight_reg)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) decoded |-> out_job_weight == pass_weight_reg)
   else $error("kl_iter_ctl: weight %0d, last pass summed to %0d", out_job_weight, pass_weight_reg);
 
   a_not_converged_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (decoded && out_job_status == STATUS_NOT_CONVERGED) |->
       pass_weight_reg != '0 && pass_results_reg == job_groups_reg)
   else $error("kl_iter_ctl: NOT_CONVERGED without a whole pass of nonzero weight");
 
   a_error_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (out_job_valid && !job_decoding_reg) |-> out_job_status == job_status_reg)
   else $error("kl_iter_ctl: frontend status %0d left as %0d", job_status_reg, out_job_status);
 
@@ -262,7 +267,7 @@ module kl_iter_ctl_chk #(
   bit released;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       released <= 1'b0;
     end else begin
       if (ch_release_valid && released) $error("kl_iter_ctl: channel half released twice");

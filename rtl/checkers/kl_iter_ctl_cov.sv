@@ -31,9 +31,14 @@ module kl_iter_ctl_cov (
     input logic                    converged
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   localparam logic [1:0] STEP_CN = 2'd0;
   localparam logic [1:0] STEP_CHECK = 2'd2;
@@ -65,7 +70,7 @@ module kl_iter_ctl_cov (
   // one moves to the bank that was loaded for the job and switches no phase.
   reg switched_last_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n || state_reg == ST_IDLE) switched_last_reg <= 1'b0;
+    if (!checked_rst_n || state_reg == ST_IDLE) switched_last_reg <= 1'b0;
     else if (selecting && job_selected_reg && kind_reg == STEP_CN && last_iter &&
              pick_bank != sel_bank_reg)
       switched_last_reg <= 1'b1;

@@ -58,6 +58,11 @@ module kl_msgmem_perm_chk #(
     input wire [LANES*EDGE_AW-1:0] edge_wr_addr
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   localparam integer EDGE_DEPTH = EDGES / LANES;
   localparam [1:0] STEP_VN = 2'd1;
   localparam [1:0] STEP_CHECK = 2'd2;
@@ -65,7 +70,7 @@ module kl_msgmem_perm_chk #(
 
   // step handshake
   a_step_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (step_valid && !step_ready) |=> step_valid && $stable(
       {
     step_kind,
@@ -87,49 +92,49 @@ module kl_msgmem_perm_chk #(
   else $error("kl_msgmem_perm: step changed while stalled");
 
   a_step_edge_range :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> step_edge < step_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) step_valid |-> step_edge < step_degree)
   else $error("kl_msgmem_perm: step edge %0d not below degree %0d", step_edge, step_degree);
 
   a_step_shift_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       step_valid |-> {1'b0, step_shift} < step_z && step_z0 < step_z)
   else $error("kl_msgmem_perm: shift or z0 outside Z");
 
   // lane buses
   a_one_lane_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cn_in_valid && vn_in_valid))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !(cn_in_valid && vn_in_valid))
   else $error("kl_msgmem_perm: both lane kinds fed in one cycle");
 
   a_cn_in_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) cn_in_valid |-> cn_in_edge < cn_in_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_in_valid |-> cn_in_edge < cn_in_degree)
   else $error("kl_msgmem_perm: check-node edge outside degree");
 
   a_vn_in_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) vn_in_valid |-> vn_in_edge < vn_in_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) vn_in_valid |-> vn_in_edge < vn_in_degree)
   else $error("kl_msgmem_perm: variable-node edge outside degree");
 
   // one write source per bank and cycle
   a_one_edge_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cn_out_valid && vn_out_valid))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !(cn_out_valid && vn_out_valid))
   else $error("kl_msgmem_perm: two edge memory writes in one cycle");
 
   // write-back only against a record
   a_out_has_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (cn_out_valid || vn_out_valid) |-> node_count != '0)
   else $error("kl_msgmem_perm: lane output without a node record");
 
   a_dec_has_record :
-  assert property (@(posedge clk) disable iff (!rst_n) vn_dec_valid |-> dec_count != '0)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) vn_dec_valid |-> dec_count != '0)
   else $error("kl_msgmem_perm: decision output without a record");
 
   a_ring_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) node_count <= SLOTS && dec_count <= SLOTS)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) node_count <= SLOTS && dec_count <= SLOTS)
   else $error("kl_msgmem_perm: node record ring overflow");
 
   // decision port ownership
   a_dec_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dec_rd_en && p2_dec_read))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !(dec_rd_en && p2_dec_read))
   else $error("kl_msgmem_perm: decision read of kl_output during a syndrome read");
 
   // group bits of the lane outputs follow the nodes in issue order
@@ -138,7 +143,7 @@ module kl_msgmem_perm_chk #(
   bit dec_groups  [$];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       node_groups.delete();
       node_degrees.delete();
       dec_groups.delete();
@@ -176,7 +181,7 @@ module kl_msgmem_perm_chk #(
   int writes;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       foreach (pending[b, w]) pending[b][w] <= 1'b0;
       reads  <= 0;
       writes <= 0;

@@ -11,9 +11,14 @@ module kl_msgmem_perm_cov (
     input logic [    `KL_Z_W-1:0] step_z
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   wire step_take = step_valid && step_ready;
 

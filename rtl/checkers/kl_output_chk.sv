@@ -41,6 +41,11 @@ module kl_output_chk (
     input [7:0] beats_out_reg
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_STREAM = 3'd2;
   localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
@@ -50,7 +55,7 @@ module kl_output_chk (
 
   // handshakes
   a_job_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (out_job_valid && !out_job_ready) |=> (out_job_valid && $stable(
       out_job_tag
   ) && $stable(
@@ -59,7 +64,7 @@ module kl_output_chk (
   else $error("kl_output: job changed while stalled");
 
   a_wreq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (m_res_wreq_valid && !m_res_wreq_ready) |=> (m_res_wreq_valid && $stable(
       m_res_wreq_addr
   ) && $stable(
@@ -68,7 +73,7 @@ module kl_output_chk (
   else $error("kl_output: write request changed while stalled");
 
   a_wdata_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (m_res_wdata_valid && !m_res_wdata_ready) |=> (m_res_wdata_valid && $stable(
       m_res_wdata
   ) && $stable(
@@ -77,7 +82,7 @@ module kl_output_chk (
   else $error("kl_output: write data changed while stalled");
 
   a_done_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (done_valid && !done_ready) |=> (done_valid && $stable(
       done_tag
   ) && $stable(
@@ -87,31 +92,31 @@ module kl_output_chk (
 
   // beat FIFOs never overrun
   a_beat_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push_beat |-> beat_fifo_ready)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) push_beat |-> beat_fifo_ready)
   else $error("kl_output: beat pushed into a full FIFO");
 
   a_crc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (push_beat && crc_on) |-> crc_fifo_ready)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) (push_beat && crc_on) |-> crc_fifo_ready)
   else $error("kl_output: beat pushed into a full CRC FIFO");
 
   // exactly the requested beats
   a_beats_made :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (state_reg == ST_STREAM) |-> (beats_out_reg <= beats_reg && beats_sent_reg <= beats_out_reg))
   else $error("kl_output: more beats than requested");
 
   // decision reads only while streaming
   a_read_window :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_rd_en |-> (state_reg == ST_STREAM))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) dec_rd_en |-> (state_reg == ST_STREAM))
   else $error("kl_output: decision read outside a job");
 
   // one release a job, before the next job is taken
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_release_valid |=> !dec_release_valid)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) dec_release_valid |=> !dec_release_valid)
   else $error("kl_output: release held for two cycles");
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (state_reg == ST_IDLE) |-> (!m_res_wreq_valid && !m_res_wdata_valid && !done_valid))
   else $error("kl_output: activity while idle");
 
@@ -127,7 +132,7 @@ module kl_output_chk (
   logic [`KL_WEIGHT_W-1:0] held_weight_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) held_reg <= 1'b0;
+    if (!checked_rst_n) held_reg <= 1'b0;
     else if (job_take) held_reg <= 1'b1;
     else if (done_take) held_reg <= 1'b0;
   end
@@ -147,44 +152,44 @@ module kl_output_chk (
 
   // one completion a job
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> held_reg)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) done_valid |-> held_reg)
   else $error("kl_output: completion with no job taken");
 
   a_ready_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) out_job_ready |-> !held_reg)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) out_job_ready |-> !held_reg)
   else $error("kl_output: new job taken before the last one completed");
 
   // status follows the decoder
   a_ok_from_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (done_valid && done_status == STATUS_OK) |-> held_decoded && held_status_reg == STATUS_OK)
   else $error("kl_output: OK for a job that arrived with status %0d", held_status_reg);
 
   a_not_converged_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (done_valid && held_decoded && held_status_reg == STATUS_NOT_CONVERGED) |->
       done_status == STATUS_NOT_CONVERGED || done_status == STATUS_DMA_WRITE_ERR)
   else $error("kl_output: NOT_CONVERGED job completed with status %0d", done_status);
 
   a_error_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (done_valid && !held_aborted_reg && !held_decoded) |-> done_status == held_status_reg)
   else $error("kl_output: error status %0d completed as %0d", held_status_reg, done_status);
 
   a_aborted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       (done_valid && held_aborted_reg) |-> done_status == STATUS_ABORTED)
   else $error("kl_output: job of an aborted ring completed with status %0d", done_status);
 
   a_fields_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       done_valid |-> done_tag == held_tag_reg && done_iterations == held_iterations_reg &&
       done_weight == held_weight_reg)
   else $error("kl_output: completion tag, iterations or weight differ from the job");
 
   // the three CRC fields are filled together, and never beside a write error
   a_crc_fields_agree :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       done_valid |-> (done_crc_checked ? done_status != STATUS_DMA_WRITE_ERR :
                       (done_crc == '0 && !done_crc_ok)))
   else $error("kl_output: CRC fields disagree beside status %0d", done_status);

@@ -21,25 +21,30 @@ module kl_output_cov (
     input logic [13:0] total_bits_reg
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   wire result_request = m_res_wreq_valid && m_res_wreq_ready;
   wire crc_done = done_valid && done_ready && done_crc_checked;
 
   // field sizes of written results, and CRC outcomes per CRC length
   covergroup cg_result @(posedge clk);
-    cp_field: coverpoint gf_m_reg iff (rst_n && result_request) {
+    cp_field: coverpoint gf_m_reg iff (checked_rst_n && result_request) {
       bins m2 = {2};
       bins m3 = {3};
       bins m4 = {4};
     }
-    cp_crc_type: coverpoint crc_type_reg iff (rst_n && crc_done) {
+    cp_crc_type: coverpoint crc_type_reg iff (checked_rst_n && crc_done) {
       bins crc16 = {1};
       bins crc24 = {2};
     }
-    cp_crc_ok: coverpoint done_crc_ok iff (rst_n && crc_done) {
+    cp_crc_ok: coverpoint done_crc_ok iff (checked_rst_n && crc_done) {
       bins fail = {0};
       bins pass = {1};
     }

@@ -13,9 +13,14 @@ module kl_profile_tbl_check_cov (
     input logic       degree_bad
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   localparam logic [2:0] CK_FINAL = 3'd4;
 

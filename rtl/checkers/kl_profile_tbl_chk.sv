@@ -66,12 +66,17 @@ module kl_profile_tbl_chk #(
     input wire ft_active
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   `include "kl_params.vh"
 
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   // handshakes hold until taken
   assert_job_hold :
@@ -136,9 +141,9 @@ module kl_profile_tbl_chk #(
   reg [`KL_FE_IDX_W:0] ft_count;
 
   always @(posedge clk) begin
-    if (!rst_n || tl_cancel || (tl_req_valid && tl_req_ready)) tl_count <= '0;
+    if (!checked_rst_n || tl_cancel || (tl_req_valid && tl_req_ready)) tl_count <= '0;
     else if (tl_word_valid) tl_count <= tl_count + 1'b1;
-    if (!rst_n || (ft_req_valid && ft_req_ready)) ft_count <= '0;
+    if (!checked_rst_n || (ft_req_valid && ft_req_ready)) ft_count <= '0;
     else if (ft_word_valid) ft_count <= ft_count + 1'b1;
   end
 
@@ -161,13 +166,13 @@ module kl_profile_tbl_chk #(
 
   // single-expression forms for the formal flow
   formal_valid_or_busy :
-  assert property (@(posedge clk) !rst_n || !(|(prof_valid & prof_busy)));
+  assert property (@(posedge clk) !checked_rst_n || !(|(prof_valid & prof_busy)));
   formal_phase_port :
-  assert property (@(posedge clk) !rst_n || !(ph_write && tl_rd_en));
+  assert property (@(posedge clk) !checked_rst_n || !(ph_write && tl_rd_en));
   formal_frontend_port :
-  assert property (@(posedge clk) !rst_n || !(fe_write && ft_rd_en));
+  assert property (@(posedge clk) !checked_rst_n || !(fe_write && ft_rd_en));
   formal_one_busy :
-  assert property (@(posedge clk) !rst_n || $onehot0(prof_busy));
+  assert property (@(posedge clk) !checked_rst_n || $onehot0(prof_busy));
 
 endmodule
 

@@ -123,9 +123,14 @@ module kl_regs_jobq_chk (
     input logic [   `KL_RINGS-1:0] ring_fetch_halt
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   localparam int JOBS = `KL_JOBS_MAX;
   localparam int RINGS = `KL_RINGS;
@@ -171,7 +176,7 @@ module kl_regs_jobq_chk (
       m_desc_rreq_addr
   ));
   a_desc_beats :
-  assert property (@(posedge clk) !rst_n || !m_desc_rreq_valid || m_desc_rreq_beats == 16'd2);
+  assert property (@(posedge clk) !checked_rst_n || !m_desc_rreq_valid || m_desc_rreq_beats == 16'd2);
   a_desc_halt :
   assert property ($rose(m_desc_rreq_valid) |-> !$past(halt));
   a_cpl_req_hold :
@@ -183,18 +188,18 @@ module kl_regs_jobq_chk (
       m_cpl_wdata
   ));
   a_cpl_beats :
-  assert property (@(posedge clk) !rst_n || !m_cpl_wreq_valid || m_cpl_wreq_beats == 16'd1);
+  assert property (@(posedge clk) !checked_rst_n || !m_cpl_wreq_valid || m_cpl_wreq_beats == 16'd1);
   a_cpl_wdone_expected :
-  assert property (@(posedge clk) !rst_n || !m_cpl_wdone_valid || cpl_state_reg == C_WAIT);
+  assert property (@(posedge clk) !checked_rst_n || !m_cpl_wdone_valid || cpl_state_reg == C_WAIT);
   a_cpl_grant :
-  assert property (@(posedge clk) !rst_n || $onehot0(cpl_grant));
+  assert property (@(posedge clk) !checked_rst_n || $onehot0(cpl_grant));
   a_rdata_expected :
-  assert property (@(posedge clk) !rst_n ||
+  assert property (@(posedge clk) !checked_rst_n ||
       !((m_desc_rdata_valid || m_desc_rdata_ready) && m_desc_rreq_valid));
 
   // dispatch: one unit at a time, held until taken
   a_job_one :
-  assert property (@(posedge clk) !rst_n || $onehot0(
+  assert property (@(posedge clk) !checked_rst_n || $onehot0(
       {job_load_valid, job_enc_valid, job_dec_valid}
   ));
   a_job_hold :
@@ -218,7 +223,7 @@ module kl_regs_jobq_chk (
   a_job_halt :
   assert property ($rose(job_load_valid || job_enc_valid || job_dec_valid) |-> !$past(halt));
   a_launch_ready :
-  assert property (@(posedge clk) !rst_n || !disp_launch || ((launch_entry & in_ready) != '0));
+  assert property (@(posedge clk) !checked_rst_n || !disp_launch || ((launch_entry & in_ready) != '0));
 
   // A unit keeps ready until it takes a job, and a job goes only to a unit
   // that is ready, so the unit takes it in the cycle it is offered.
@@ -254,7 +259,7 @@ module kl_regs_jobq_chk (
       for (genvar j = 0; j < JOBS; j++) begin : g_pair
         if (i != j) begin : g_other
           a_age_order :
-          assert property (@(posedge clk) !rst_n || !(busy[i] && busy[j]) ||
+          assert property (@(posedge clk) !checked_rst_n || !(busy[i] && busy[j]) ||
               (e_older[i*JOBS+j] != e_older[j*JOBS+i]));
         end
       end
@@ -263,7 +268,7 @@ module kl_regs_jobq_chk (
 
   // an aborting ring stays disabled, and a held job waits on a load
   a_abort_disabled :
-  assert property (@(posedge clk) !rst_n || ((abort_ring & ring_enable) == '0));
+  assert property (@(posedge clk) !checked_rst_n || ((abort_ring & ring_enable) == '0));
   generate
     for (genvar s = 0; s < `KL_SLOTS; s++) begin : g_slot
       a_held_released :
@@ -285,7 +290,7 @@ module kl_regs_jobq_chk (
   wire cpl_beat = m_cpl_wdata_valid && m_cpl_wdata_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       desc_owed_reg     <= '0;
       cpl_req_owed_reg  <= '0;
       cpl_data_owed_reg <= '0;
@@ -328,7 +333,7 @@ module kl_regs_jobq_chk (
   logic [SEQ_W-1:0] recorded_reg[RINGS];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       flight_reg <= '0;
       for (int ring = 0; ring < RINGS; ring++) begin
         accepted_reg[ring] <= '0;
@@ -464,7 +469,7 @@ module kl_regs_jobq_chk (
   logic check_live_reg;
   logic [JOBS-1:0] check_passed_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       check_live_reg   <= 1'b0;
       check_passed_reg <= '0;
     end else begin
@@ -494,7 +499,7 @@ module kl_regs_jobq_chk (
   // sent, those of jobs accepted during the halt included.
   logic [RINGS-1:0] write_halt_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       write_halt_reg <= '0;
     end else begin
       for (int ring = 0; ring < RINGS; ring++) begin

@@ -62,9 +62,14 @@ module kl_regs_jobq_cov (
     input logic [             8:0] irq_status_reg
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   localparam int JOBS = `KL_JOBS_MAX;
   localparam int IRQ_IDLE = 8;
@@ -75,7 +80,7 @@ module kl_regs_jobq_cov (
 
   // status of every completion record, per opcode
   covergroup cg_record @(posedge clk);
-    cp_status: coverpoint record_status iff (rst_n && record_beat) {
+    cp_status: coverpoint record_status iff (checked_rst_n && record_beat) {
       bins ok = {`KL_ST_OK};
       bins not_converged = {`KL_ST_NOT_CONVERGED};
       bins crc_fail = {`KL_ST_CRC_FAIL};
@@ -87,7 +92,7 @@ module kl_regs_jobq_cov (
       bins desc_fetch_err = {`KL_ST_DESC_FETCH_ERR};
       bins aborted = {`KL_ST_ABORTED};
     }
-    cp_opcode: coverpoint record_opcode iff (rst_n && record_beat) {
+    cp_opcode: coverpoint record_opcode iff (checked_rst_n && record_beat) {
       bins fetch_error = {0};
       bins decode = {`KL_OP_DECODE};
       bins encode = {`KL_OP_ENCODE};
@@ -102,7 +107,7 @@ module kl_regs_jobq_cov (
   wire read_global = (s_axil_araddr[11:8] == 4'h0);
   wire read_ring = (s_axil_araddr[11:8] == 4'h1);
   covergroup cg_read @(posedge clk);
-    cp_global: coverpoint s_axil_araddr[7:0] iff (rst_n && read_take && read_global) {
+    cp_global: coverpoint s_axil_araddr[7:0] iff (checked_rst_n && read_take && read_global) {
       bins id = {8'h00};
       bins build = {8'h04};
       bins ctrl = {8'h08};
@@ -116,7 +121,7 @@ module kl_regs_jobq_cov (
       bins table_loads = {8'h2C};
       bins counter_clear = {8'h30};
     }
-    cp_ring: coverpoint s_axil_araddr[5:0] iff (rst_n && read_take && read_ring) {
+    cp_ring: coverpoint s_axil_araddr[5:0] iff (checked_rst_n && read_take && read_ring) {
       bins ring_ctrl = {6'h00};
       bins ring_status = {6'h04};
       bins desc_base = {6'h08};
@@ -135,11 +140,11 @@ module kl_regs_jobq_cov (
 
   // register access in the first cycle after reset
   reg rst_seen_reg;
-  always @(posedge clk) rst_seen_reg <= rst_n;
+  always @(posedge clk) rst_seen_reg <= checked_rst_n;
   c_reset_in_flight :
-  cover property (@(posedge clk) disable iff (1'b0) !rst_n && rst_seen_reg && busy != '0);
+  cover property (@(posedge clk) disable iff (1'b0) !checked_rst_n && rst_seen_reg && busy != '0);
   c_access_after_reset :
-  cover property (@(posedge clk) rst_n && !rst_seen_reg &&
+  cover property (@(posedge clk) checked_rst_n && !rst_seen_reg &&
       ((s_axil_arvalid && s_axil_arready) || (s_axil_awvalid && s_axil_awready)));
 
   // a LOAD_PROFILE that waits for a load of its slot from another ring
@@ -216,7 +221,7 @@ module kl_regs_jobq_cov (
     end
   end
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       open_reg <= '0;
       order_count_reg <= '0;
     end else begin

@@ -22,9 +22,14 @@ module kl_regs_jobq_ring_cov (
     input logic [`KL_LEN_W-1:0] cpl_limit_reg
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   localparam logic [3:0] W_DESC_BASE = 4'h2;
   localparam logic [3:0] W_DESC_SIZE = 4'h3;

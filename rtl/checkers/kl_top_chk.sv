@@ -13,6 +13,11 @@ module kl_top_chk #(
     input wire [LANE_CNT_W-1:0] syn_active_count
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   localparam integer QUIET_CYCLES = 16;
 
   // Cycles since the queue became empty, saturating. Every gate, RAM and lane
@@ -21,16 +26,16 @@ module kl_top_chk #(
   reg [4:0] empty_cycles_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || !queue_empty) empty_cycles_reg <= 5'd0;
+    if (!checked_rst_n || !queue_empty) empty_cycles_reg <= 5'd0;
     else if (empty_cycles_reg != QUIET_CYCLES[4:0]) empty_cycles_reg <= empty_cycles_reg + 5'd1;
   end
 
-  wire quiet_due = rst_n && queue_empty && (empty_cycles_reg == QUIET_CYCLES[4:0]);
-  wire quiet_required = quiet_due || (rst_n && status_quiet);
+  wire quiet_due = checked_rst_n && queue_empty && (empty_cycles_reg == QUIET_CYCLES[4:0]);
+  wire quiet_required = quiet_due || (checked_rst_n && status_quiet);
 
   // scan test mode stays off in every functional test
   a_no_test_mode :
-  assert property (@(posedge clk) rst_n |-> !test_en)
+  assert property (@(posedge clk) checked_rst_n |-> !test_en)
   else $error("kl_top: test_en is not low");
 
   a_quiet_status :

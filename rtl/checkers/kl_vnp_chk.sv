@@ -24,6 +24,11 @@ module kl_vnp_chk #(
     input logic                  held
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANE_CNT_W'(LANES);
 
   // input bookkeeping
@@ -37,7 +42,7 @@ module kl_vnp_chk #(
   logic [2:0] since_end_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       open_reg <= 1'b0;
       seen_group_reg <= 1'b0;
       seen_end_reg <= 1'b0;
@@ -61,35 +66,35 @@ module kl_vnp_chk #(
 
   // column group protocol on the inputs
   a_degree_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       vn_in_valid |-> vn_in_degree == 2'd2 || vn_in_degree == 2'd3)
   else $error("kl_vnp: degree %0d", vn_in_degree);
 
   a_start_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       vn_in_valid |-> vn_in_node_start == (vn_in_edge == 2'd0))
   else $error("kl_vnp: node_start does not mark edge 0");
 
   a_end_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       vn_in_valid |-> vn_in_node_end == (vn_in_edge == vn_in_degree - 2'd1))
   else $error("kl_vnp: node_end does not mark edge d - 1");
 
   a_column_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       vn_in_valid && open_reg |-> !vn_in_node_start && vn_in_edge == edge_reg + 2'd1
       && vn_in_degree == degree_reg && vn_in_group == group_reg)
   else
     $error("kl_vnp: edge %0d does not follow edge %0d of its column group", vn_in_edge, edge_reg);
 
   a_group_toggles :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       vn_in_valid && vn_in_node_start && seen_group_reg |-> vn_in_group != group_reg)
   else $error("kl_vnp: group bit did not toggle");
 
   // a bubble where the degree drops from 3 to 2
   a_degree_drop_bubble :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       vn_in_valid && vn_in_node_end && seen_end_reg |-> since_end_reg >= {1'b0, end_degree_reg})
   else
     $error(
@@ -101,7 +106,7 @@ module kl_vnp_chk #(
   // At most two nodes in a lane: a node starts to leave only after the one before
   // it has left.
   a_two_nodes :
-  assert property (@(posedge clk) disable iff (!rst_n) step_zero |-> !depart_active)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) step_zero |-> !depart_active)
   else $error("kl_vnp: node starts to leave while the one before is still leaving");
 
   // outputs in edge order, one decision per node after its output 0
@@ -110,7 +115,7 @@ module kl_vnp_chk #(
   logic out_group_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checked_rst_n) begin
       out_seen_reg <= 1'b0;
     end else if (vn_out_valid) begin
       out_seen_reg  <= 1'b1;
@@ -120,41 +125,41 @@ module kl_vnp_chk #(
   end
 
   a_out_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       vn_out_valid && out_seen_reg && vn_out_edge != 2'd0
       |-> vn_out_edge == out_edge_reg + 2'd1 && vn_out_group == out_group_reg)
   else $error("kl_vnp: output edge %0d follows edge %0d", vn_out_edge, out_edge_reg);
 
   a_out_edge_range :
-  assert property (@(posedge clk) disable iff (!rst_n) vn_out_valid |-> vn_out_edge != 2'd3)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) vn_out_valid |-> vn_out_edge != 2'd3)
   else $error("kl_vnp: output edge 3");
 
   a_dec_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       vn_out_valid && vn_out_edge == 2'd0 |=> vn_dec_valid && vn_dec_group == $past(
       vn_out_group
   ))
   else $error("kl_vnp: no decision after output 0");
 
   a_dec_only_after_out0 :
-  assert property (@(posedge clk) disable iff (!rst_n) vn_dec_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!checked_rst_n) vn_dec_valid |-> $past(
       vn_out_valid && vn_out_edge == 2'd0
   ))
   else $error("kl_vnp: decision without output 0");
 
   // activity
   a_active_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       vn_active_count == '0 || vn_active_count == ALL_LANES)
   else $error("kl_vnp: vn_active_count %0d", vn_active_count);
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
       !busy |-> vn_active_count == '0 && !vn_out_valid && !vn_dec_valid)
   else $error("kl_vnp: activity while not busy");
 
   a_reset_state :
-  assert property (@(posedge clk) !rst_n |=> !vn_out_valid && !vn_dec_valid && !held)
+  assert property (@(posedge clk) reset_seen && !rst_n |=> !vn_out_valid && !vn_dec_valid && !held)
   else $error("kl_vnp: output or held node after reset");
 
 endmodule

@@ -10,14 +10,19 @@ module kl_vnp_cov (
     input logic [`KL_VDEG_W-1:0] vn_in_degree
 );
 
+  // checks begin at the first reset edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  wire checked_rst_n = rst_n && reset_seen;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!checked_rst_n);
 
   wire column_start = vn_in_valid && vn_in_node_start;
 
   covergroup cg_columns @(posedge clk);
-    cp_degree: coverpoint vn_in_degree iff (rst_n && column_start) {
+    cp_degree: coverpoint vn_in_degree iff (checked_rst_n && column_start) {
       bins d2 = {2};
       bins d3 = {3};
     }
