@@ -62,27 +62,44 @@ report_estimate -path_count 20 > $out/estimate.txt
 
 # Lane table flops, in all and for each copy, added to results.txt. A copy
 # that synthesis merged into another shows as a missing line or a low count.
-set shared 0
-set copies [dict create]
-foreach cell [all_registers -cells] {
-  set name [get_full_name $cell]
-  if {[regexp {^u_lane_tbl\.g_pair\[([0-9]+)\]\.u_pair[./]} $name -> pair]} {
-    dict incr copies $pair
-  } elseif {[string match u_lane_tbl.* $name]} {
-    incr shared
+# A unit run names the registers from its own top, so only kl_top and
+# kl_lane_tbl are counted, and any other unit says so in a line of its own.
+proc count_lane_table {top path} {
+  set handle [open $path a]
+  if {$top ni {kl_top kl_lane_tbl}} {
+    puts $handle "lane table flops not counted in $top, which is not kl_top or kl_lane_tbl"
+    close $handle
+    return
   }
+  set prefix [expr {$top eq "kl_top" ? "u_lane_tbl." : ""}]
+  set shared 0
+  set copies [dict create]
+  foreach cell [all_registers -cells] {
+    set name [get_full_name $cell]
+    if {![string match "${prefix}*" $name]} {
+      continue
+    }
+    set inner [string range $name [string length $prefix] end]
+    if {[regexp {^g_pair\[([0-9]+)\]\.u_pair[./]} $inner -> pair]} {
+      dict incr copies $pair
+    } else {
+      incr shared
+    }
+  }
+  if {[dict size $copies] == 0} {
+    close $handle
+    error "no lane table copy among the registers of the netlist"
+  }
+  set total $shared
+  dict for {pair count} $copies {
+    incr total $count
+  }
+  puts $handle "lane table flops $total"
+  puts $handle "lane table flops outside the copies $shared"
+  foreach pair [lsort -integer [dict keys $copies]] {
+    puts $handle "lane table copy $pair flops [dict get $copies $pair]"
+  }
+  close $handle
 }
-if {[dict size $copies] == 0} {
-  error "no lane table copy among the registers of the netlist"
-}
-set total $shared
-dict for {pair count} $copies {
-  incr total $count
-}
-set handle [open $out/results.txt a]
-puts $handle "lane table flops $total"
-puts $handle "lane table flops outside the copies $shared"
-foreach pair [lsort -integer [dict keys $copies]] {
-  puts $handle "lane table copy $pair flops [dict get $copies $pair]"
-}
-close $handle
+
+count_lane_table $top $out/results.txt
