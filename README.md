@@ -8,6 +8,8 @@ encode and profile-load jobs as descriptors on four rings in memory, and the
 block moves all data over one AXI4 master. The RTL is Verilog-2005 with bound
 SystemVerilog checkers, written for ASAP7 at 384 MHz.
 
+This is version 1.0, the first release. The `BUILD` register reads version 1.
+
 ```
              s_axil (32b)                                   m_axi (128b)
                  |                                               |
@@ -23,7 +25,7 @@ SystemVerilog checkers, written for ASAP7 at 384 MHz.
         v                                   v                       |     v
  +-------------+  bank control   +-------------+            +---------------------+
  | kl_lane_tbl |<----------------| kl_iter_ctl |            | kl_cnp, kl_vnp      |
- | 2 banks     |------------------------------------------->| 16 lanes each       |
+ | 8 pair banks|------------------------------------------->| 16 lanes each       |
  +-------------+        table lookups       | job           +---------------------+
                                             v
                                       +-----------+
@@ -35,7 +37,10 @@ SystemVerilog checkers, written for ASAP7 at 384 MHz.
 
 - AXI4-Lite register port, four descriptor rings with strict priority,
   per-ring in-order completion records, interrupt, ring abort, and a HALT
-  control that drains every burst before the block is reset alone.
+  control that drains every burst before the block is reset alone. A
+  finished job whose record waits for its ring's order moves into that ring's
+  record store and frees its job entry, so one ring's long decode never holds
+  up the other rings.
 - AXI4 128-bit master with eight read and eight write bursts outstanding, one
   ID per client, bursts split at 4 KB, and SLVERR or DECERR returned as a job
   status.
@@ -44,16 +49,20 @@ SystemVerilog checkers, written for ASAP7 at 384 MHz.
   in a 64 KB store on SRAM macros.
 - Frontend with chained two-input channel tables at four symbols a cycle,
   shortening, column and tail puncturing, a circular buffer with repetition,
-  HARQ combining and a ping-pong channel memory.
+  HARQ combining through two dual-port copies of the combine table, and a
+  ping-pong channel memory.
 - Encoder with partial syndromes through the wrap-and-rotate access, a cyclic
   staircase solve and rate-matched output.
 - Lookup-table decoder with 16 serial check-node lanes (forward and backward
   chains, two row groups overlapped), 16 variable-node lanes, a
-  wrap-and-rotate edge memory, table banks that load the next phase while the
-  current one runs, early stop on a zero syndrome and a final check.
+  wrap-and-rotate edge memory, dual-port ping-pong table banks per lane pair
+  that load the next phase while the current one runs, early stop on a zero
+  syndrome and a final check.
 - Result packing with a CRC-16 or CRC-24 check, and lane activity counters.
 - Jobs are dispatched only to a unit that can take them, so a long decode
   holds up no encode or profile load queued behind it.
+- One synchronous reset, registered once inside the block, and every AXI
+  valid and ready output straight from a flop.
 - Every register bank that keeps its contents over many cycles is clocked
   through an integrated clock gate whose enable is the write enable it
   replaces (16,605 gates at the default build). A scan test enable
