@@ -43,12 +43,18 @@ Test plan
      - tests
      - cover points
    * - registers
-     - top ``registers``; unit ``regs_jobq_*``
+     - top ``registers``, ``resets``; unit ``regs_jobq_*``
      - every register read after reset, W1C and W1S bits, a protected
-       register written while enabled, an access in the first cycle after
-       reset, and in the units the reset value of every register, byte
-       strobes, unmapped pages, set-up writes ignored while a disabled ring
-       still has jobs and a reset that then drops them
+       register written while enabled, a read and a write presented in the
+       first cycle after reset and taken at the second edge with ``rst_n``
+       high (also after a reset of one edge, when presented through the
+       whole reset, and after resets during a descriptor fetch, a sample
+       read, a decode, a profile image load and, once HALT reached IDLE, a
+       result write, each followed by jobs checked against the model), every
+       valid and ready output of both ports low at each edge at which the
+       logic is in reset, and in the units the reset value of every
+       register, byte strobes, unmapped pages, set-up writes ignored while a
+       disabled ring still has jobs and a reset that then drops them
    * - rings and ordering
      - top ``back_to_back``; unit ``regs_jobq_*``
      - two rings ready at one fetch, completion ring full, four jobs in

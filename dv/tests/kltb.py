@@ -58,6 +58,13 @@ RING_ENABLE = 1
 RING_ABORT = 2
 
 MEMORY_BASE = 0x0010_0000
+
+# valid and ready outputs of both ports
+HANDSHAKE_OUTPUTS = (
+    "s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+    "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
+)
+
 CASES = Path(__file__).resolve().parent / "cases"
 
 
@@ -122,6 +129,14 @@ class Job:
         )
 
 
+@dataclass
+class ResetSeen:
+    first_low: int  # cycle of the first edge with rst_n sampled low
+    first_high: int  # cycle of the first edge with rst_n sampled high again
+    low_edges: int
+    checked: int  # edges at which every handshake output was checked
+
+
 class Env:
     def __init__(self, dut, name):
         self.dut = dut
@@ -147,6 +162,9 @@ class Env:
         self.acceptor = None
         self.register_reads = deque()
         self.unknown_reads = []
+        self.reset_watch = None
+        self.resets_seen = []  # ResetSeen per reset, in order
+        self.reset_errors = []
 
         self.clock = Clock(dut.clk, PERIOD_PS, unit="ps")
         self.clock.start()
@@ -264,6 +282,7 @@ class Env:
                 f"watchdog: {limit_cycles} cycles passed; jobs without a record: {pending[:4]}"
             )
         check(not self.protocol_errors, f"AXI protocol: {self.protocol_errors[:4]}")
+        check(not self.reset_errors, f"ports in reset: {self.reset_errors[:4]}")
 
     # reset and traffic shaping
     def _memory_parts(self):
@@ -287,6 +306,52 @@ class Env:
         for ring in self.rings.values():
             ring.forget()
         await RisingEdge(self.dut.clk)
+
+    def watch_resets(self):
+        """Check the handshake outputs at every edge at which the logic is in reset."""
+        if self.reset_watch is None:
+            self.reset_watch = cocotb.start_soon(self._watch_resets())
+
+    async def _watch_resets(self):
+        # The edge after each low sample is checked, so the first low edge is
+        # not (a transfer may still complete there) and the first high edge is.
+        dut = self.dut
+        outputs = [(name, getattr(dut, name)) for name in HANDSHAKE_OUTPUTS]
+        while True:
+            while str(dut.rst_n.value) == "1":
+                await dut.rst_n.value_change
+            low_edges = 0
+            checked = 0
+            first_low = None
+            while True:
+                await RisingEdge(dut.clk)
+                sampled_high = str(dut.rst_n.value) == "1"
+                if low_edges:
+                    high = [f"{name}={signal.value}" for name, signal in outputs
+                            if str(signal.value) != "0"]
+                    if high:
+                        where = ("first edge with rst_n high" if sampled_high
+                                 else f"low edge {low_edges + 1}")
+                        self.reset_errors.append(f"cycle {self.cycle()} ({where}): "
+                                                 + ", ".join(high))
+                    checked += 1
+                if sampled_high:
+                    break
+                if not low_edges:
+                    first_low = self.cycle()
+                low_edges += 1
+            if low_edges:
+                self.resets_seen.append(ResetSeen(first_low, self.cycle(), low_edges, checked))
+
+    def check_reset_seen(self, where, low_edges):
+        """The last reset had low_edges edges with rst_n low, all checked and clean."""
+        check(self.reset_watch is not None, f"{where}: reset watch not started")
+        check(self.resets_seen, f"{where}: the reset watch saw no reset")
+        seen = self.resets_seen[-1]
+        check(seen.low_edges == low_edges and seen.checked == low_edges,
+              f"{where}: reset watch saw {seen}, expected {low_edges} low edges")
+        check(not self.reset_errors, f"{where}: handshake outputs high in reset: "
+              f"{self.reset_errors[:4]}")
 
     def memory_dont_care(self, start, length):
         """Take the memory's bytes as expected, for buffers of jobs cut short."""
@@ -803,9 +868,15 @@ async def post_encode(env, ring, slot, profile, information, s=0, p=0, k0=0, e=N
     return await ring.post(descriptor, label=label, **options)
 
 
-async def start(dut, name, delays=0.0):
-    """Environment out of reset, with random delays and reordering when delays is set."""
+async def start(dut, name, delays=0.0, watch_resets=False):
+    """Environment out of reset, with random delays and reordering when delays is set.
+
+    With watch_resets the handshake outputs are checked through every reset,
+    the first one included.
+    """
     env = Env(dut, name)
+    if watch_resets:
+        env.watch_resets()
     await env.reset()
     if delays:
         env.delays(delays)

@@ -340,10 +340,10 @@ def expect_aborted(job):
 async def reset_and_access(env, memory_too, write=False, cycles=6):
     """Reset the block (and the memory with it when memory_too) and access it in the first cycle.
 
-    The access is presented with rst_n high at the first clock edge after the
-    reset and must be taken at that edge: a read of ID, or a write of
-    IRQ_ENABLE that is read back. The ring drivers and the model forget every
-    job, as after kltb.Env.reset.
+    rst_n is sampled low at cycles + 1 edges. The access is presented in the
+    cycle after the last of them and must be taken at the second edge with
+    rst_n high: a read of ID, or a write of IRQ_ENABLE that is read back. The
+    ring drivers and the model forget every job, as after kltb.Env.reset.
     """
     dut = env.dut
     env.no_delays()
@@ -380,7 +380,7 @@ async def reset_and_access(env, memory_too, write=False, cycles=6):
         ring.forget()
     env.rings.clear()
 
-    # every request channel must be taken at the first edge
+    # every request channel must be taken at the second edge with rst_n high
     taken = {}
     for cycle in range(1, 40):
         await RisingEdge(dut.clk)
@@ -394,8 +394,10 @@ async def reset_and_access(env, memory_too, write=False, cycles=6):
     else:
         raise kltb.TestFailure(f"access presented in the first cycle after reset never completed "
                                f"(taken {taken})")
-    check(all(taken.get(name) == 1 for name in requests),
-          f"access presented in the first cycle after reset taken at edges {taken}")
+    env.check_reset_seen("reset with an access in the first cycle", cycles + 1)
+    check(all(taken.get(name) == 2 for name in requests),
+          f"access presented in the first cycle after reset taken at edges {taken}, "
+          f"counted from the first edge with rst_n high")
     if write:
         check(str(dut.s_axil_bresp.value) == "00", "first write after reset not OKAY")
         dut.s_axil_bready.value = 0

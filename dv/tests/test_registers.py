@@ -244,15 +244,9 @@ async def protected_ring_registers(dut):
     await env.run(body(), 200000)
 
 
-async def first_cycle(env, write):
-    """Present an access in the first cycle with rst_n high and see it complete."""
-    dut = env.dut
-    dut.rst_n.value = 0
-    await env.cycles(5)
-    await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
+def present(dut, write, address):
     if write:
-        dut.s_axil_awaddr.value = kltb.IRQ_ENABLE
+        dut.s_axil_awaddr.value = address
         dut.s_axil_awprot.value = 0
         dut.s_axil_awvalid.value = 1
         dut.s_axil_wdata.value = 0x1A5
@@ -260,11 +254,34 @@ async def first_cycle(env, write):
         dut.s_axil_wvalid.value = 1
         dut.s_axil_bready.value = 1
     else:
-        dut.s_axil_araddr.value = kltb.ID
+        dut.s_axil_araddr.value = address
         dut.s_axil_arprot.value = 0
         dut.s_axil_arvalid.value = 1
         dut.s_axil_rready.value = 1
+
+
+async def first_cycle(env, write, address=kltb.ID, value=kltb.ID_VALUE, low_edges=6, held=False):
+    """Present an access in the first cycle with rst_n high and see it taken at the second edge.
+
+    With held the access is presented from the cycle after the first edge
+    with rst_n low, so it waits through the whole reset. A write always
+    writes 0x1A5 to IRQ_ENABLE, and a read of address must return value.
+    """
+    dut = env.dut
+    if write:
+        address = kltb.IRQ_ENABLE
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for edge in range(low_edges):
+        await RisingEdge(dut.clk)
+        if held and edge == 0:
+            present(dut, write, address)
+    dut.rst_n.value = 1
+    if not held:
+        present(dut, write, address)
     env.block.reset()
+
+    # edges counted from the first one with rst_n high
     accepted = {}
     for cycle in range(1, 40):
         await RisingEdge(dut.clk)
@@ -286,12 +303,22 @@ async def first_cycle(env, write):
             if int(dut.s_axil_rvalid.value) and "ar" in accepted:
                 check(int(dut.s_axil_rresp.value) == 0, "read in the first cycle not OKAY")
                 data = int(dut.s_axil_rdata.value)
-                check(data == kltb.ID_VALUE, f"read of ID in the first cycle gave 0x{data:08x}")
+                check(data == value,
+                      f"read of 0x{address:03x} in the first cycle gave 0x{data:08x}, "
+                      f"reset value 0x{value:08x}")
                 dut.s_axil_rready.value = 0
                 break
     else:
         raise kltb.TestFailure(f"access in the first cycle after reset never completed ({accepted})")
-    env.log.info("first-cycle %s accepted at %s", "write" if write else "read", accepted)
+    kind = "write" if write else "read"
+    env.log.info("first-cycle %s accepted at %s after %d low edges%s", kind, accepted, low_edges,
+                 ", held through the reset" if held else "")
+    env.check_reset_seen(f"first-cycle {kind}", low_edges)
+    wanted = ("aw", "w") if write else ("ar",)
+    check(all(accepted.get(name) == 2 for name in wanted),
+          f"{kind} presented {'through the reset' if held else 'in the first cycle'} taken at "
+          f"edges {accepted}, counted from the first edge with rst_n high")
+
     await RisingEdge(dut.clk)
     if write:
         seen = await env.read(kltb.IRQ_ENABLE)
@@ -300,19 +327,25 @@ async def first_cycle(env, write):
 
 @cocotb.test()
 async def first_cycle_access(dut):
-    env = await kltb.start(dut, "first_cycle_access")
+    env = await kltb.start(dut, "first_cycle_access", watch_resets=True)
 
     async def body():
         await first_cycle(env, write=False)
         await first_cycle(env, write=True)
         await first_cycle(env, write=False)
 
+        # rst_n low at one edge only, then an access waiting through the reset
+        await first_cycle(env, write=True, low_edges=1)
+        await first_cycle(env, write=False, address=kltb.IRQ_ENABLE, value=0, held=True)
+        await first_cycle(env, write=True, held=True)
+        await first_cycle(env, write=False, address=kltb.IRQ_ENABLE, value=0, low_edges=1)
+
     await env.run(body(), 5000)
 
 
 @cocotb.test()
 async def reset_mid_traffic(dut):
-    env = await kltb.start(dut, "reset_mid_traffic", delays=0.25)
+    env = await kltb.start(dut, "reset_mid_traffic", delays=0.25, watch_resets=True)
 
     async def body():
         ring = env.ring(0)
@@ -327,6 +360,7 @@ async def reset_mid_traffic(dut):
         # block and memory reset together in the middle of the jobs
         await env.reset(cycles=7, memory_too=True)
         await check_reset_values(env, "reset in mid-traffic")
+        env.check_reset_seen("reset in mid-traffic", 7)
         env.delays(0.25)
 
         ring = env.ring(0)

@@ -47,7 +47,7 @@ async def after_reset(env, where, number, slot):
 
 @cocotb.test()
 async def during_descriptor_fetch(dut):
-    env = await kltb.start(dut, "resets_fetch", delays=DELAYS)
+    env = await kltb.start(dut, "resets_fetch", delays=DELAYS, watch_resets=True)
 
     async def body():
         ring, profile = await setup(env, 1, 0)
@@ -64,7 +64,7 @@ async def during_descriptor_fetch(dut):
 
 @cocotb.test()
 async def during_sample_read(dut):
-    env = await kltb.start(dut, "resets_samples", delays=DELAYS)
+    env = await kltb.start(dut, "resets_samples", delays=DELAYS, watch_resets=True)
 
     async def body():
         ring, profile = await setup(env, 2, 3)
@@ -84,7 +84,7 @@ async def during_sample_read(dut):
 @cocotb.test()
 async def during_decode(dut):
     """Reset in the first iterations, where a phase switch every iteration keeps a bank loading."""
-    env = await kltb.start(dut, "resets_decode", delays=DELAYS)
+    env = await kltb.start(dut, "resets_decode", delays=DELAYS, watch_resets=True)
 
     async def body():
         ring = env.ring(0, size=8, cpl_size=8)
@@ -113,7 +113,7 @@ async def during_decode(dut):
 
 @cocotb.test()
 async def during_table_load(dut):
-    env = await kltb.start(dut, "resets_table_load", delays=DELAYS)
+    env = await kltb.start(dut, "resets_table_load", delays=DELAYS, watch_resets=True)
 
     async def body():
         ring = env.ring(3, size=8, cpl_size=8)
@@ -133,7 +133,7 @@ async def during_table_load(dut):
 
 @cocotb.test()
 async def after_halt_in_result_write(dut):
-    env = await kltb.start(dut, "resets_halt", delays=DELAYS)
+    env = await kltb.start(dut, "resets_halt", delays=DELAYS, watch_resets=True)
 
     async def body():
         ring, profile = await setup(env, 1, 2)
