@@ -322,7 +322,7 @@ module kl_regs_jobq_fv #(
   end
 
   wire accept = dut.accept;
-  wire [`KL_RING_W-1:0] accept_ring = dut.fetch_ring_reg;
+  wire [`KL_RING_W-1:0] accept_ring = dut.u_fetch.fetch_ring_reg;
   logic [`KL_TAG_W-1:0] accept_tag;
 
   always_comb begin
@@ -337,7 +337,7 @@ module kl_regs_jobq_fv #(
   wire [RINGS-1:0] ring_ended = ring_written | ring_dropped;
   wire record_end = (ring_ended != '0);
   logic [`KL_RING_W-1:0] record_ring;
-  wire [`KL_TAG_W-1:0] record_tag = dut.cpl_tag_reg;
+  wire [`KL_TAG_W-1:0] record_tag = dut.u_record.cpl_tag_reg;
 
   always_comb begin
     record_ring = '0;
@@ -376,7 +376,7 @@ module kl_regs_jobq_fv #(
       ring_of_reg[accept_tag]   <= accept_ring;
       seq_of_reg[accept_tag]    <= accepted_reg[accept_ring];
       cookie_of_reg[accept_tag] <= fetch_err_reg ? 32'd0 : fetch_cookie_reg;
-      index_of_reg[accept_tag]  <= dut.fetch_index_reg;
+      index_of_reg[accept_tag]  <= dut.u_fetch.fetch_index_reg;
     end
   end
 
@@ -479,44 +479,44 @@ module kl_regs_jobq_fv #(
   end
 
   // the record being written belongs to the oldest job of its ring
-  wire [2:0] cpl_state = dut.cpl_state_reg;
+  wire [2:0] cpl_state = dut.u_record.cpl_state_reg;
   wire [2:0] record_entry_state = (record_tag == 0) ? dut.g_entry[0].u_entry.state_reg :
       (record_tag == 1) ? dut.g_entry[1].u_entry.state_reg :
       (record_tag == 2) ? dut.g_entry[2].u_entry.state_reg : dut.g_entry[3].u_entry.state_reg;
 
   i_record_head :
   assert property (@(posedge clk) !(live && cpl_state != C_IDLE) ||
-                   (flight_reg[record_tag] && record_tag_ring == dut.cpl_ring_reg &&
-                    record_tag_seq == recorded_reg[dut.cpl_ring_reg] &&
+                   (flight_reg[record_tag] && record_tag_ring == dut.u_record.cpl_ring_reg &&
+                    record_tag_seq == recorded_reg[dut.u_record.cpl_ring_reg] &&
                     record_entry_state == ENTRY_DONE &&
                     cpl_state <= 3'd4));
 
   i_record_built :
   assert property (@(posedge clk) !(live && (cpl_state == C_SEND || cpl_state == C_WAIT)) ||
-                   (dut.cpl_record_reg[31:0] == record_tag_cookie &&
-                    dut.cpl_record_reg[95:80] == record_tag_index));
+                   (dut.u_record.cpl_record_reg[31:0] == record_tag_cookie &&
+                    dut.u_record.cpl_record_reg[95:80] == record_tag_index));
 
   i_record_owed :
   assert property (@(posedge clk) !live ||
                    ((cpl_state == C_SEND) ?
-                    (cpl_req_owed_reg == !dut.cpl_wreq_valid_reg &&
-                     cpl_data_owed_reg == !dut.cpl_wdata_valid_reg &&
-                     (dut.cpl_wreq_valid_reg || dut.cpl_wdata_valid_reg)) :
+                    (cpl_req_owed_reg == !dut.u_record.cpl_wreq_valid_reg &&
+                     cpl_data_owed_reg == !dut.u_record.cpl_wdata_valid_reg &&
+                     (dut.u_record.cpl_wreq_valid_reg || dut.u_record.cpl_wdata_valid_reg)) :
                     (cpl_state == C_WAIT) ?
                     (cpl_req_owed_reg == 2'd1 && cpl_data_owed_reg == 2'd1 &&
-                     !dut.cpl_wreq_valid_reg && !dut.cpl_wdata_valid_reg) :
+                     !dut.u_record.cpl_wreq_valid_reg && !dut.u_record.cpl_wdata_valid_reg) :
                     (cpl_req_owed_reg == '0 && cpl_data_owed_reg == '0 &&
-                     !dut.cpl_wreq_valid_reg && !dut.cpl_wdata_valid_reg)));
+                     !dut.u_record.cpl_wreq_valid_reg && !dut.u_record.cpl_wdata_valid_reg)));
 
   // the descriptor being fetched
-  wire [2:0] fetch_state = dut.fetch_state_reg;
+  wire [2:0] fetch_state = dut.u_fetch.fetch_state_reg;
 
   i_fetch_owed :
   assert property (@(posedge clk) !live ||
-                   (fetch_state <= 3'd4 && dut.rreq_valid_reg == (fetch_state == F_REQ) &&
-                    desc_owed_reg == ((fetch_state == F_DATA) ? (dut.beat_reg ? 3'd1 : 3'd2) :
+                   (fetch_state <= 3'd4 && dut.u_fetch.rreq_valid_reg == (fetch_state == F_REQ) &&
+                    desc_owed_reg == ((fetch_state == F_DATA) ? (dut.u_fetch.beat_reg ? 3'd1 : 3'd2) :
                                       3'd0) &&
-                    (fetch_state != F_REQ || (!dut.beat_reg && !dut.fetch_err_reg))));
+                    (fetch_state != F_REQ || (!dut.u_fetch.beat_reg && !dut.u_fetch.fetch_err_reg))));
 
   // a fetch starts only with a free entry, and nothing else takes one
   i_fetch_room :
@@ -526,12 +526,12 @@ module kl_regs_jobq_fv #(
 
   i_fetch_fields :
   assert property (@(posedge clk) !(live && (fetch_state == F_ACCEPT ||
-                                             (fetch_state == F_DATA && dut.beat_reg))) ||
-                   (fetch_cookie_reg == dut.d_cookie_reg && fetch_err_reg == dut.fetch_err_reg));
+                                             (fetch_state == F_DATA && dut.u_fetch.beat_reg))) ||
+                   (fetch_cookie_reg == dut.u_fetch.d_cookie_reg && fetch_err_reg == dut.u_fetch.fetch_err_reg));
 
   i_fetch_clean :
-  assert property (@(posedge clk) !(live && fetch_state == F_DATA && !dut.beat_reg) ||
-                   (fetch_err_reg == dut.fetch_err_reg && !dut.fetch_err_reg));
+  assert property (@(posedge clk) !(live && fetch_state == F_DATA && !dut.u_fetch.beat_reg) ||
+                   (fetch_err_reg == dut.u_fetch.fetch_err_reg && !dut.u_fetch.fetch_err_reg));
 
 `ifdef READY_RULE
   // Units keep ready until they take a job. Under that rule every job is
@@ -566,6 +566,6 @@ module kl_regs_jobq_fv #(
   cover property (@(posedge clk) live && record_end && flight_reg == 4'b1111);
 
   c_drop :
-  cover property (@(posedge clk) live && dut.cpl_dropped);
+  cover property (@(posedge clk) live && dut.u_record.cpl_dropped);
 
 endmodule

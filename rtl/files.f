@@ -14,6 +14,8 @@ kl_regs_jobq.v
 kl_regs_jobq_axil.v
 kl_regs_jobq_check.v
 kl_regs_jobq_entry.v
+kl_regs_jobq_fetch.v
+kl_regs_jobq_record.v
 kl_regs_jobq_ring.v
 kl_dma.v
 kl_dma_split.v

@@ -137,26 +137,9 @@ module kl_regs_jobq #(
   localparam [3:0] VERSION = 4'd1;
 
   // units
-  localparam [1:0] U_NONE = 2'd0;
   localparam [1:0] U_LOAD = 2'd1;
   localparam [1:0] U_ENC = 2'd2;
   localparam [1:0] U_DEC = 2'd3;
-
-  // descriptor fetch
-  localparam [2:0] F_IDLE = 3'd0;
-  localparam [2:0] F_REQ = 3'd1;
-  localparam [2:0] F_DATA = 3'd2;
-  localparam [2:0] F_ACCEPT = 3'd3;
-  localparam [2:0] F_SETTLE = 3'd4;
-  localparam [1:0] SETTLE_CYCLES = 2'd3;
-  localparam [`KL_LEN_W-1:0] DESC_BEATS = 2;
-
-  // completion records
-  localparam [2:0] C_IDLE = 3'd0;
-  localparam [2:0] C_BUILD = 3'd1;
-  localparam [2:0] C_SEND = 3'd2;
-  localparam [2:0] C_WAIT = 3'd3;
-  localparam [2:0] C_DROP = 3'd4;
 
   // global register words
   localparam [5:0] G_ID = 6'h00;
@@ -226,49 +209,49 @@ module kl_regs_jobq #(
       .reg_read_data (reg_read_data)
   );
 
-  wire [             3:0] write_page = reg_write_addr[11:8];
-  wire [             5:0] write_word = reg_write_addr[7:2];
-  wire                    global_write = reg_write && (write_page == PAGE_GLOBAL);
+  wire [                  3:0] write_page = reg_write_addr[11:8];
+  wire [                  5:0] write_word = reg_write_addr[7:2];
+  wire                         global_write = reg_write && (write_page == PAGE_GLOBAL);
 
   // ---------------------------------------------------------------------------
   // Entry fields, one array per field
 
-  wire [             1:0] e_unit                                                  [0:JOBS-1];
-  wire [  `KL_RING_W-1:0] e_ring                                                  [0:JOBS-1];
-  wire [  `KL_SLOT_W-1:0] e_slot                                                  [0:JOBS-1];
-  wire [`KL_OPCODE_W-1:0] e_opcode                                                [0:JOBS-1];
-  wire [        JOBS-1:0] e_harq_in;
-  wire [        JOBS-1:0] e_harq_out;
-  wire [  `KL_ITER_W-1:0] e_max_iter                                              [0:JOBS-1];
-  wire [            31:0] e_cookie                                                [0:JOBS-1];
-  wire [          LW-1:0] e_e                                                     [0:JOBS-1];
-  wire [          LW-1:0] e_k0                                                    [0:JOBS-1];
-  wire [          LW-1:0] e_s                                                     [0:JOBS-1];
-  wire [          LW-1:0] e_p                                                     [0:JOBS-1];
-  wire [          LW-1:0] e_t                                                     [0:JOBS-1];
-  wire [          LW-1:0] e_index                                                 [0:JOBS-1];
-  wire [          AW-1:0] e_src                                                   [0:JOBS-1];
-  wire [          AW-1:0] e_dst                                                   [0:JOBS-1];
-  wire [          AW-1:0] e_harq                                                  [0:JOBS-1];
-  wire [`KL_STATUS_W-1:0] e_status                                                [0:JOBS-1];
-  wire [  `KL_ITER_W-1:0] e_iterations                                            [0:JOBS-1];
-  wire [`KL_WEIGHT_W-1:0] e_weight                                                [0:JOBS-1];
-  wire [   `KL_CRC_W-1:0] e_crc                                                   [0:JOBS-1];
-  wire [        JOBS-1:0] e_crc_checked;
-  wire [        JOBS-1:0] e_crc_ok;
-  wire [        JOBS-1:0] e_aborted;
-  wire [        JOBS-1:0] e_drop;
-  wire [   JOBS*JOBS-1:0] e_older;
+  wire [                  1:0] e_unit                                                  [0:JOBS-1];
+  wire [       `KL_RING_W-1:0] e_ring                                                  [0:JOBS-1];
+  wire [       `KL_SLOT_W-1:0] e_slot                                                  [0:JOBS-1];
+  wire [     `KL_OPCODE_W-1:0] e_opcode                                                [0:JOBS-1];
+  wire [             JOBS-1:0] e_harq_in;
+  wire [             JOBS-1:0] e_harq_out;
+  wire [       `KL_ITER_W-1:0] e_max_iter                                              [0:JOBS-1];
+  wire [          JOBS*32-1:0] e_cookie;
+  wire [               LW-1:0] e_e                                                     [0:JOBS-1];
+  wire [               LW-1:0] e_k0                                                    [0:JOBS-1];
+  wire [               LW-1:0] e_s                                                     [0:JOBS-1];
+  wire [               LW-1:0] e_p                                                     [0:JOBS-1];
+  wire [               LW-1:0] e_t                                                     [0:JOBS-1];
+  wire [          JOBS*LW-1:0] e_index;
+  wire [               AW-1:0] e_src                                                   [0:JOBS-1];
+  wire [               AW-1:0] e_dst                                                   [0:JOBS-1];
+  wire [               AW-1:0] e_harq                                                  [0:JOBS-1];
+  wire [JOBS*`KL_STATUS_W-1:0] e_status;
+  wire [  JOBS*`KL_ITER_W-1:0] e_iterations;
+  wire [JOBS*`KL_WEIGHT_W-1:0] e_weight;
+  wire [   JOBS*`KL_CRC_W-1:0] e_crc;
+  wire [             JOBS-1:0] e_crc_checked;
+  wire [             JOBS-1:0] e_crc_ok;
+  wire [             JOBS-1:0] e_aborted;
+  wire [             JOBS-1:0] e_drop;
+  wire [        JOBS*JOBS-1:0] e_older;
 
   // per-entry flags
-  wire [        JOBS-1:0] busy;
-  wire [        JOBS-1:0] in_held;
-  wire [        JOBS-1:0] in_check;
-  wire [        JOBS-1:0] in_ready;
-  wire [        JOBS-1:0] in_run;
-  wire [        JOBS-1:0] in_done;
-  reg  [        JOBS-1:0] is_load;
-  reg  [        JOBS-1:0] is_coded;
+  wire [             JOBS-1:0] busy;
+  wire [             JOBS-1:0] in_held;
+  wire [             JOBS-1:0] in_check;
+  wire [             JOBS-1:0] in_ready;
+  wire [             JOBS-1:0] in_run;
+  wire [             JOBS-1:0] in_done;
+  reg  [             JOBS-1:0] is_load;
+  reg  [             JOBS-1:0] is_coded;
   always @(*) begin
     for (i = 0; i < JOBS; i = i + 1) begin
       is_load[i]  = (e_unit[i] == U_LOAD);
@@ -315,58 +298,28 @@ module kl_regs_jobq #(
     end
   endgenerate
 
-  // jobs in flight per ring, and the oldest of each ring
-  wire [          2:0] ring_jobs      [0:RINGS-1];
-  wire [    RINGS-1:0] ring_head_done;
-  wire [`KL_TAG_W-1:0] ring_head_tag  [0:RINGS-1];
-  generate
-    for (g = 0; g < RINGS; g = g + 1) begin : g_ring_jobs
-      localparam [`KL_RING_W-1:0] RING = g;
-      reg [JOBS-1:0] members;
-      always @(*) begin
-        for (i = 0; i < JOBS; i = i + 1) members[i] = busy[i] && (e_ring[i] == RING);
-      end
-      wire [JOBS-1:0] head = oldest(members, e_older);
-      kl_popcount #(
-          .N(JOBS)
-      ) u_count (
-          .in   (members),
-          .count(ring_jobs[g])
-      );
-      assign ring_head_done[g] = ((head & in_done) != {JOBS{1'b0}});
-      assign ring_head_tag[g]  = index_of(head);
-    end
-  endgenerate
-
-  wire [2:0] total_jobs;
-  kl_popcount #(
-      .N(JOBS)
-  ) u_total_count (
-      .in   (busy),
-      .count(total_jobs)
-  );
-
   // ---------------------------------------------------------------------------
   // Rings
 
-  reg              ctrl_halt_reg;
-  wire [RINGS-1:0] ring_enable;
-  wire [RINGS-1:0] ring_aborting;
-  wire [RINGS-1:0] ring_halted;
-  wire [RINGS-1:0] ring_abort_start;
-  wire [RINGS-1:0] ring_halt_event;
-  wire [RINGS-1:0] ring_fetch_ok;
-  wire [   AW-1:0] ring_desc_addr   [0:RINGS-1];
-  wire [   AW-1:0] ring_cpl_addr    [0:RINGS-1];
-  wire [   LW-1:0] ring_desc_index  [0:RINGS-1];
-  wire [   DW-1:0] ring_read_data   [0:RINGS-1];
-  reg  [RINGS-1:0] ring_fetching;
-  reg  [RINGS-1:0] ring_desc_accept;
-  reg  [RINGS-1:0] ring_cpl_written;
-  reg  [RINGS-1:0] ring_halt_set;
-  reg  [RINGS-1:0] ring_fetch_halt;
-  reg  [RINGS-1:0] ring_drop;
-  reg  [   DW-1:0] ring_drop_cookie;
+  reg                 ctrl_halt_reg;
+  wire [   RINGS-1:0] ring_enable;
+  wire [   RINGS-1:0] ring_aborting;
+  wire [   RINGS-1:0] ring_halted;
+  wire [   RINGS-1:0] ring_abort_start;
+  wire [   RINGS-1:0] ring_halt_event;
+  wire [   RINGS-1:0] ring_fetch_ok;
+  wire [RINGS*AW-1:0] ring_desc_addr;
+  wire [RINGS*AW-1:0] ring_cpl_addr;
+  wire [RINGS*LW-1:0] ring_desc_index;
+  wire [ RINGS*3-1:0] ring_jobs;
+  wire [      DW-1:0] ring_read_data   [0:RINGS-1];
+  wire [   RINGS-1:0] ring_fetching;
+  wire [   RINGS-1:0] ring_cpl_written;
+  wire [   RINGS-1:0] ring_drop;
+  wire [      DW-1:0] ring_drop_cookie;
+  reg  [   RINGS-1:0] ring_desc_accept;
+  reg  [   RINGS-1:0] ring_halt_set;
+  reg  [   RINGS-1:0] ring_fetch_halt;
 
   generate
     for (g = 0; g < RINGS; g = g + 1) begin : g_ring
@@ -381,7 +334,7 @@ module kl_regs_jobq #(
           .write_strb (reg_write_strb),
           .read_word  (reg_read_addr[5:2]),
           .read_data  (ring_read_data[g]),
-          .jobs       (ring_jobs[g]),
+          .jobs       (ring_jobs[g*3+:3]),
           .fetching   (ring_fetching[g]),
           .desc_accept(ring_desc_accept[g]),
           .cpl_written(ring_cpl_written[g]),
@@ -395,9 +348,9 @@ module kl_regs_jobq #(
           .abort_start(ring_abort_start[g]),
           .halt_event (ring_halt_event[g]),
           .fetch_ok   (ring_fetch_ok[g]),
-          .desc_addr  (ring_desc_addr[g]),
-          .cpl_addr   (ring_cpl_addr[g]),
-          .desc_index (ring_desc_index[g])
+          .desc_addr  (ring_desc_addr[g*AW+:AW]),
+          .cpl_addr   (ring_cpl_addr[g*AW+:AW]),
+          .desc_index (ring_desc_index[g*LW+:LW])
       );
     end
   endgenerate
@@ -406,218 +359,91 @@ module kl_regs_jobq #(
   assign halt = ctrl_halt_reg;
 
   // ---------------------------------------------------------------------------
-  // Descriptor fetch
+  // Descriptor fetch and acceptance
 
-  reg [2:0] fetch_state_reg;
-  reg [`KL_RING_W-1:0] fetch_ring_reg;
-  reg [1:0] settle_reg;
-  reg rreq_valid_reg;
-  reg [AW-1:0] rreq_addr_reg;
-  reg [LW-1:0] fetch_index_reg;
-  reg beat_reg;
-  reg fetch_err_reg;
-  reg [RINGS-1:0] blocked_reg;
-  reg [`KL_SLOT_W-1:0] blocked_slot_reg[0:RINGS-1];
+  wire                    accept;
+  wire [        JOBS-1:0] free_pick;
+  wire                    accept_held;
+  wire                    accept_check;
+  wire                    accept_ready;
+  wire                    accept_aborting;
+  wire                    accept_drop;
+  wire [             1:0] accept_unit;
+  wire [`KL_STATUS_W-1:0] accept_status;
+  wire [  `KL_RING_W-1:0] fetch_ring;
+  wire [          LW-1:0] fetch_index;
+  wire                    fetch_err;
+  wire                    fetch_active;
+  wire [`KL_OPCODE_W-1:0] d_opcode;
+  wire [  `KL_SLOT_W-1:0] d_slot;
+  wire                    d_harq_in;
+  wire                    d_harq_out;
+  wire [  `KL_ITER_W-1:0] d_max_iter;
+  wire [            31:0] d_cookie;
+  wire [          LW-1:0] d_e;
+  wire [          LW-1:0] d_k0;
+  wire [          LW-1:0] d_s;
+  wire [          LW-1:0] d_p;
+  wire [          AW-1:0] d_src;
+  wire [          AW-1:0] d_dst;
+  wire [          AW-1:0] d_harq;
+  wire                    write_fail;
+  wire [  `KL_RING_W-1:0] fail_ring;
 
-  // a ring whose head is a LOAD_PROFILE that cannot be accepted yet waits
-  wire fetch_busy = (fetch_state_reg == F_REQ) || (fetch_state_reg == F_DATA) ||
-      (fetch_state_reg == F_ACCEPT);
-  reg [RINGS-1:0] ring_blocked;
-  always @(*) begin
-    for (i = 0; i < RINGS; i = i + 1) begin
-      ring_blocked[i] = blocked_reg[i] &&
-          (load_pending[blocked_slot_reg[i]] || held_job[blocked_slot_reg[i]]);
-    end
-    ring_fetching = {RINGS{1'b0}};
-    ring_fetching[fetch_ring_reg] = fetch_busy;
-  end
-
-  wire [RINGS-1:0] ring_can_fetch = ring_enable & ~ring_halted & ~ring_aborting &
-      ring_fetch_ok & ~ring_blocked & {RINGS{!ctrl_halt_reg && (total_jobs < JOBS[2:0])}};
-
-  // strict priority, ring 0 first
-  reg [`KL_RING_W-1:0] fetch_pick;
-  always @(*) begin
-    fetch_pick = {`KL_RING_W{1'b0}};
-    for (i = RINGS - 1; i >= 0; i = i - 1) begin
-      if (ring_can_fetch[i]) fetch_pick = i[`KL_RING_W-1:0];
-    end
-  end
-
-  wire fetch_start = (fetch_state_reg == F_IDLE) && (ring_can_fetch != {RINGS{1'b0}});
-  wire desc_beat = m_desc_rdata_valid && m_desc_rdata_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_state_reg <= F_IDLE;
-      rreq_valid_reg  <= 1'b0;
-      settle_reg      <= 2'd0;
-    end else begin
-      case (fetch_state_reg)
-        F_IDLE: begin
-          if (fetch_start) begin
-            fetch_state_reg <= F_REQ;
-            rreq_valid_reg  <= 1'b1;
-          end
-        end
-        F_REQ: begin
-          if (m_desc_rreq_ready) begin
-            fetch_state_reg <= F_DATA;
-            rreq_valid_reg  <= 1'b0;
-          end
-        end
-        F_DATA: begin
-          if (desc_beat && m_desc_rdata_last) fetch_state_reg <= F_ACCEPT;
-        end
-        F_ACCEPT: begin
-          fetch_state_reg <= F_SETTLE;
-          settle_reg      <= SETTLE_CYCLES;
-        end
-        default: begin
-          settle_reg <= settle_reg - 2'd1;
-          if (settle_reg == 2'd1) fetch_state_reg <= F_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // Banks written once per descriptor, job or record sit on gated clocks,
-  // each gate opened by exactly the write enable of its bank.
-  wire request_clk;
-  kl_clock_gate u_request_gate (
-      .clk    (clk),
-      .en     (fetch_start),
-      .test_en(test_en),
-      .gclk   (request_clk)
+  kl_regs_jobq_fetch u_fetch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .test_en           (test_en),
+      .m_desc_rreq_valid (m_desc_rreq_valid),
+      .m_desc_rreq_ready (m_desc_rreq_ready),
+      .m_desc_rreq_addr  (m_desc_rreq_addr),
+      .m_desc_rreq_beats (m_desc_rreq_beats),
+      .m_desc_rdata_valid(m_desc_rdata_valid),
+      .m_desc_rdata_ready(m_desc_rdata_ready),
+      .m_desc_rdata      (m_desc_rdata),
+      .m_desc_rdata_last (m_desc_rdata_last),
+      .m_desc_rdata_err  (m_desc_rdata_err),
+      .halt              (ctrl_halt_reg),
+      .ring_enable       (ring_enable),
+      .ring_halted       (ring_halted),
+      .ring_aborting     (ring_aborting),
+      .ring_fetch_ok     (ring_fetch_ok),
+      .ring_desc_addr    (ring_desc_addr),
+      .ring_desc_index   (ring_desc_index),
+      .ring_jobs         (ring_jobs),
+      .write_fail        (write_fail),
+      .fail_ring         (fail_ring),
+      .busy              (busy),
+      .load_pending      (load_pending),
+      .held_job          (held_job),
+      .accept            (accept),
+      .free_pick         (free_pick),
+      .accept_held       (accept_held),
+      .accept_check      (accept_check),
+      .accept_ready      (accept_ready),
+      .accept_aborting   (accept_aborting),
+      .accept_drop       (accept_drop),
+      .accept_unit       (accept_unit),
+      .accept_status     (accept_status),
+      .fetch_ring        (fetch_ring),
+      .fetch_index       (fetch_index),
+      .fetch_err         (fetch_err),
+      .ring_fetching     (ring_fetching),
+      .fetch_active      (fetch_active),
+      .d_opcode          (d_opcode),
+      .d_slot            (d_slot),
+      .d_harq_in         (d_harq_in),
+      .d_harq_out        (d_harq_out),
+      .d_max_iter        (d_max_iter),
+      .d_cookie          (d_cookie),
+      .d_e               (d_e),
+      .d_k0              (d_k0),
+      .d_s               (d_s),
+      .d_p               (d_p),
+      .d_src             (d_src),
+      .d_dst             (d_dst),
+      .d_harq            (d_harq)
   );
-
-  always @(posedge request_clk) begin
-    fetch_ring_reg  <= fetch_pick;
-    rreq_addr_reg   <= ring_desc_addr[fetch_pick];
-    fetch_index_reg <= ring_desc_index[fetch_pick];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || fetch_start) begin
-      beat_reg      <= 1'b0;
-      fetch_err_reg <= 1'b0;
-    end else if (desc_beat) begin
-      beat_reg      <= 1'b1;
-      fetch_err_reg <= fetch_err_reg || m_desc_rdata_err;
-    end
-  end
-
-  // descriptor fields, words 0 to 3 in the first beat and 4 to 6 in the second
-  reg  [`KL_OPCODE_W-1:0] d_opcode_reg;
-  reg  [  `KL_SLOT_W-1:0] d_slot_reg;
-  reg                     d_harq_in_reg;
-  reg                     d_harq_out_reg;
-  reg  [  `KL_ITER_W-1:0] d_max_iter_reg;
-  reg  [            31:0] d_cookie_reg;
-  reg  [          LW-1:0] d_e_reg;
-  reg  [          LW-1:0] d_k0_reg;
-  reg  [          LW-1:0] d_s_reg;
-  reg  [          LW-1:0] d_p_reg;
-  reg  [          AW-1:0] d_src_reg;
-  reg  [          AW-1:0] d_dst_reg;
-  reg  [          AW-1:0] d_harq_reg;
-
-  wire                    first_beat_clk;
-  wire                    second_beat_clk;
-
-  kl_clock_gate u_first_beat_gate (
-      .clk    (clk),
-      .en     (desc_beat && !beat_reg),
-      .test_en(test_en),
-      .gclk   (first_beat_clk)
-  );
-
-  kl_clock_gate u_second_beat_gate (
-      .clk    (clk),
-      .en     (desc_beat && beat_reg),
-      .test_en(test_en),
-      .gclk   (second_beat_clk)
-  );
-
-  always @(posedge first_beat_clk) begin
-    d_opcode_reg   <= m_desc_rdata[7:0];
-    d_slot_reg     <= m_desc_rdata[9:8];
-    d_harq_in_reg  <= m_desc_rdata[16];
-    d_harq_out_reg <= m_desc_rdata[17];
-    d_max_iter_reg <= m_desc_rdata[29:24];
-    d_cookie_reg   <= m_desc_rdata[63:32];
-    d_e_reg        <= m_desc_rdata[79:64];
-    d_k0_reg       <= m_desc_rdata[95:80];
-    d_s_reg        <= m_desc_rdata[111:96];
-    d_p_reg        <= m_desc_rdata[127:112];
-  end
-
-  always @(posedge second_beat_clk) begin
-    d_src_reg  <= {m_desc_rdata[31:4], 4'd0};
-    d_dst_reg  <= {m_desc_rdata[63:36], 4'd0};
-    d_harq_reg <= {m_desc_rdata[95:68], 4'd0};
-  end
-
-  assign m_desc_rreq_valid  = rreq_valid_reg;
-  assign m_desc_rreq_addr   = rreq_addr_reg;
-  assign m_desc_rreq_beats  = DESC_BEATS;
-  assign m_desc_rdata_ready = (fetch_state_reg == F_DATA);
-
-  // acceptance
-  wire accept_cycle = (fetch_state_reg == F_ACCEPT);
-  wire accept_aborting = ring_aborting[fetch_ring_reg];
-  wire d_is_load = (d_opcode_reg == `KL_OP_LOAD_PROFILE);
-  wire d_is_coded = (d_opcode_reg == `KL_OP_DECODE) || (d_opcode_reg == `KL_OP_ENCODE);
-  wire load_blocked = !fetch_err_reg && d_is_load && (load_pending[d_slot_reg] || held_job[d_slot_reg]);
-  wire accept = accept_cycle && !load_blocked;
-
-  reg [JOBS-1:0] free_pick;
-  always @(*) begin
-    free_pick = {JOBS{1'b0}};
-    for (i = JOBS - 1; i >= 0; i = i - 1) begin
-      if (!busy[i]) begin
-        free_pick = {JOBS{1'b0}};
-        free_pick[i] = 1'b1;
-      end
-    end
-  end
-
-  reg accept_held;
-  reg accept_check;
-  reg accept_ready;
-  reg [1:0] accept_unit;
-  reg [`KL_STATUS_W-1:0] accept_status;
-  always @(*) begin
-    accept_unit   = U_NONE;
-    accept_status = `KL_ST_OK;
-    accept_held   = 1'b0;
-    accept_check  = 1'b0;
-    accept_ready  = 1'b0;
-    if (fetch_err_reg) begin
-      accept_status = `KL_ST_DESC_FETCH_ERR;
-    end else if (d_is_load) begin
-      accept_unit  = U_LOAD;
-      accept_ready = !accept_aborting;
-    end else if (d_is_coded) begin
-      accept_unit  = (d_opcode_reg == `KL_OP_DECODE) ? U_DEC : U_ENC;
-      accept_held  = !accept_aborting && load_pending[d_slot_reg];
-      accept_check = !accept_aborting && !load_pending[d_slot_reg];
-    end else begin
-      accept_status = `KL_ST_DESC_INVALID;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      blocked_reg <= {RINGS{1'b0}};
-    end else begin
-      if (fetch_start) blocked_reg[fetch_pick] <= 1'b0;
-      if (accept_cycle && load_blocked) begin
-        blocked_reg[fetch_ring_reg] <= 1'b1;
-        blocked_slot_reg[fetch_ring_reg] <= d_slot_reg;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Field checks
@@ -786,153 +612,75 @@ module kl_regs_jobq #(
   assign load_done_ready = run_reg;
   assign enc_done_ready  = run_reg;
   assign dec_done_ready  = run_reg;
-  wire                  load_done = load_done_valid && load_done_ready;
-  wire                  enc_done = enc_done_valid && enc_done_ready;
-  wire                  dec_done = dec_done_valid && dec_done_ready;
+  wire                         load_done = load_done_valid && load_done_ready;
+  wire                         enc_done = enc_done_valid && enc_done_ready;
+  wire                         dec_done = dec_done_valid && dec_done_ready;
 
   // ---------------------------------------------------------------------------
   // Completion records, in acceptance order within each ring
 
-  reg  [           2:0] cpl_state_reg;
-  reg  [`KL_RING_W-1:0] cpl_ring_reg;
-  reg  [ `KL_TAG_W-1:0] cpl_tag_reg;
-  reg                   cpl_wreq_valid_reg;
-  reg                   cpl_wdata_valid_reg;
-  reg  [        AW-1:0] cpl_addr_reg;
-  reg  [`KL_AXI_DW-1:0] cpl_record_reg;
+  wire [  JOBS*`KL_RING_W-1:0] entry_ring;
+  wire [JOBS*`KL_OPCODE_W-1:0] entry_opcode;
+  wire                         record_held;
+  wire                         record_free;
+  wire [        `KL_TAG_W-1:0] record_tag;
 
-  // round robin over rings with a record ready
-  wire [     RINGS-1:0] cpl_grant;
-  wire [`KL_RING_W-1:0] cpl_pick;
-  wire                  cpl_start = (cpl_state_reg == C_IDLE) && (ring_head_done != {RINGS{1'b0}});
-
-  kl_rr_arb #(
-      .N      (RINGS),
-      .INDEX_W(`KL_RING_W)
-  ) u_cpl_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ring_head_done),
-      .advance    (cpl_start),
-      .grant      (cpl_grant),
-      .grant_index(cpl_pick)
+  kl_regs_jobq_record u_record (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .test_en          (test_en),
+      .m_cpl_wreq_valid (m_cpl_wreq_valid),
+      .m_cpl_wreq_ready (m_cpl_wreq_ready),
+      .m_cpl_wreq_addr  (m_cpl_wreq_addr),
+      .m_cpl_wreq_beats (m_cpl_wreq_beats),
+      .m_cpl_wdata_valid(m_cpl_wdata_valid),
+      .m_cpl_wdata_ready(m_cpl_wdata_ready),
+      .m_cpl_wdata      (m_cpl_wdata),
+      .m_cpl_wstrb      (m_cpl_wstrb),
+      .m_cpl_wdone_valid(m_cpl_wdone_valid),
+      .m_cpl_wdone_err  (m_cpl_wdone_err),
+      .busy             (busy),
+      .in_done          (in_done),
+      .e_older          (e_older),
+      .e_ring           (entry_ring),
+      .e_aborted        (e_aborted),
+      .e_drop           (e_drop),
+      .e_cookie         (e_cookie),
+      .e_opcode         (entry_opcode),
+      .e_index          (e_index),
+      .e_status         (e_status),
+      .e_iterations     (e_iterations),
+      .e_weight         (e_weight),
+      .e_crc            (e_crc),
+      .e_crc_checked    (e_crc_checked),
+      .e_crc_ok         (e_crc_ok),
+      .ring_cpl_addr    (ring_cpl_addr),
+      .ring_jobs        (ring_jobs),
+      .ring_cpl_written (ring_cpl_written),
+      .ring_drop        (ring_drop),
+      .drop_cookie      (ring_drop_cookie),
+      .write_fail       (write_fail),
+      .fail_ring        (fail_ring),
+      .record_held      (record_held),
+      .record_free      (record_free),
+      .record_tag       (record_tag)
   );
-
-  wire cpl_sent_req = cpl_wreq_valid_reg && m_cpl_wreq_ready;
-  wire cpl_sent_data = cpl_wdata_valid_reg && m_cpl_wdata_ready;
-  wire cpl_wdone = (cpl_state_reg == C_WAIT) && m_cpl_wdone_valid;
-  wire cpl_ok = cpl_wdone && !m_cpl_wdone_err;
-  wire cpl_fail = cpl_wdone && m_cpl_wdone_err;
-  wire cpl_dropped = (cpl_state_reg == C_DROP);
-  wire cpl_free = cpl_ok || cpl_fail || cpl_dropped;
-  wire cpl_holds_entry = (cpl_state_reg != C_IDLE);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cpl_state_reg       <= C_IDLE;
-      cpl_wreq_valid_reg  <= 1'b0;
-      cpl_wdata_valid_reg <= 1'b0;
-    end else begin
-      case (cpl_state_reg)
-        C_IDLE: begin
-          if (cpl_start) cpl_state_reg <= C_BUILD;
-        end
-        C_BUILD: begin
-          if (e_drop[cpl_tag_reg]) begin
-            cpl_state_reg <= C_DROP;
-          end else begin
-            cpl_state_reg       <= C_SEND;
-            cpl_wreq_valid_reg  <= 1'b1;
-            cpl_wdata_valid_reg <= 1'b1;
-          end
-        end
-        C_SEND: begin
-          if (cpl_sent_req) cpl_wreq_valid_reg <= 1'b0;
-          if (cpl_sent_data) cpl_wdata_valid_reg <= 1'b0;
-          if ((cpl_sent_req || !cpl_wreq_valid_reg) && (cpl_sent_data || !cpl_wdata_valid_reg))
-            cpl_state_reg <= C_WAIT;
-        end
-        C_WAIT: begin
-          if (m_cpl_wdone_valid) cpl_state_reg <= C_IDLE;
-        end
-        default: cpl_state_reg <= C_IDLE;
-      endcase
-    end
-  end
-
-  // record fields, the decode results only where they apply
-  wire [`KL_STATUS_W-1:0] r_status = e_aborted[cpl_tag_reg] ? `KL_ST_ABORTED :
-      e_status[cpl_tag_reg];
-  wire r_results = !e_aborted[cpl_tag_reg] && (e_unit[cpl_tag_reg] == U_DEC);
-  wire [`KL_ITER_W-1:0] r_iterations = r_results ? e_iterations[cpl_tag_reg] : {`KL_ITER_W{1'b0}};
-  wire [`KL_WEIGHT_W-1:0] r_weight = r_results ? e_weight[cpl_tag_reg] : {`KL_WEIGHT_W{1'b0}};
-  wire [`KL_CRC_W-1:0] r_crc = r_results ? e_crc[cpl_tag_reg] : {`KL_CRC_W{1'b0}};
-  wire r_crc_checked = r_results && e_crc_checked[cpl_tag_reg];
-  wire r_crc_ok = r_results && e_crc_ok[cpl_tag_reg];
-
-  always @(posedge clk) begin
-    if (cpl_start) begin
-      cpl_ring_reg <= cpl_pick;
-      cpl_tag_reg  <= ring_head_tag[cpl_pick];
-    end
-  end
-
-  wire record_clk;
-  kl_clock_gate u_record_gate (
-      .clk    (clk),
-      .en     (cpl_state_reg == C_BUILD),
-      .test_en(test_en),
-      .gclk   (record_clk)
-  );
-
-  always @(posedge record_clk) begin
-    cpl_addr_reg <= ring_cpl_addr[cpl_ring_reg];
-    cpl_record_reg <= {
-      6'd0,
-      r_crc_ok,
-      r_crc_checked,
-      r_crc,
-      e_index[cpl_tag_reg],
-      r_weight,
-      8'd0,
-      e_opcode[cpl_tag_reg],
-      {(8 - `KL_ITER_W) {1'b0}},
-      r_iterations,
-      r_status,
-      e_cookie[cpl_tag_reg]
-    };
-  end
-
-  assign m_cpl_wreq_valid  = cpl_wreq_valid_reg;
-  assign m_cpl_wreq_addr   = cpl_addr_reg;
-  assign m_cpl_wreq_beats  = {{(`KL_LEN_W - 1) {1'b0}}, 1'b1};
-  assign m_cpl_wdata_valid = cpl_wdata_valid_reg;
-  assign m_cpl_wdata       = cpl_record_reg;
-  assign m_cpl_wstrb       = {`KL_AXI_SW{1'b1}};
 
   // ring events
   always @(*) begin
     ring_desc_accept = {RINGS{1'b0}};
-    ring_cpl_written = {RINGS{1'b0}};
     ring_halt_set    = {RINGS{1'b0}};
     ring_fetch_halt  = {RINGS{1'b0}};
-    ring_drop        = {RINGS{1'b0}};
-    ring_drop_cookie = e_cookie[cpl_tag_reg];
-    if (accept) ring_desc_accept[fetch_ring_reg] = 1'b1;
-    if (accept && fetch_err_reg) begin
-      ring_halt_set[fetch_ring_reg]   = 1'b1;
-      ring_fetch_halt[fetch_ring_reg] = 1'b1;
+    if (accept) ring_desc_accept[fetch_ring] = 1'b1;
+    if (accept && fetch_err) begin
+      ring_halt_set[fetch_ring]   = 1'b1;
+      ring_fetch_halt[fetch_ring] = 1'b1;
     end
-    if (cpl_ok) ring_cpl_written[cpl_ring_reg] = 1'b1;
-    if (cpl_fail) ring_halt_set[cpl_ring_reg] = 1'b1;
-    if (cpl_fail || cpl_dropped) ring_drop[cpl_ring_reg] = 1'b1;
+    if (write_fail) ring_halt_set[fail_ring] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
   // Entries
-
-  // a job accepted into a ring halted by a record write error is dropped too
-  wire accept_drop = ring_halted[fetch_ring_reg] || (cpl_fail && (cpl_ring_reg == fetch_ring_reg));
 
   generate
     for (g = 0; g < JOBS; g = g + 1) begin : g_entry
@@ -953,21 +701,21 @@ module kl_regs_jobq #(
           .start_drop          (accept_drop),
           .start_unit          (accept_unit),
           .start_status        (accept_status),
-          .d_ring              (fetch_ring_reg),
-          .d_opcode            (fetch_err_reg ? {`KL_OPCODE_W{1'b0}} : d_opcode_reg),
-          .d_slot              (d_slot_reg),
-          .d_harq_in           (d_harq_in_reg),
-          .d_harq_out          (d_harq_out_reg),
-          .d_max_iter          (d_max_iter_reg),
-          .d_cookie            (fetch_err_reg ? 32'd0 : d_cookie_reg),
-          .d_e                 (d_e_reg),
-          .d_k0                (d_k0_reg),
-          .d_s                 (d_s_reg),
-          .d_p                 (d_p_reg),
-          .d_src               (d_src_reg),
-          .d_dst               (d_dst_reg),
-          .d_harq              (d_harq_reg),
-          .d_index             (fetch_index_reg),
+          .d_ring              (fetch_ring),
+          .d_opcode            (d_opcode),
+          .d_slot              (d_slot),
+          .d_harq_in           (d_harq_in),
+          .d_harq_out          (d_harq_out),
+          .d_max_iter          (d_max_iter),
+          .d_cookie            (d_cookie),
+          .d_e                 (d_e),
+          .d_k0                (d_k0),
+          .d_s                 (d_s),
+          .d_p                 (d_p),
+          .d_src               (d_src),
+          .d_dst               (d_dst),
+          .d_harq              (d_harq),
+          .d_index             (fetch_index),
           .check_start         (check_start),
           .check_start_tag     (check_tag),
           .check_done          (check_done),
@@ -990,11 +738,11 @@ module kl_regs_jobq #(
           .dec_done_crc        (dec_done_crc),
           .dec_done_crc_checked(dec_done_crc_checked),
           .dec_done_crc_ok     (dec_done_crc_ok),
-          .record_held         (cpl_holds_entry),
-          .record_free         (cpl_free),
-          .record_fail         (cpl_fail),
-          .record_tag          (cpl_tag_reg),
-          .record_ring         (cpl_ring_reg),
+          .record_held         (record_held),
+          .record_free         (record_free),
+          .record_fail         (write_fail),
+          .record_tag          (record_tag),
+          .record_ring         (fail_ring),
           .ring_abort_start    (ring_abort_start),
           .load_pending        (load_pending),
           .busy                (busy[g]),
@@ -1013,23 +761,26 @@ module kl_regs_jobq #(
           .harq_in             (e_harq_in[g]),
           .harq_out            (e_harq_out[g]),
           .max_iter            (e_max_iter[g]),
-          .cookie              (e_cookie[g]),
+          .cookie              (e_cookie[g*32+:32]),
           .e                   (e_e[g]),
           .k0                  (e_k0[g]),
           .s                   (e_s[g]),
           .p                   (e_p[g]),
           .t                   (e_t[g]),
-          .index               (e_index[g]),
+          .index               (e_index[g*LW+:LW]),
           .src                 (e_src[g]),
           .dst                 (e_dst[g]),
           .harq                (e_harq[g]),
-          .status              (e_status[g]),
-          .iterations          (e_iterations[g]),
-          .weight              (e_weight[g]),
-          .crc                 (e_crc[g]),
+          .status              (e_status[g*`KL_STATUS_W+:`KL_STATUS_W]),
+          .iterations          (e_iterations[g*`KL_ITER_W+:`KL_ITER_W]),
+          .weight              (e_weight[g*`KL_WEIGHT_W+:`KL_WEIGHT_W]),
+          .crc                 (e_crc[g*`KL_CRC_W+:`KL_CRC_W]),
           .crc_checked         (e_crc_checked[g]),
           .crc_ok              (e_crc_ok[g])
       );
+
+      assign entry_ring[g*`KL_RING_W+:`KL_RING_W] = e_ring[g];
+      assign entry_opcode[g*`KL_OPCODE_W+:`KL_OPCODE_W] = e_opcode[g];
     end
   endgenerate
 
@@ -1041,7 +792,6 @@ module kl_regs_jobq #(
   reg halt_idle_reg;
   reg irq_reg;
 
-  wire fetch_active = (fetch_state_reg != F_IDLE) && (fetch_state_reg != F_SETTLE);
   wire any_job = (busy != {JOBS{1'b0}});
   wire status_idle = dma_idle && (ctrl_halt_reg || (!any_job && !fetch_active));
   wire status_busy = any_job;

@@ -82,32 +82,32 @@ module kl_regs_jobq_chk (
     input logic [2:0] unit_choice,
 
     // job accounting
-    input logic                    accept,
-    input logic [`KL_JOBS_MAX-1:0] free_pick,
-    input logic [             2:0] fetch_state_reg,
-    input logic [  `KL_RING_W-1:0] fetch_ring_reg,
-    input logic [   `KL_LEN_W-1:0] fetch_index_reg,
-    input logic                    fetch_err_reg,
-    input logic                    beat_reg,
-    input logic                    rreq_valid_reg,
-    input logic [            31:0] d_cookie_reg,
-    input logic [            31:0] desc_cookie,
-    input logic                    m_desc_rdata_err,
-    input logic                    m_cpl_wdone_err,
-    input logic [   `KL_RINGS-1:0] ring_cpl_written,
-    input logic [   `KL_RINGS-1:0] ring_drop,
-    input logic [   `KL_TAG_W-1:0] cpl_tag_reg,
-    input logic [  `KL_RING_W-1:0] cpl_ring_reg,
-    input logic [            31:0] record_cookie,
-    input logic [   `KL_LEN_W-1:0] record_index,
-    input logic                    cpl_wreq_valid_reg,
-    input logic                    cpl_wdata_valid_reg,
-    input logic [`KL_JOBS_MAX-1:0] in_held,
-    input logic [`KL_JOBS_MAX-1:0] in_check,
-    input logic [`KL_JOBS_MAX-1:0] in_done,
-    input logic [  `KL_RING_W-1:0] e_ring             [`KL_JOBS_MAX],
-    input logic [            31:0] e_cookie           [`KL_JOBS_MAX],
-    input logic [   `KL_LEN_W-1:0] e_index            [`KL_JOBS_MAX],
+    input logic                              accept,
+    input logic [          `KL_JOBS_MAX-1:0] free_pick,
+    input logic [                       2:0] fetch_state_reg,
+    input logic [            `KL_RING_W-1:0] fetch_ring_reg,
+    input logic [             `KL_LEN_W-1:0] fetch_index_reg,
+    input logic                              fetch_err_reg,
+    input logic                              beat_reg,
+    input logic                              rreq_valid_reg,
+    input logic [                      31:0] d_cookie_reg,
+    input logic [                      31:0] desc_cookie,
+    input logic                              m_desc_rdata_err,
+    input logic                              m_cpl_wdone_err,
+    input logic [             `KL_RINGS-1:0] ring_cpl_written,
+    input logic [             `KL_RINGS-1:0] ring_drop,
+    input logic [             `KL_TAG_W-1:0] cpl_tag_reg,
+    input logic [            `KL_RING_W-1:0] cpl_ring_reg,
+    input logic [                      31:0] record_cookie,
+    input logic [             `KL_LEN_W-1:0] record_index,
+    input logic                              cpl_wreq_valid_reg,
+    input logic                              cpl_wdata_valid_reg,
+    input logic [          `KL_JOBS_MAX-1:0] in_held,
+    input logic [          `KL_JOBS_MAX-1:0] in_check,
+    input logic [          `KL_JOBS_MAX-1:0] in_done,
+    input logic [            `KL_RING_W-1:0] e_ring             [`KL_JOBS_MAX],
+    input logic [       `KL_JOBS_MAX*32-1:0] e_cookie,
+    input logic [`KL_JOBS_MAX*`KL_LEN_W-1:0] e_index,
 
     // field checks and halts
     input logic                    check_start,
@@ -389,8 +389,8 @@ module kl_regs_jobq_chk (
 
       a_entry_fields :
       assert property (flight_reg[tag] |->
-                       ring_of_reg[tag] == e_ring[tag] && cookie_of_reg[tag] == e_cookie[tag] &&
-                       index_of_reg[tag] == e_index[tag] &&
+                       ring_of_reg[tag] == e_ring[tag] && cookie_of_reg[tag] == e_cookie[tag*32+:32] &&
+                       index_of_reg[tag] == e_index[tag*`KL_LEN_W+:`KL_LEN_W] &&
                        place_of[tag] < ring_count[ring_of_reg[tag]] && phase != '0);
 
       for (genvar other = 0; other < JOBS; other++) begin : g_pair
@@ -518,7 +518,21 @@ endmodule
 
 bind kl_regs_jobq kl_regs_jobq_chk u_kl_regs_jobq_chk (
     .*,
-    .desc_cookie  (m_desc_rdata[63:32]),
-    .record_cookie(cpl_record_reg[31:0]),
-    .record_index (cpl_record_reg[95:80])
+    .cpl_state_reg      (u_record.cpl_state_reg),
+    .cpl_grant          (u_record.cpl_grant),
+    .fetch_state_reg    (u_fetch.fetch_state_reg),
+    .fetch_ring_reg     (u_fetch.fetch_ring_reg),
+    .fetch_index_reg    (u_fetch.fetch_index_reg),
+    .fetch_err_reg      (u_fetch.fetch_err_reg),
+    .beat_reg           (u_fetch.beat_reg),
+    .rreq_valid_reg     (u_fetch.rreq_valid_reg),
+    .d_cookie_reg       (u_fetch.d_cookie_reg),
+    .desc_cookie        (m_desc_rdata[63:32]),
+    .cpl_tag_reg        (u_record.cpl_tag_reg),
+    .cpl_ring_reg       (u_record.cpl_ring_reg),
+    .record_cookie      (u_record.cpl_record_reg[31:0]),
+    .record_index       (u_record.cpl_record_reg[95:80]),
+    .cpl_wreq_valid_reg (u_record.cpl_wreq_valid_reg),
+    .cpl_wdata_valid_reg(u_record.cpl_wdata_valid_reg),
+    .cpl_fail           (u_record.cpl_fail)
 );

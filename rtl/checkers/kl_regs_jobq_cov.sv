@@ -234,4 +234,12 @@ module kl_regs_jobq_cov (
 
 endmodule
 
-bind kl_regs_jobq kl_regs_jobq_cov u_kl_regs_jobq_cov (.*);
+bind kl_regs_jobq kl_regs_jobq_cov u_kl_regs_jobq_cov (
+    .*,
+    .ring_can_fetch(u_fetch.ring_can_fetch),
+    .fetch_start   (u_fetch.fetch_start),
+    .fetch_ring_reg(u_fetch.fetch_ring_reg),
+    .d_slot_reg    (u_fetch.d_slot_reg),
+    .accept_cycle  (u_fetch.accept_cycle),
+    .load_blocked  (u_fetch.load_blocked)
+);

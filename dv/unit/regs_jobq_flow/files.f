@@ -7,6 +7,8 @@
 ../../../rtl/kl_regs_jobq_ring.v
 ../../../rtl/kl_regs_jobq_check.v
 ../../../rtl/kl_regs_jobq_entry.v
+../../../rtl/kl_regs_jobq_fetch.v
+../../../rtl/kl_regs_jobq_record.v
 ../../../rtl/kl_regs_jobq.v
 ../../../rtl/checkers/kl_regs_jobq_chk.sv
 tb.sv
