@@ -190,16 +190,32 @@ until the load completes or fails, even while the load still waits for a busy
 profile unit. A LOAD_PROFILE whose slot
 already has a pending load or a held job is dropped after the fetch without
 advancing the consumer index, and its ring fetches again once the slot is
-free. Jobs that are no longer active wait for their records in the ring's
+free. A LOAD_PROFILE waits only for earlier jobs on its slot that are still
+active. Jobs that are no longer active wait for their records in the ring's
 record store (``kl_regs_jobq_record``), which also writes the records. One
 completion record write is in flight at a time, and a round-robin arbiter
 (``kl_rr_arb``) picks a ring whose next record in acceptance order is in its
 store. The descriptor fetch and acceptance sit in ``kl_regs_jobq_fetch``.
 
+An entry whose job's outcome is known is done for one cycle, in which its
+record fields (cookie, opcode, index, status, iterations, syndrome weight,
+CRC and its flags) are written into the store slot named by the ring and
+the two-bit acceptance count that the entry took at acceptance. The entry
+is free in the next cycle. Several entries can move in one cycle, but never
+into the same slot, since a ring's jobs in flight have distinct counts. Each
+ring counts its accepted jobs and its written or dropped records in three
+bits, and their difference is the ring's number of jobs in flight. The
+writer builds a record from the store in one cycle and samples the ring's
+``ABORTING`` flag then, so the timing of the record write against an
+``ABORT`` write is the same as when records were built from the entries.
+For example, ring 3 with a long decode and three finished encodes holds one
+entry and three store slots, and the other three entries stay free for the
+other rings.
+
 Dispatch looks at the oldest waiting job of each unit, taken from the age
 matrix of the entries. A unit may get a job when that job is checked, the
 unit is ready and is not taking a job in the same cycle, and, for a profile
-load, no earlier job on its slot is still in flight. One job is launched a
+load, no earlier job on its slot is still active. One job is launched a
 cycle into the shared dispatch register, which the unit empties in the next
 cycle, so a decode waiting for a busy decoder never holds up an encode or a
 load behind it.
@@ -221,8 +237,8 @@ every gate for scan.
      - bits as written
      - gate enable
    * - entry descriptor fields (unit, ring, slot, opcode, cookie, HARQ
-       flags, MAX_ITER, E, K0, S, P, addresses, index), per entry
-     - 230
+       flags, MAX_ITER, E, K0, S, P, addresses, index, store slot), per entry
+     - 232
      - allocation of the entry
    * - entry status, per entry
      - 8
@@ -246,6 +262,10 @@ every gate for scan.
    * - dispatch fields
      - 190
      - launch of a job
+   * - record store (cookie, opcode, index, status, iterations, weight, CRC
+       and its flags), per ring and store slot (16 records)
+     - 112
+     - move of a job's record into the slot
    * - completion record and its address
      - 160
      - record build
@@ -432,8 +452,8 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
 
 That is 16,564 gates in all (12,078 at the 8-lane build, which has 2,048
 edges, both counted by elaborating the build). ``kl_regs_jobq``
-gates its ring registers, descriptor beats and job entries itself, with 41
-more gates at the default build. The macro RAMs (the phase and frontend table
+gates its ring registers, descriptor beats, job entries and record stores
+itself, with 57 more gates at the default build. The macro RAMs (the phase and frontend table
 stores, and the macros of any larger build) are not gated further, because
 their chip selects are already low whenever they are not accessed.
 

@@ -309,8 +309,11 @@ module kl_regs_jobq_fv #(
                      (enc_done_valid && dec_done_valid && enc_done_tag == dec_done_tag)));
 
   // ---------------------------------------------------------------------
-  // Shadow of the jobs in flight, by tag. A job takes the next sequence
-  // number of its ring when it is accepted, and each ring counts its records.
+  // Shadow of the jobs in flight. Each ring counts the jobs it accepts and
+  // the records it ends, and keeps the cookie and index of each job in flight
+  // by its store slot, the low bits of its acceptance count.
+
+  localparam integer SLOT_W = `KL_TAG_W;
 
   logic [31:0] fetch_cookie_reg;
   logic fetch_err_reg;
@@ -322,7 +325,7 @@ module kl_regs_jobq_fv #(
   end
 
   wire accept = dut.accept;
-  wire [`KL_RING_W-1:0] accept_ring = dut.u_fetch.fetch_ring_reg;
+  wire [`KL_RING_W-1:0] accept_ring = dut.fetch_ring;
   logic [`KL_TAG_W-1:0] accept_tag;
 
   always_comb begin
@@ -331,98 +334,135 @@ module kl_regs_jobq_fv #(
   end
 
   // A record ends a job when the ring counts it: written (CPL_PROD moves) or
-  // dropped (DROP_COUNT moves). The job is the one the record was built for.
+  // dropped (DROP_COUNT moves).
   wire [RINGS-1:0] ring_written = dut.ring_cpl_written;
   wire [RINGS-1:0] ring_dropped = dut.ring_drop;
   wire [RINGS-1:0] ring_ended = ring_written | ring_dropped;
   wire record_end = (ring_ended != '0);
   logic [`KL_RING_W-1:0] record_ring;
-  wire [`KL_TAG_W-1:0] record_tag = dut.u_record.cpl_tag_reg;
 
   always_comb begin
     record_ring = '0;
     for (int ring = 0; ring < RINGS; ring++) if (ring_ended[ring]) record_ring = ring;
   end
 
-  logic [JOBS-1:0] flight_reg;
-  logic [JOBS-1:0][`KL_RING_W-1:0] ring_of_reg;
-  logic [JOBS-1:0][SEQ_W-1:0] seq_of_reg;
-  logic [JOBS-1:0][31:0] cookie_of_reg;
-  logic [JOBS-1:0][`KL_LEN_W-1:0] index_of_reg;
   logic [RINGS-1:0][SEQ_W-1:0] accepted_reg;
   logic [RINGS-1:0][SEQ_W-1:0] recorded_reg;
+  logic [RINGS-1:0][JOBS-1:0][31:0] cookie_of_reg;
+  logic [RINGS-1:0][JOBS-1:0][`KL_LEN_W-1:0] index_of_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flight_reg <= '0;
       for (int ring = 0; ring < RINGS; ring++) begin
         accepted_reg[ring] <= '0;
         recorded_reg[ring] <= '0;
       end
     end else begin
-      if (record_end) begin
-        flight_reg[record_tag]    <= 1'b0;
-        recorded_reg[record_ring] <= recorded_reg[record_ring] + 1'b1;
-      end
-      if (accept) begin
-        flight_reg[accept_tag]    <= 1'b1;
-        accepted_reg[accept_ring] <= accepted_reg[accept_ring] + 1'b1;
-      end
+      if (record_end) recorded_reg[record_ring] <= recorded_reg[record_ring] + 1'b1;
+      if (accept) accepted_reg[accept_ring] <= accepted_reg[accept_ring] + 1'b1;
     end
   end
+
+  wire [SLOT_W-1:0] accept_slot = accepted_reg[accept_ring][SLOT_W-1:0];
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      ring_of_reg[accept_tag]   <= accept_ring;
-      seq_of_reg[accept_tag]    <= accepted_reg[accept_ring];
-      cookie_of_reg[accept_tag] <= fetch_err_reg ? 32'd0 : fetch_cookie_reg;
-      index_of_reg[accept_tag]  <= dut.u_fetch.fetch_index_reg;
+      cookie_of_reg[accept_ring][accept_slot] <= fetch_err_reg ? 32'd0 : fetch_cookie_reg;
+      index_of_reg[accept_ring][accept_slot]  <= dut.fetch_index;
     end
   end
 
-  wire [`KL_RING_W-1:0] record_tag_ring = ring_of_reg[record_tag];
-  wire [SEQ_W-1:0] record_tag_seq = seq_of_reg[record_tag];
-  wire [SEQ_W-1:0] ring_recorded = recorded_reg[record_ring];
-  wire [31:0] record_tag_cookie = cookie_of_reg[record_tag];
-  wire [`KL_LEN_W-1:0] record_tag_index = index_of_reg[record_tag];
+  // jobs in flight per ring
+  logic [RINGS-1:0][SEQ_W-1:0] flight;
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) flight[ring] = accepted_reg[ring] - recorded_reg[ring];
+  end
+
+  // the record being written, and the next record of its ring
+  wire [`KL_RING_W-1:0] cpl_ring = dut.u_record.cpl_ring_reg;
+  wire [SLOT_W-1:0] cpl_slot = dut.u_record.cpl_slot_reg;
+  wire [SLOT_W-1:0] next_slot = recorded_reg[cpl_ring][SLOT_W-1:0];
+  wire [31:0] next_cookie = cookie_of_reg[cpl_ring][next_slot];
+  wire [`KL_LEN_W-1:0] next_index = index_of_reg[cpl_ring][next_slot];
+
+  // units that complete a job, by tag
+  logic [JOBS-1:0] unit_done;
+  logic [JOBS-1:0] unit_done_reg;
+  logic [JOBS-1:0] unit_done_past_reg;
+  logic [JOBS-1:0] done_past_reg;
+  logic live_past_reg;
+
+  always_comb begin
+    unit_done = '0;
+    if (load_done_valid && load_done_ready) unit_done[load_done_tag] = 1'b1;
+    if (enc_done_valid && enc_done_ready) unit_done[enc_done_tag] = 1'b1;
+    if (dec_done_valid && dec_done_ready) unit_done[dec_done_tag] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unit_done_reg      <= '0;
+      unit_done_past_reg <= '0;
+      done_past_reg      <= '0;
+    end else begin
+      unit_done_reg      <= unit_done;
+      unit_done_past_reg <= unit_done_reg;
+      done_past_reg      <= dut.in_done;
+    end
+    live_past_reg <= live;
+  end
 
   // ---------------------------------------------------------------------
   // Properties
 
-  // a new job never takes the tag of one still in flight
-  p_accept_free_tag :
+  // a new job takes a free entry, and its ring has fewer than four in flight
+  p_accept_room :
   assert property (@(posedge clk) !(live && accept) ||
-                   (dut.free_pick != '0 && !flight_reg[accept_tag]));
+                   (dut.free_pick != '0 && !dut.busy[accept_tag] && flight[accept_ring] < 3'd4));
 
   // every record, written or dropped, ends one job in flight on its ring
   p_record_in_flight :
   assert property (@(posedge clk) !(live && record_end) ||
                    ((ring_ended & (ring_ended - 1'b1)) == '0 &&
-                    (ring_written & ring_dropped) == '0 && flight_reg[record_tag] &&
-                    record_tag_ring == record_ring));
+                    (ring_written & ring_dropped) == '0 && flight[record_ring] != '0));
 
   // and it is the ring's oldest job without a record
   p_record_in_order :
-  assert property (@(posedge clk) !(live && record_end) || record_tag_seq == ring_recorded);
+  assert property (@(posedge clk) !(live && record_end) ||
+                   (cpl_ring == record_ring && cpl_slot == recorded_reg[record_ring][SLOT_W-1:0]));
 
   // CPL_PROD moves only on the record's good write response
   p_written_on_response :
   assert property (@(posedge clk) !(live && ring_written != '0) ||
                    (m_cpl_wdone_valid && !m_cpl_wdone_err));
 
-  // the record names the descriptor it completes
+  // the record names the ring's oldest descriptor without a record
   p_record_fields :
   assert property (@(posedge clk) !(live && m_cpl_wdata_valid) ||
-                   (m_cpl_wdata[31:0] == record_tag_cookie &&
-                    m_cpl_wdata[95:80] == record_tag_index));
+                   (m_cpl_wdata[31:0] == next_cookie && m_cpl_wdata[95:80] == next_index));
 
-  // a job leaves the queue only through its record
-  p_busy_is_flight :
-  assert property (@(posedge clk) !live || dut.busy == flight_reg);
+  // a job leaves its ring only through its record
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_property
+    p_flight_count :
+    assert property (@(posedge clk) !live || dut.ring_jobs[ring*3+:3] == flight[ring]);
+  end
+
+  // An entry is never held by a job that is no longer active: it is done
+  // for one cycle only, and two cycles after a unit completes its job.
+  for (genvar tag = 0; tag < JOBS; tag++) begin : g_tag_property
+    p_entry_freed :
+    assert property (@(posedge clk) !(live && live_past_reg && done_past_reg[tag]) ||
+                     !dut.busy[tag]);
+
+    p_unit_done_frees :
+    assert property (@(posedge clk) !(live && live_past_reg && unit_done_past_reg[tag]) ||
+                     !dut.busy[tag]);
+  end
 
   // ---------------------------------------------------------------------
   // Invariants that make the proof inductive, each proven like the above
 
+  localparam [2:0] ENTRY_RUN = 3'd4;
   localparam [2:0] ENTRY_DONE = 3'd5;
   localparam [2:0] F_REQ = 3'd1;
   localparam [2:0] F_DATA = 3'd2;
@@ -430,71 +470,103 @@ module kl_regs_jobq_fv #(
   localparam [2:0] C_IDLE = 3'd0;
   localparam [2:0] C_SEND = 3'd2;
   localparam [2:0] C_WAIT = 3'd3;
+  localparam [2:0] C_DROP = 3'd4;
 
-  // jobs in flight per ring, from the shadow
-  logic [RINGS-1:0][SEQ_W-1:0] ring_count;
-  always_comb begin
-    for (int ring = 0; ring < RINGS; ring++) begin
-      ring_count[ring] = '0;
-      for (int tag = 0; tag < JOBS; tag++)
-      if (flight_reg[tag] && ring_of_reg[tag] == ring) ring_count[ring] += 1'b1;
-    end
-  end
+  wire [RINGS*JOBS-1:0] present = dut.u_record.present_reg;
+
+  // the store slot of a job, counted from the ring's oldest job in flight
+  function automatic logic [SEQ_W-1:0] place(input logic [SLOT_W-1:0] store_slot,
+                                             input logic [SLOT_W-1:0] next_record);
+    logic [SLOT_W-1:0] distance;
+    distance = store_slot - next_record;
+    return SEQ_W'(distance);
+  endfunction
 
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_lemma
+    // every job in flight is held by one entry or waits in the store
+    logic [SEQ_W-1:0] held;
+    always_comb begin
+      held = '0;
+      for (int tag = 0; tag < JOBS; tag++) begin
+        if (dut.busy[tag] && dut.entry_ring[tag*`KL_RING_W+:`KL_RING_W] == ring) held = held + 1'b1;
+      end
+      for (int slot = 0; slot < JOBS; slot++) begin
+        if (present[ring*JOBS+slot]) held = held + 1'b1;
+      end
+    end
+
     i_ring_count :
     assert property (@(posedge clk) !live ||
-                     accepted_reg[ring] - recorded_reg[ring] == ring_count[ring]);
-  end
+                     (dut.u_record.accepted[ring*SEQ_W+:SEQ_W] == accepted_reg[ring] &&
+                      dut.u_record.recorded[ring*SEQ_W+:SEQ_W] == recorded_reg[ring] &&
+                      flight[ring] <= 3'd4 && held == flight[ring]));
 
-  // place of each job in its ring's queue, 0 for the oldest
-  logic [JOBS-1:0][SEQ_W-1:0] place_of;
-  always_comb begin
-    for (int tag = 0; tag < JOBS; tag++)
-    place_of[tag] = seq_of_reg[tag] - recorded_reg[ring_of_reg[tag]];
+    for (genvar slot = 0; slot < JOBS; slot++) begin : g_store_lemma
+      localparam integer RECORD = ring * JOBS + slot;
+
+      wire [SEQ_W-1:0] store_place = place(slot, recorded_reg[ring][SLOT_W-1:0]);
+
+      i_store_fields :
+      assert property (@(posedge clk) !(live && present[RECORD]) ||
+                       (store_place < flight[ring] &&
+                        dut.u_record.store_cookie[RECORD*32+:32] == cookie_of_reg[ring][slot] &&
+                        dut.u_record.store_index[RECORD*`KL_LEN_W+:`KL_LEN_W] ==
+                        index_of_reg[ring][slot]));
+    end
   end
 
   for (genvar tag = 0; tag < JOBS; tag++) begin : g_tag_lemma
     wire [2:0] entry_state = dut.g_entry[tag].u_entry.state_reg;
-    wire [JOBS-1:0] entry_older = dut.g_entry[tag].u_entry.older;
-    wire [SEQ_W-1:0] ring_jobs = ring_count[ring_of_reg[tag]];
+    wire [`KL_RING_W-1:0] entry_ring = dut.entry_ring[tag*`KL_RING_W+:`KL_RING_W];
+    wire [SLOT_W-1:0] entry_slot = dut.e_store_slot[tag*SLOT_W+:SLOT_W];
+    wire [SEQ_W-1:0] entry_place = place(entry_slot, recorded_reg[entry_ring][SLOT_W-1:0]);
 
     i_entry_fields :
-    assert property (@(posedge clk) !(live && flight_reg[tag]) ||
-                     (ring_of_reg[tag] == dut.g_entry[tag].u_entry.ring &&
-                      cookie_of_reg[tag] == dut.g_entry[tag].u_entry.cookie &&
-                      index_of_reg[tag] == dut.g_entry[tag].u_entry.index &&
-                      place_of[tag] < ring_jobs && entry_state <= ENTRY_DONE));
+    assert property (@(posedge clk) !(live && dut.busy[tag]) ||
+                     (cookie_of_reg[entry_ring][entry_slot] == dut.e_cookie[tag*32+:32] &&
+                      index_of_reg[entry_ring][entry_slot] == dut.e_index[tag*`KL_LEN_W+:`KL_LEN_W] &&
+                      entry_place < flight[entry_ring] && !present[{entry_ring, entry_slot}] &&
+                      entry_state <= ENTRY_DONE));
+
+    // a job offered to or taken by a unit is running, and done in the cycle
+    // after the unit completes it
+    i_unit_job_running :
+    assert property (@(posedge clk) !(live && (unit_of_reg[tag] != UNIT_NONE ||
+                                               (dut.disp_valid_reg && job_tag == tag))) ||
+                     (entry_state == ENTRY_RUN &&
+                      !(unit_of_reg[tag] != UNIT_NONE && dut.disp_valid_reg && job_tag == tag)));
+
+    i_unit_done_running :
+    assert property (@(posedge clk) !(live && unit_done_reg[tag]) || entry_state == ENTRY_DONE);
 
     for (genvar other = 0; other < JOBS; other++) begin : g_pair
       if (other != tag) begin : g_distinct
-        i_age :
+        i_distinct_slots :
         assert property (@(posedge clk)
-                         !(live && flight_reg[tag] && flight_reg[other] &&
-                           ring_of_reg[tag] == ring_of_reg[other]) ||
-                         (place_of[tag] != place_of[other] &&
-                          entry_older[other] == (place_of[other] < place_of[tag])));
+                         !(live && dut.busy[tag] && dut.busy[other] &&
+                           entry_ring == dut.entry_ring[other*`KL_RING_W+:`KL_RING_W]) ||
+                         entry_slot != dut.e_store_slot[other*SLOT_W+:SLOT_W]);
+
+        // the age matrix orders every pair of active jobs, so each unit has
+        // one oldest waiting job
+        i_age_order :
+        assert property (@(posedge clk) !(live && dut.busy[tag] && dut.busy[other]) ||
+                         dut.e_older[tag*JOBS+other] != dut.e_older[other*JOBS+tag]);
       end
     end
   end
 
-  // the record being written belongs to the oldest job of its ring
+  // the record being written is the next of its ring
   wire [2:0] cpl_state = dut.u_record.cpl_state_reg;
-  wire [2:0] record_entry_state = (record_tag == 0) ? dut.g_entry[0].u_entry.state_reg :
-      (record_tag == 1) ? dut.g_entry[1].u_entry.state_reg :
-      (record_tag == 2) ? dut.g_entry[2].u_entry.state_reg : dut.g_entry[3].u_entry.state_reg;
 
   i_record_head :
   assert property (@(posedge clk) !(live && cpl_state != C_IDLE) ||
-                   (flight_reg[record_tag] && record_tag_ring == dut.u_record.cpl_ring_reg &&
-                    record_tag_seq == recorded_reg[dut.u_record.cpl_ring_reg] &&
-                    record_entry_state == ENTRY_DONE &&
-                    cpl_state <= 3'd4));
+                   (present[{cpl_ring, cpl_slot}] && cpl_slot == next_slot && cpl_state <= C_DROP));
 
   i_record_built :
   assert property (@(posedge clk) !(live && (cpl_state == C_SEND || cpl_state == C_WAIT)) ||
-                   (dut.u_record.cpl_record_reg[31:0] == record_tag_cookie &&
-                    dut.u_record.cpl_record_reg[95:80] == record_tag_index));
+                   (dut.u_record.cpl_record_reg[31:0] == next_cookie &&
+                    dut.u_record.cpl_record_reg[95:80] == next_index));
 
   i_record_owed :
   assert property (@(posedge clk) !live ||
@@ -518,16 +590,17 @@ module kl_regs_jobq_fv #(
                                       3'd0) &&
                     (fetch_state != F_REQ || (!dut.u_fetch.beat_reg && !dut.u_fetch.fetch_err_reg))));
 
-  // a fetch starts only with a free entry, and nothing else takes one
+  // a fetch starts only with a free entry and room in its ring
   i_fetch_room :
   assert property (@(posedge clk) !(live && (fetch_state == F_REQ || fetch_state == F_DATA ||
                                              fetch_state == F_ACCEPT)) ||
-                   flight_reg != '1);
+                   (dut.busy != '1 && flight[accept_ring] < 3'd4));
 
   i_fetch_fields :
   assert property (@(posedge clk) !(live && (fetch_state == F_ACCEPT ||
                                              (fetch_state == F_DATA && dut.u_fetch.beat_reg))) ||
-                   (fetch_cookie_reg == dut.u_fetch.d_cookie_reg && fetch_err_reg == dut.u_fetch.fetch_err_reg));
+                   (fetch_cookie_reg == dut.u_fetch.d_cookie_reg &&
+                    fetch_err_reg == dut.u_fetch.fetch_err_reg));
 
   i_fetch_clean :
   assert property (@(posedge clk) !(live && fetch_state == F_DATA && !dut.u_fetch.beat_reg) ||
@@ -539,14 +612,12 @@ module kl_regs_jobq_fv #(
   // the shared dispatch fields never wait on a busy unit.
   logic [2:0] ready_past_reg;
   logic [2:0] valid_past_reg;
-  logic live_past_reg;
-  wire [2:0] unit_valid = {job_dec_valid, job_enc_valid, job_load_valid};
-  wire [2:0] unit_ready = {job_dec_ready, job_enc_ready, job_load_ready};
+  wire  [2:0] unit_valid = {job_dec_valid, job_enc_valid, job_load_valid};
+  wire  [2:0] unit_ready = {job_dec_ready, job_enc_ready, job_load_ready};
 
   always_ff @(posedge clk) begin
     ready_past_reg <= unit_ready;
     valid_past_reg <= unit_valid;
-    live_past_reg  <= live;
   end
 
   a_ready_hold :
@@ -561,11 +632,15 @@ module kl_regs_jobq_fv #(
                    (dut.unit_choice & ~(dut.unit_go & dut.unit_ready_now)) == '0);
 `endif
 
-  // reachability
+  // reachability: a ring with four jobs in flight writes a record, a record
+  // is dropped, and a ring fills its store while only one of its jobs is active
   c_four_in_flight :
-  cover property (@(posedge clk) live && record_end && flight_reg == 4'b1111);
+  cover property (@(posedge clk) live && record_end && flight[record_ring] == 3'd4);
 
   c_drop :
   cover property (@(posedge clk) live && dut.u_record.cpl_dropped);
+
+  c_store_wait :
+  cover property (@(posedge clk) live && flight[0] == 3'd3 && present[2:1] == 2'b11 && !present[0]);
 
 endmodule

@@ -1,10 +1,11 @@
 `include "kl_defs.vh"
 
 // Register file, descriptor rings and job queue. Descriptors are fetched from
-// four rings by strict priority into four in-flight entries, whose index is
-// the job tag. Each entry is checked against its profile slot, dispatched to
-// its unit in acceptance order, and completed by a 16-byte record written in
-// ring order. Profile loads hold later jobs of their slot until they end.
+// four rings by strict priority into four entries for the active jobs, whose
+// index is the job tag. Each job is checked against its profile slot and
+// dispatched to its unit in acceptance order. Once its outcome is known, its
+// record waits in its ring's record store until it is written in ring order.
+// Profile loads hold later jobs of their slot until they end.
 module kl_regs_jobq #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -617,13 +618,13 @@ module kl_regs_jobq #(
   wire                         dec_done = dec_done_valid && dec_done_ready;
 
   // ---------------------------------------------------------------------------
-  // Completion records, in acceptance order within each ring
+  // Record stores and completion records, in acceptance order within each ring
 
   wire [  JOBS*`KL_RING_W-1:0] entry_ring;
   wire [JOBS*`KL_OPCODE_W-1:0] entry_opcode;
-  wire                         record_held;
-  wire                         record_free;
-  wire [        `KL_TAG_W-1:0] record_tag;
+  wire [   JOBS*`KL_TAG_W-1:0] e_store_slot;
+  wire [        `KL_TAG_W-1:0] accept_store_slot;
+  wire                         in_flight;
 
   kl_regs_jobq_record u_record (
       .clk              (clk),
@@ -639,31 +640,31 @@ module kl_regs_jobq #(
       .m_cpl_wstrb      (m_cpl_wstrb),
       .m_cpl_wdone_valid(m_cpl_wdone_valid),
       .m_cpl_wdone_err  (m_cpl_wdone_err),
-      .busy             (busy),
-      .in_done          (in_done),
-      .e_older          (e_older),
-      .e_ring           (entry_ring),
-      .e_aborted        (e_aborted),
-      .e_drop           (e_drop),
-      .e_cookie         (e_cookie),
-      .e_opcode         (entry_opcode),
-      .e_index          (e_index),
-      .e_status         (e_status),
-      .e_iterations     (e_iterations),
-      .e_weight         (e_weight),
-      .e_crc            (e_crc),
-      .e_crc_checked    (e_crc_checked),
-      .e_crc_ok         (e_crc_ok),
+      .accept           (accept),
+      .accept_ring      (fetch_ring),
+      .accept_store_slot(accept_store_slot),
+      .entry_done       (in_done),
+      .entry_ring       (entry_ring),
+      .entry_store_slot (e_store_slot),
+      .entry_drop       (e_drop),
+      .entry_cookie     (e_cookie),
+      .entry_opcode     (entry_opcode),
+      .entry_index      (e_index),
+      .entry_status     (e_status),
+      .entry_iterations (e_iterations),
+      .entry_weight     (e_weight),
+      .entry_crc        (e_crc),
+      .entry_crc_checked(e_crc_checked),
+      .entry_crc_ok     (e_crc_ok),
+      .ring_aborting    (ring_aborting),
       .ring_cpl_addr    (ring_cpl_addr),
       .ring_jobs        (ring_jobs),
+      .in_flight        (in_flight),
       .ring_cpl_written (ring_cpl_written),
       .ring_drop        (ring_drop),
       .drop_cookie      (ring_drop_cookie),
       .write_fail       (write_fail),
-      .fail_ring        (fail_ring),
-      .record_held      (record_held),
-      .record_free      (record_free),
-      .record_tag       (record_tag)
+      .fail_ring        (fail_ring)
   );
 
   // ring events
@@ -716,6 +717,7 @@ module kl_regs_jobq #(
           .d_dst               (d_dst),
           .d_harq              (d_harq),
           .d_index             (fetch_index),
+          .d_store_slot        (accept_store_slot),
           .check_start         (check_start),
           .check_start_tag     (check_tag),
           .check_done          (check_done),
@@ -738,10 +740,7 @@ module kl_regs_jobq #(
           .dec_done_crc        (dec_done_crc),
           .dec_done_crc_checked(dec_done_crc_checked),
           .dec_done_crc_ok     (dec_done_crc_ok),
-          .record_held         (record_held),
-          .record_free         (record_free),
           .record_fail         (write_fail),
-          .record_tag          (record_tag),
           .record_ring         (fail_ring),
           .ring_abort_start    (ring_abort_start),
           .load_pending        (load_pending),
@@ -768,6 +767,7 @@ module kl_regs_jobq #(
           .p                   (e_p[g]),
           .t                   (e_t[g]),
           .index               (e_index[g*LW+:LW]),
+          .store_slot          (e_store_slot[g*`KL_TAG_W+:`KL_TAG_W]),
           .src                 (e_src[g]),
           .dst                 (e_dst[g]),
           .harq                (e_harq[g]),
@@ -792,10 +792,9 @@ module kl_regs_jobq #(
   reg halt_idle_reg;
   reg irq_reg;
 
-  wire any_job = (busy != {JOBS{1'b0}});
-  wire status_idle = dma_idle && (ctrl_halt_reg || (!any_job && !fetch_active));
-  wire status_busy = any_job;
-  wire status_quiet = !any_job && core_quiet;
+  wire status_idle = dma_idle && (ctrl_halt_reg || (!in_flight && !fetch_active));
+  wire status_busy = in_flight;
+  wire status_quiet = !in_flight && core_quiet;
   wire halt_idle = ctrl_halt_reg && status_idle;
 
   wire [IRQ_W-1:0] irq_set = {halt_idle && !halt_idle_reg, ring_halt_event, ring_cpl_written};

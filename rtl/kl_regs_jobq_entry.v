@@ -1,8 +1,10 @@
 `include "kl_defs.vh"
 
-// One in-flight job: its descriptor fields, its place in the job life cycle
+// One active job: its descriptor fields, its place in the job life cycle
 // (held, checked, ready, running, done) and its outcome. The entry moves on
-// events named by tag and frees itself once its record is written or dropped.
+// events named by tag. Once the outcome is known the entry is done for one
+// cycle, in which its record fields move to the ring's record store, and is
+// then free.
 module kl_regs_jobq_entry #(
     parameter integer TAG = 0
 ) (
@@ -37,6 +39,7 @@ module kl_regs_jobq_entry #(
     input wire [  `KL_ADDR_W-1:0] d_dst,
     input wire [  `KL_ADDR_W-1:0] d_harq,
     input wire [   `KL_LEN_W-1:0] d_index,
+    input wire [   `KL_TAG_W-1:0] d_store_slot,
 
     // events
     input wire                    check_start,
@@ -61,10 +64,7 @@ module kl_regs_jobq_entry #(
     input wire [   `KL_CRC_W-1:0] dec_done_crc,
     input wire                    dec_done_crc_checked,
     input wire                    dec_done_crc_ok,
-    input wire                    record_held,
-    input wire                    record_free,
     input wire                    record_fail,
-    input wire [   `KL_TAG_W-1:0] record_tag,
     input wire [  `KL_RING_W-1:0] record_ring,
     input wire [   `KL_RINGS-1:0] ring_abort_start,
     input wire [   `KL_SLOTS-1:0] load_pending,
@@ -95,6 +95,7 @@ module kl_regs_jobq_entry #(
     output wire [   `KL_LEN_W-1:0] p,
     output wire [   `KL_LEN_W-1:0] t,
     output wire [   `KL_LEN_W-1:0] index,
+    output wire [   `KL_TAG_W-1:0] store_slot,
     output wire [  `KL_ADDR_W-1:0] src,
     output wire [  `KL_ADDR_W-1:0] dst,
     output wire [  `KL_ADDR_W-1:0] harq,
@@ -141,6 +142,7 @@ module kl_regs_jobq_entry #(
   reg [   `KL_LEN_W-1:0] p_reg;
   reg [   `KL_LEN_W-1:0] t_reg;
   reg [   `KL_LEN_W-1:0] index_reg;
+  reg [   `KL_TAG_W-1:0] store_slot_reg;
   reg [  `KL_ADDR_W-1:0] src_reg;
   reg [  `KL_ADDR_W-1:0] dst_reg;
   reg [  `KL_ADDR_W-1:0] harq_reg;
@@ -168,6 +170,7 @@ module kl_regs_jobq_entry #(
   assign p = p_reg;
   assign t = t_reg;
   assign index = index_reg;
+  assign store_slot = store_slot_reg;
   assign src = src_reg;
   assign dst = dst_reg;
   assign harq = harq_reg;
@@ -191,7 +194,6 @@ module kl_regs_jobq_entry #(
   wire loaded = load_done && (load_done_tag == OWN_TAG) && running;
   wire encoded = enc_done && (enc_done_tag == OWN_TAG) && running;
   wire decoded = dec_done && (dec_done_tag == OWN_TAG) && running;
-  wire recorded = record_free && (record_tag == OWN_TAG);
   wire waiting = held || checking || ready;
 
   wire [2:0] start_state = start_held ? E_HELD : start_check ? E_CHECK : start_ready ? E_READY :
@@ -203,7 +205,7 @@ module kl_regs_jobq_entry #(
       state_reg <= E_FREE;
     end else if (allocate) begin
       state_reg <= start_state;
-    end else if (recorded) begin
+    end else if (done) begin
       state_reg <= E_FREE;
     end else if (checked) begin
       state_reg <= (check_status == `KL_ST_OK) ? E_READY : E_DONE;
@@ -218,9 +220,8 @@ module kl_regs_jobq_entry #(
     end
   end
 
-  // Abort marks every job of the ring except one whose record is already
-  // being written, and a failed record write marks the rest of its ring. A job
-  // accepted after the failure starts marked.
+  // Abort marks every job of the ring, and a failed record write marks the
+  // rest of its ring. A job accepted after the failure starts marked.
   always @(posedge clk) begin
     if (!rst_n) begin
       aborted_reg <= 1'b0;
@@ -229,8 +230,7 @@ module kl_regs_jobq_entry #(
       aborted_reg <= start_aborted;
       drop_reg    <= start_drop;
     end else begin
-      if (ring_abort_start[ring_reg] && busy && !(record_held && record_tag == OWN_TAG))
-        aborted_reg <= 1'b1;
+      if (ring_abort_start[ring_reg] && busy) aborted_reg <= 1'b1;
       if (record_fail && record_ring == ring_reg && busy) drop_reg <= 1'b1;
     end
   end
@@ -286,22 +286,23 @@ module kl_regs_jobq_entry #(
 
   // descriptor fields
   always @(posedge fields_clk) begin
-    unit_reg     <= start_unit;
-    ring_reg     <= d_ring;
-    slot_reg     <= d_slot;
-    opcode_reg   <= d_opcode;
-    cookie_reg   <= d_cookie;
-    harq_in_reg  <= d_harq_in;
-    harq_out_reg <= d_harq_out;
-    max_iter_reg <= d_max_iter;
-    e_reg        <= d_e;
-    k0_reg       <= d_k0;
-    s_reg        <= d_s;
-    p_reg        <= d_p;
-    src_reg      <= d_src;
-    dst_reg      <= d_dst;
-    harq_reg     <= d_harq;
-    index_reg    <= d_index;
+    unit_reg       <= start_unit;
+    ring_reg       <= d_ring;
+    slot_reg       <= d_slot;
+    opcode_reg     <= d_opcode;
+    cookie_reg     <= d_cookie;
+    harq_in_reg    <= d_harq_in;
+    harq_out_reg   <= d_harq_out;
+    max_iter_reg   <= d_max_iter;
+    e_reg          <= d_e;
+    k0_reg         <= d_k0;
+    s_reg          <= d_s;
+    p_reg          <= d_p;
+    src_reg        <= d_src;
+    dst_reg        <= d_dst;
+    harq_reg       <= d_harq;
+    index_reg      <= d_index;
+    store_slot_reg <= d_store_slot;
   end
 
   // outcome

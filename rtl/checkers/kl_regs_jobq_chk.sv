@@ -82,32 +82,40 @@ module kl_regs_jobq_chk (
     input logic [2:0] unit_choice,
 
     // job accounting
-    input logic                              accept,
-    input logic [          `KL_JOBS_MAX-1:0] free_pick,
-    input logic [                       2:0] fetch_state_reg,
-    input logic [            `KL_RING_W-1:0] fetch_ring_reg,
-    input logic [             `KL_LEN_W-1:0] fetch_index_reg,
-    input logic                              fetch_err_reg,
-    input logic                              beat_reg,
-    input logic                              rreq_valid_reg,
-    input logic [                      31:0] d_cookie_reg,
-    input logic [                      31:0] desc_cookie,
-    input logic                              m_desc_rdata_err,
-    input logic                              m_cpl_wdone_err,
-    input logic [             `KL_RINGS-1:0] ring_cpl_written,
-    input logic [             `KL_RINGS-1:0] ring_drop,
-    input logic [             `KL_TAG_W-1:0] cpl_tag_reg,
-    input logic [            `KL_RING_W-1:0] cpl_ring_reg,
-    input logic [                      31:0] record_cookie,
-    input logic [             `KL_LEN_W-1:0] record_index,
-    input logic                              cpl_wreq_valid_reg,
-    input logic                              cpl_wdata_valid_reg,
-    input logic [          `KL_JOBS_MAX-1:0] in_held,
-    input logic [          `KL_JOBS_MAX-1:0] in_check,
-    input logic [          `KL_JOBS_MAX-1:0] in_done,
-    input logic [            `KL_RING_W-1:0] e_ring             [`KL_JOBS_MAX],
-    input logic [       `KL_JOBS_MAX*32-1:0] e_cookie,
-    input logic [`KL_JOBS_MAX*`KL_LEN_W-1:0] e_index,
+    input logic                                        accept,
+    input logic [                    `KL_JOBS_MAX-1:0] free_pick,
+    input logic [                      `KL_RING_W-1:0] fetch_ring,
+    input logic [                       `KL_LEN_W-1:0] fetch_index,
+    input logic [                                 2:0] fetch_state_reg,
+    input logic                                        fetch_err_reg,
+    input logic                                        beat_reg,
+    input logic                                        rreq_valid_reg,
+    input logic [                                31:0] d_cookie_reg,
+    input logic [                                31:0] desc_cookie,
+    input logic                                        m_desc_rdata_err,
+    input logic                                        m_cpl_wdone_err,
+    input logic [                       `KL_RINGS-1:0] ring_cpl_written,
+    input logic [                       `KL_RINGS-1:0] ring_drop,
+    input logic [                     `KL_RINGS*3-1:0] ring_jobs,
+    input logic [                      `KL_RING_W-1:0] cpl_ring_reg,
+    input logic [                       `KL_TAG_W-1:0] cpl_slot_reg,
+    input logic [                                31:0] record_cookie,
+    input logic [                       `KL_LEN_W-1:0] record_index,
+    input logic                                        cpl_wreq_valid_reg,
+    input logic                                        cpl_wdata_valid_reg,
+    input logic [          `KL_RINGS*`KL_JOBS_MAX-1:0] present_reg,
+    input logic [       `KL_RINGS*`KL_JOBS_MAX*32-1:0] store_cookie,
+    input logic [`KL_RINGS*`KL_JOBS_MAX*`KL_LEN_W-1:0] store_index,
+    input logic [                    `KL_JOBS_MAX-1:0] in_held,
+    input logic [                    `KL_JOBS_MAX-1:0] in_check,
+    input logic [                    `KL_JOBS_MAX-1:0] in_done,
+    input logic [                      `KL_RING_W-1:0] e_ring             [`KL_JOBS_MAX],
+    input logic [                 `KL_JOBS_MAX*32-1:0] e_cookie,
+    input logic [          `KL_JOBS_MAX*`KL_LEN_W-1:0] e_index,
+    input logic [          `KL_JOBS_MAX*`KL_TAG_W-1:0] e_store_slot,
+    input logic                                        load_done,
+    input logic                                        enc_done,
+    input logic                                        dec_done,
 
     // field checks and halts
     input logic                    check_start,
@@ -260,7 +268,10 @@ module kl_regs_jobq_chk (
 
   // ---------------------------------------------------------------------------
   // Job accounting, the properties of the job queue proof run in simulation.
-  // A shadow numbers the jobs of each ring at acceptance and counts records.
+  // A shadow counts the jobs each ring accepts and the records it ends, and
+  // keeps the cookie and index of each job in flight by ring and store slot.
+
+  localparam int SLOT_W = `KL_TAG_W;
 
   logic [2:0] desc_owed_reg;
   logic [1:0] cpl_req_owed_reg;
@@ -306,100 +317,128 @@ module kl_regs_jobq_chk (
     if (ring_ended[ring]) record_ring = ring[`KL_RING_W-1:0];
   end
 
-  logic [JOBS-1:0] flight_reg;
-  logic [`KL_RING_W-1:0] ring_of_reg[JOBS];
-  logic [SEQ_W-1:0] seq_of_reg[JOBS];
-  logic [31:0] cookie_of_reg[JOBS];
-  logic [`KL_LEN_W-1:0] index_of_reg[JOBS];
   logic [SEQ_W-1:0] accepted_reg[RINGS];
   logic [SEQ_W-1:0] recorded_reg[RINGS];
+  logic [31:0] cookie_of_reg[RINGS][JOBS];
+  logic [`KL_LEN_W-1:0] index_of_reg[RINGS][JOBS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flight_reg <= '0;
       for (int ring = 0; ring < RINGS; ring++) begin
         accepted_reg[ring] <= '0;
         recorded_reg[ring] <= '0;
       end
     end else begin
-      if (record_end) begin
-        flight_reg[cpl_tag_reg]   <= 1'b0;
-        recorded_reg[record_ring] <= recorded_reg[record_ring] + 1'b1;
-      end
-      if (accept) begin
-        flight_reg[accept_tag]       <= 1'b1;
-        accepted_reg[fetch_ring_reg] <= accepted_reg[fetch_ring_reg] + 1'b1;
-      end
+      if (record_end) recorded_reg[record_ring] <= recorded_reg[record_ring] + 1'b1;
+      if (accept) accepted_reg[fetch_ring] <= accepted_reg[fetch_ring] + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      ring_of_reg[accept_tag]   <= fetch_ring_reg;
-      seq_of_reg[accept_tag]    <= accepted_reg[fetch_ring_reg];
-      cookie_of_reg[accept_tag] <= shadow_err_reg ? 32'd0 : shadow_cookie_reg;
-      index_of_reg[accept_tag]  <= fetch_index_reg;
+      cookie_of_reg[fetch_ring][accepted_reg[fetch_ring][SLOT_W-1:0]] <=
+          shadow_err_reg ? 32'd0 : shadow_cookie_reg;
+      index_of_reg[fetch_ring][accepted_reg[fetch_ring][SLOT_W-1:0]] <= fetch_index;
     end
   end
 
-  // jobs in flight per ring, and the place of each job in its ring
-  logic [SEQ_W-1:0] ring_count[RINGS];
-  logic [SEQ_W-1:0] place_of  [ JOBS];
+  // jobs in flight per ring, and a job's place in its ring from its store slot
+  logic [SEQ_W-1:0] flight[RINGS];
   always_comb begin
-    for (int ring = 0; ring < RINGS; ring++) begin
-      ring_count[ring] = '0;
-      for (int tag = 0; tag < JOBS; tag++)
-      if (flight_reg[tag] && ring_of_reg[tag] == ring[`KL_RING_W-1:0])
-        ring_count[ring] = ring_count[ring] + 1'b1;
-    end
-    for (int tag = 0; tag < JOBS; tag++)
-    place_of[tag] = seq_of_reg[tag] - recorded_reg[ring_of_reg[tag]];
+    for (int ring = 0; ring < RINGS; ring++) flight[ring] = accepted_reg[ring] - recorded_reg[ring];
   end
 
-  a_accept_free_tag :
-  assert property (accept |-> free_pick != '0 && !flight_reg[accept_tag]);
+  // Sampled values reach a function in an assertion only as arguments, so
+  // the ring's record count is passed in.
+  function automatic logic [SEQ_W-1:0] place(input logic [SLOT_W-1:0] store_slot,
+                                             input logic [SLOT_W-1:0] next_record);
+    logic [SLOT_W-1:0] distance;
+    distance = store_slot - next_record;
+    return SEQ_W'(distance);
+  endfunction
+
+  wire [SLOT_W-1:0] next_slot = recorded_reg[cpl_ring_reg][SLOT_W-1:0];
+
+  a_accept_room :
+  assert property (accept |-> free_pick != '0 && !busy[accept_tag] && flight[fetch_ring] < 3'd4);
 
   a_record_in_flight :
   assert property (record_end |-> $onehot(
       ring_ended
-  ) && (ring_cpl_written & ring_drop) == '0 && flight_reg[cpl_tag_reg] &&
-      ring_of_reg[cpl_tag_reg] == record_ring);
+  ) && (ring_cpl_written & ring_drop) == '0 && flight[record_ring] != '0);
 
   a_record_in_order :
-  assert property (record_end |-> seq_of_reg[cpl_tag_reg] == recorded_reg[record_ring]);
+  assert property (record_end |-> cpl_ring_reg == record_ring &&
+                   cpl_slot_reg == recorded_reg[record_ring][SLOT_W-1:0]);
 
   a_written_on_response :
   assert property (ring_cpl_written != '0 |-> m_cpl_wdone_valid && !m_cpl_wdone_err);
 
   a_record_fields :
-  assert property (m_cpl_wdata_valid |-> m_cpl_wdata[31:0] == cookie_of_reg[cpl_tag_reg] &&
-                   m_cpl_wdata[95:80] == index_of_reg[cpl_tag_reg]);
+  assert property (m_cpl_wdata_valid |->
+                   m_cpl_wdata[31:0] == cookie_of_reg[cpl_ring_reg][next_slot] &&
+                   m_cpl_wdata[95:80] == index_of_reg[cpl_ring_reg][next_slot]);
 
-  a_busy_is_flight :
-  assert property (busy == flight_reg);
-
+  // Every job in flight is held by one active entry or waits as one record
+  // in its ring's store, at its own slot.
   generate
     for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_count
+      logic [SEQ_W-1:0] held;
+      always_comb begin
+        held = '0;
+        for (int tag = 0; tag < JOBS; tag++) begin
+          if (busy[tag] && e_ring[tag] == ring[`KL_RING_W-1:0]) held = held + 1'b1;
+        end
+        for (int slot = 0; slot < JOBS; slot++) begin
+          if (present_reg[ring*JOBS+slot]) held = held + 1'b1;
+        end
+      end
+
       a_ring_count :
-      assert property (accepted_reg[ring] - recorded_reg[ring] == ring_count[ring]);
+      assert property (ring_jobs[ring*3+:3] == flight[ring] && flight[ring] <= 3'd4 &&
+                       held == flight[ring]);
+
+      for (genvar slot = 0; slot < JOBS; slot++) begin : g_store
+        localparam int RECORD = ring * JOBS + slot;
+        wire [SEQ_W-1:0] store_place = place(slot, recorded_reg[ring][SLOT_W-1:0]);
+
+        a_store_fields :
+        assert property (present_reg[RECORD] |->
+                         store_place < flight[ring] &&
+                         store_cookie[RECORD*32+:32] == cookie_of_reg[ring][slot] &&
+                         store_index[RECORD*`KL_LEN_W+:`KL_LEN_W] == index_of_reg[ring][slot]);
+      end
     end
 
     for (genvar tag = 0; tag < JOBS; tag++) begin : g_entry
       wire [4:0] phase = {in_held[tag], in_check[tag], in_ready[tag], in_run[tag], in_done[tag]};
+      wire [SLOT_W-1:0] slot = e_store_slot[tag*SLOT_W+:SLOT_W];
+      wire [`KL_RING_W-1:0] ring = e_ring[tag];
+      wire [SEQ_W-1:0] entry_place = place(slot, recorded_reg[ring][SLOT_W-1:0]);
+      wire unit_done = (load_done && load_done_tag == tag) || (enc_done && enc_done_tag == tag) ||
+          (dec_done && dec_done_tag == tag);
 
       a_entry_fields :
-      assert property (flight_reg[tag] |->
-                       ring_of_reg[tag] == e_ring[tag] && cookie_of_reg[tag] == e_cookie[tag*32+:32] &&
-                       index_of_reg[tag] == e_index[tag*`KL_LEN_W+:`KL_LEN_W] &&
-                       place_of[tag] < ring_count[ring_of_reg[tag]] && phase != '0);
+      assert property (busy[tag] |->
+                       cookie_of_reg[ring][slot] == e_cookie[tag*32+:32] &&
+                       index_of_reg[ring][slot] == e_index[tag*`KL_LEN_W+:`KL_LEN_W] &&
+                       entry_place < flight[ring] && !present_reg[{ring, slot}] && phase != '0);
+
+      // an entry is free once its job is no longer active
+      a_entry_freed :
+      assert property (in_done[tag] |=> !busy[tag]);
+      a_unit_done_frees :
+      assert property (unit_done |=> in_done[tag] ##1 !busy[tag]);
 
       for (genvar other = 0; other < JOBS; other++) begin : g_pair
         if (other != tag) begin : g_distinct
+          wire [SLOT_W-1:0] other_slot = e_store_slot[other*SLOT_W+:SLOT_W];
+          wire [ SEQ_W-1:0] other_place = place(other_slot, recorded_reg[ring][SLOT_W-1:0]);
+
           a_age_place :
-          assert property (flight_reg[tag] && flight_reg[other] &&
-                           ring_of_reg[tag] == ring_of_reg[other] |->
-                           place_of[tag] != place_of[other] &&
-                           e_older[tag*JOBS+other] == (place_of[other] < place_of[tag]));
+          assert property (busy[tag] && busy[other] && ring == e_ring[other] |->
+                           slot != other_slot &&
+                           e_older[tag*JOBS+other] == (other_place < entry_place));
         end
       end
     end
@@ -407,14 +446,13 @@ module kl_regs_jobq_chk (
 
   a_record_head :
   assert property (cpl_state_reg != C_IDLE |->
-                   flight_reg[cpl_tag_reg] && ring_of_reg[cpl_tag_reg] == cpl_ring_reg &&
-                   seq_of_reg[cpl_tag_reg] == recorded_reg[cpl_ring_reg] && in_done[cpl_tag_reg] &&
+                   present_reg[{cpl_ring_reg, cpl_slot_reg}] && cpl_slot_reg == next_slot &&
                    cpl_state_reg <= C_DROP);
 
   a_record_built :
   assert property (cpl_state_reg == C_SEND || cpl_state_reg == C_WAIT |->
-                   record_cookie == cookie_of_reg[cpl_tag_reg] &&
-                   record_index == index_of_reg[cpl_tag_reg]);
+                   record_cookie == cookie_of_reg[cpl_ring_reg][cpl_slot_reg] &&
+                   record_index == index_of_reg[cpl_ring_reg][cpl_slot_reg]);
 
   a_record_owed :
   assert property ((cpl_state_reg == C_SEND) ?
@@ -434,7 +472,7 @@ module kl_regs_jobq_chk (
 
   a_fetch_room :
   assert property (fetch_state_reg == F_REQ || fetch_state_reg == F_DATA ||
-                   fetch_state_reg == F_ACCEPT |-> flight_reg != '1);
+                   fetch_state_reg == F_ACCEPT |-> busy != '1 && flight[fetch_ring] < 3'd4);
 
   a_fetch_fields :
   assert property (fetch_state_reg == F_ACCEPT || (fetch_state_reg == F_DATA && beat_reg) |->
@@ -500,13 +538,13 @@ module kl_regs_jobq_chk (
     for (genvar ring = 0; ring < RINGS; ring++) begin : g_halt_cause
       a_halt_cause :
       assert property (ring_halt_set[ring] |-> (ring_fetch_halt[ring] ?
-                       (accept && fetch_err_reg && fetch_ring_reg == ring) :
+                       (accept && fetch_err_reg && fetch_ring == ring) :
                        (cpl_fail && cpl_ring_reg == ring)));
     end
   endgenerate
 
   c_four_in_flight :
-  cover property (record_end && flight_reg == '1);
+  cover property (record_end && flight[record_ring] == 3'd4);
   c_drop :
   cover property (cpl_state_reg == C_DROP);
   c_held :
@@ -521,18 +559,19 @@ bind kl_regs_jobq kl_regs_jobq_chk u_kl_regs_jobq_chk (
     .cpl_state_reg      (u_record.cpl_state_reg),
     .cpl_grant          (u_record.cpl_grant),
     .fetch_state_reg    (u_fetch.fetch_state_reg),
-    .fetch_ring_reg     (u_fetch.fetch_ring_reg),
-    .fetch_index_reg    (u_fetch.fetch_index_reg),
     .fetch_err_reg      (u_fetch.fetch_err_reg),
     .beat_reg           (u_fetch.beat_reg),
     .rreq_valid_reg     (u_fetch.rreq_valid_reg),
     .d_cookie_reg       (u_fetch.d_cookie_reg),
     .desc_cookie        (m_desc_rdata[63:32]),
-    .cpl_tag_reg        (u_record.cpl_tag_reg),
     .cpl_ring_reg       (u_record.cpl_ring_reg),
+    .cpl_slot_reg       (u_record.cpl_slot_reg),
     .record_cookie      (u_record.cpl_record_reg[31:0]),
     .record_index       (u_record.cpl_record_reg[95:80]),
     .cpl_wreq_valid_reg (u_record.cpl_wreq_valid_reg),
     .cpl_wdata_valid_reg(u_record.cpl_wdata_valid_reg),
+    .present_reg        (u_record.present_reg),
+    .store_cookie       (u_record.store_cookie),
+    .store_index        (u_record.store_index),
     .cpl_fail           (u_record.cpl_fail)
 );

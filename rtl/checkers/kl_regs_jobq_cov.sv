@@ -59,7 +59,15 @@ module kl_regs_jobq_cov (
     input logic                    accept_cycle,
     input logic                    load_blocked,
     input logic [   `KL_SLOTS-1:0] held_job,
-    input logic [             8:0] irq_status_reg
+    input logic [             8:0] irq_status_reg,
+
+    // record stores
+    input logic [           `KL_RINGS*3-1:0] ring_jobs,
+    input logic [`KL_RINGS*`KL_JOBS_MAX-1:0] present_reg,
+    input logic [             `KL_RINGS-1:0] ring_head_done,
+    input logic [             `KL_RINGS-1:0] ring_abort_start,
+    input logic                              write_fail,
+    input logic [            `KL_RING_W-1:0] fail_ring
 );
 
   default clocking cb @(posedge clk);
@@ -232,6 +240,34 @@ module kl_regs_jobq_cov (
   c_ring_out_of_order :
   cover property (passed_older);
 
+  // Records waiting in a ring's store for an earlier job of the ring. The
+  // store filled with four jobs in flight of which one is still active, a
+  // fetch of another ring meanwhile, and an abort or a record write error
+  // while records wait.
+  localparam int RINGS = `KL_RINGS;
+  logic [RINGS-1:0] ring_waiting;
+  logic [RINGS-1:0] ring_full_one_active;
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      automatic int active = 0;
+      for (int entry = 0; entry < JOBS; entry++)
+      if (busy[entry] && e_ring[entry] == ring[`KL_RING_W-1:0]) active++;
+      ring_waiting[ring] = (present_reg[ring*JOBS+:JOBS] != '0) && !ring_head_done[ring];
+      ring_full_one_active[ring] = (ring_jobs[ring*3+:3] == 3'd4) && (active == 1);
+    end
+  end
+
+  c_record_waits :
+  cover property (ring_waiting != '0);
+  c_store_full_one_active :
+  cover property (ring_full_one_active != '0);
+  c_fetch_past_waiting_ring :
+  cover property (fetch_start && ring_waiting != '0 && !ring_waiting[fetch_ring_reg]);
+  c_abort_with_waiting_records :
+  cover property ((ring_abort_start & ring_waiting) != '0);
+  c_write_error_with_waiting_records :
+  cover property (write_fail && $countones(present_reg[fail_ring*JOBS+:JOBS]) > 1);
+
 endmodule
 
 bind kl_regs_jobq kl_regs_jobq_cov u_kl_regs_jobq_cov (
@@ -241,5 +277,7 @@ bind kl_regs_jobq kl_regs_jobq_cov u_kl_regs_jobq_cov (
     .fetch_ring_reg(u_fetch.fetch_ring_reg),
     .d_slot_reg    (u_fetch.d_slot_reg),
     .accept_cycle  (u_fetch.accept_cycle),
-    .load_blocked  (u_fetch.load_blocked)
+    .load_blocked  (u_fetch.load_blocked),
+    .present_reg   (u_record.present_reg),
+    .ring_head_done(u_record.ring_head_done)
 );

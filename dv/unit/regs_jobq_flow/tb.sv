@@ -1008,7 +1008,8 @@ module tb;
     end
   endtask
 
-  // strict priority: ring 0 is drained before ring 2 starts
+  // Strict priority: ring 0 is drained before ring 2 starts. Ring 0 posts
+  // four jobs, so it never reaches its own limit of four in flight.
   task automatic scenario_priority();
     int ring0 = 0;
     reset_block();
@@ -1018,7 +1019,7 @@ module tb;
     enable_ring(2);
     enable_ring(0);
     for (int n = 0; n < 6; n++) post(make_job(2, OP_ENCODE, 0));
-    for (int n = 0; n < 6; n++) post(make_job(0, OP_DECODE, 3));
+    for (int n = 0; n < 4; n++) post(make_job(0, OP_DECODE, 3));
     repeat (50) tick();
     if (fetch_log.size() != 0) fail("descriptor fetched while HALT");
     reg_write(R_CTRL, 32'h0);
@@ -1026,7 +1027,7 @@ module tb;
     run_ring(2);
     for (int n = 0; n < fetch_log.size(); n++) begin
       if (fetch_log[n] >= desc_base[0] && fetch_log[n] < desc_base[0] + 'h1000) ring0++;
-      else if (ring0 != 6) fail("ring 2 fetched while ring 0 had work");
+      else if (ring0 != 4) fail("ring 2 fetched while ring 0 had work");
     end
   endtask
 
@@ -1614,6 +1615,108 @@ module tb;
     run_ring(3);
   endtask
 
+  // Ring 3 posts a long decode and then four encodes. The first three encodes
+  // finish and their records wait for the decode, so ring 3 has four jobs in
+  // flight and is not fetched again, while only the decode holds an entry.
+  // Ring 0 then gets its jobs fetched and completed while the decode runs.
+  task automatic scenario_ring_priority();
+    job_desc_t decode;
+    job_desc_t j;
+    logic [31:0] data;
+    reset_block();
+    setup_ring(0, 8, 8);
+    setup_ring(3, 8, 8);
+    enable_ring(0);
+    enable_ring(3);
+    decode = make_job(3, OP_DECODE, 0);
+    decode.delay = 4000;
+    post(decode);
+    for (int n = 0; n < 4; n++) begin
+      j = make_job(3, OP_ENCODE, 2);
+      j.delay = 10;
+      post(j);
+    end
+    do reg_read(ring_reg(3, DESC_CONS), data); while (data != 4);
+    repeat (300) tick();
+    expect_reg(ring_reg(3, DESC_CONS), 32'hFFFF, 4, "ring 3 stops at four jobs in flight");
+    expect_reg(ring_reg(3, RING_STATUS), 32'h00FF_0000, 32'h0004_0000, "four jobs in flight");
+    expect_reg(ring_reg(3, CPL_PROD), 32'hFFFF, 0, "ring 3 records wait for the decode");
+    expect_reg(R_STATUS, 32'h2, 32'h2, "BUSY while records wait");
+
+    for (int n = 0; n < 3; n++) begin
+      j = make_job(0, (n == 1) ? OP_DECODE : OP_ENCODE, 3);
+      j.delay = 30;
+      post(j);
+    end
+    wait_records(0, 3, 2500);
+    if (cycle >= dispatch_cycle[decode.cookie] + decode.delay)
+      fail("ring 0 completed only after ring 3's decode");
+    expect_reg(ring_reg(3, CPL_PROD), 32'hFFFF, 0, "ring 3 still waits for its decode");
+    check_records(0, 3);
+
+    // the decode ends, ring 3 writes its records in order and fetches the last encode
+    wait_records(3, 5, 8000);
+    check_records(3, 5);
+    expect_reg(ring_reg(3, RING_STATUS), 32'h00FF_0000, 0, "no job left in flight");
+  endtask
+
+  // A record write error on a ring's oldest record while later records wait
+  // in its store: all of them are dropped and counted.
+  task automatic scenario_cpl_error_stored();
+    job_desc_t decode;
+    job_desc_t j;
+    logic [31:0] data;
+    reset_block();
+    setup_ring(1, 8, 8);
+    cpl_error_line[28'(cpl_base[1]>>4)] = 1;
+    enable_ring(1);
+    decode = make_job(1, OP_DECODE, 0);
+    decode.delay = 1500;
+    post(decode);
+    for (int n = 0; n < 3; n++) begin
+      j = make_job(1, OP_ENCODE, 2);
+      j.delay = 10;
+      post(j);
+    end
+    do reg_read(ring_reg(1, DESC_CONS), data); while (data != 4);
+    repeat (200) tick();
+    expect_reg(ring_reg(1, RING_STATUS), 32'h00FF_0000, 32'h0004_0000, "records wait");
+    while (cycle < dispatch_cycle[decode.cookie] + decode.delay + 200) tick();
+    expect_reg(ring_reg(1, RING_STATUS), 32'h00FF_FF03, 32'h0000_0701,
+               "halted on the record write, nothing left in flight");
+    expect_reg(ring_reg(1, DROP_COUNT), 32'hFFFF, 4, "failed record and three waiting dropped");
+    expect_reg(ring_reg(1, DROP_COOKIE), 32'hFFFF_FFFF, decode.cookie, "first dropped cookie");
+    expect_reg(ring_reg(1, CPL_PROD), 32'hFFFF, 0, "CPL_PROD stays");
+    for (int n = 1; n < 4; n++)
+      if (memory.exists(28'((cpl_base[1] + 16 * n) >> 4))) fail("a dropped record landed");
+    expected[1].delete();
+  endtask
+
+  // An abort while records wait in the store: they are written as ABORTED,
+  // and so is the decode that the unit then stops.
+  task automatic scenario_abort_stored();
+    job_desc_t j;
+    logic [31:0] data;
+    reset_block();
+    setup_ring(2, 8, 8);
+    enable_ring(2);
+    j = make_job(2, OP_DECODE, 0);
+    j.delay = 20000;
+    post(j, 1, `KL_ST_ABORTED);
+    for (int n = 0; n < 2; n++) begin
+      j = make_job(2, OP_ENCODE, 3);
+      j.delay = 10;
+      post(j, 1, `KL_ST_ABORTED);
+    end
+    do reg_read(ring_reg(2, DESC_CONS), data); while (data != 3);
+    repeat (200) tick();
+    expect_reg(ring_reg(2, RING_STATUS), 32'h00FF_0000, 32'h0003_0000, "records wait");
+    reg_write(ring_reg(2, RING_CTRL), 32'h2);
+    run_ring(2);
+    repeat (10) tick();
+    expect_reg(ring_reg(2, RING_CTRL), 32'h3, 0, "abort over after the last record");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
 
@@ -1661,6 +1764,12 @@ module tb;
     $display("abort of waiting jobs done");
     scenario_reset_in_flight();
     $display("reset in flight done");
+    scenario_ring_priority();
+    $display("ring priority past waiting records done");
+    scenario_cpl_error_stored();
+    $display("record write error with waiting records done");
+    scenario_abort_stored();
+    $display("abort with waiting records done");
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
