@@ -190,7 +190,9 @@ until the load completes or fails, even while the load still waits for a busy
 profile unit. A LOAD_PROFILE whose slot
 already has a pending load or a held job is dropped after the fetch without
 advancing the consumer index, and its ring fetches again once the slot is
-free. A LOAD_PROFILE waits only for earlier jobs on its slot that are still
+free. If its ring is aborted while the descriptor is being fetched, it is
+accepted instead, completes with ``ABORTED`` and leaves the slot as it was.
+A LOAD_PROFILE waits only for earlier jobs on its slot that are still
 active. Jobs that are no longer active wait for their records in the ring's
 record store (``kl_regs_jobq_record``), which also writes the records. One
 completion record write is in flight at a time, and a round-robin arbiter

@@ -3,7 +3,8 @@
 // Descriptor fetch and acceptance. The lowest ring that may fetch gets a
 // two-beat read, and once both beats are in the job is accepted into a free
 // entry with the state it starts in. A LOAD_PROFILE whose slot is still busy
-// is dropped without advancing the ring, which then waits for the slot.
+// is dropped without advancing the ring, which then waits for the slot,
+// unless the ring is aborting.
 module kl_regs_jobq_fetch (
     input wire clk,
     input wire rst_n,
@@ -259,7 +260,10 @@ module kl_regs_jobq_fetch (
   assign accept_aborting = ring_aborting[fetch_ring_reg];
   wire d_is_load = (d_opcode_reg == `KL_OP_LOAD_PROFILE);
   wire d_is_coded = (d_opcode_reg == `KL_OP_DECODE) || (d_opcode_reg == `KL_OP_ENCODE);
-  wire load_blocked = !fetch_err_reg && d_is_load && (load_pending[d_slot_reg] || held_job[d_slot_reg]);
+  // A LOAD_PROFILE of an aborting ring is accepted whatever its slot holds,
+  // and then completes with ABORTED without touching the slot.
+  wire load_blocked = !fetch_err_reg && !accept_aborting && d_is_load &&
+      (load_pending[d_slot_reg] || held_job[d_slot_reg]);
   assign accept = accept_cycle && !load_blocked;
 
   always @(*) begin

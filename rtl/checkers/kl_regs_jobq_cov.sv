@@ -67,7 +67,15 @@ module kl_regs_jobq_cov (
     input logic [             `KL_RINGS-1:0] ring_head_done,
     input logic [             `KL_RINGS-1:0] ring_abort_start,
     input logic                              write_fail,
-    input logic [            `KL_RING_W-1:0] fail_ring
+    input logic [            `KL_RING_W-1:0] fail_ring,
+
+    // acceptance of a LOAD_PROFILE on a busy slot, and HALT while idle
+    input logic                    accept,
+    input logic                    accept_aborting,
+    input logic [`KL_OPCODE_W-1:0] d_opcode,
+    input logic [  `KL_SLOT_W-1:0] d_slot,
+    input logic [   `KL_SLOTS-1:0] load_pending,
+    input logic                    status_idle
 );
 
   default clocking cb @(posedge clk);
@@ -265,6 +273,11 @@ module kl_regs_jobq_cov (
   cover property (fetch_start && ring_waiting != '0 && !ring_waiting[fetch_ring_reg]);
   c_abort_with_waiting_records :
   cover property ((ring_abort_start & ring_waiting) != '0);
+  c_aborted_load_on_busy_slot :
+  cover property (accept && accept_aborting && d_opcode == `KL_OP_LOAD_PROFILE &&
+                  (load_pending[d_slot] || held_job[d_slot]));
+  c_halt_while_idle :
+  cover property ($rose(halt) && $past(status_idle));
   c_write_error_with_waiting_records :
   cover property (write_fail && $countones(present_reg[fail_ring*JOBS+:JOBS]) > 1);
 

@@ -1690,6 +1690,27 @@ module tb;
     for (int n = 1; n < 4; n++)
       if (memory.exists(28'((cpl_base[1] + 16 * n) >> 4))) fail("a dropped record landed");
     expected[1].delete();
+
+    // the failed record is the ring's first, and its second job still runs
+    reset_block();
+    setup_ring(2, 8, 8);
+    cpl_error_line[28'(cpl_base[2]>>4)] = 1;
+    enable_ring(2);
+    j = make_job(2, OP_ENCODE, 3);
+    j.delay = 10;
+    post(j);
+    decode = make_job(2, OP_DECODE, 0);
+    decode.delay = 1500;
+    post(decode);
+    do reg_read(ring_reg(2, DROP_COUNT), data); while (data != 1);
+    expect_reg(ring_reg(2, RING_STATUS), 32'h00FF_FF03, 32'h0001_0701,
+               "halted with the decode still in flight");
+    while (cycle < dispatch_cycle[decode.cookie] + decode.delay + 200) tick();
+    expect_reg(ring_reg(2, DROP_COUNT), 32'hFFFF, 2, "the decode's record dropped too");
+    expect_reg(ring_reg(2, DROP_COOKIE), 32'hFFFF_FFFF, j.cookie, "first dropped cookie");
+    expect_reg(ring_reg(2, RING_STATUS), 32'h00FF_0000, 0, "nothing left in flight");
+    if (memory.exists(28'((cpl_base[2] + 16) >> 4))) fail("the decode's record landed");
+    expected[2].delete();
   endtask
 
   // An abort while records wait in the store: they are written as ABORTED,
@@ -1715,6 +1736,62 @@ module tb;
     run_ring(2);
     repeat (10) tick();
     expect_reg(ring_reg(2, RING_CTRL), 32'h3, 0, "abort over after the last record");
+  endtask
+
+  // A LOAD_PROFILE whose slot has a load pending from another ring, with its
+  // ring aborted while its descriptor is being fetched: it is accepted, ends
+  // with ABORTED and leaves the slot alone.
+  task automatic scenario_abort_blocked_load();
+    job_desc_t j;
+    job_desc_t blocked;
+    logic [31:0] data;
+    int fetched;
+    reset_block();
+    setup_ring(0, 8, 8);
+    setup_ring(1, 8, 8);
+    enable_ring(1);
+    j = make_job(1, OP_LOAD, 1);
+    j.status = `KL_ST_OK;
+    j.delay = 3000;
+    post(j);
+    do reg_read(ring_reg(1, DESC_CONS), data); while (data != 1);
+    expect_reg(R_PROFILE_STATUS, 32'h0000_0F00, 32'h0000_0200, "slot 1 load pending");
+
+    desc_delay = 300;
+    enable_ring(0);
+    fetched = fetch_log.size();
+    blocked = make_job(0, OP_LOAD, 1);
+    blocked.status = `KL_ST_OK;
+    post(blocked, 1, `KL_ST_ABORTED);
+    while (fetch_log.size() == fetched) tick();
+    reg_write(ring_reg(0, RING_CTRL), 32'h2);
+    run_ring(0);
+    desc_delay = 0;
+    expect_reg(ring_reg(0, DESC_CONS), 32'hFFFF, 1, "the aborted load is accepted");
+    expect_reg(ring_reg(0, RING_CTRL), 32'h3, 0, "abort over");
+    expect_reg(R_PROFILE_STATUS, 32'h0000_FF00, 32'h0000_0200, "slot 1 as it was");
+    if (dispatch_cycle.exists(blocked.cookie)) fail("aborted load dispatched");
+    run_ring(1);
+    expect_reg(R_PROFILE_STATUS, 32'h0000_FF00, 32'h0000_1100, "slot 1 loaded by ring 1");
+  endtask
+
+  // HALT written while the block is idle sets IRQ_STATUS bit 8 at once, and
+  // again after HALT was cleared and written once more.
+  task automatic scenario_halt_while_idle();
+    reset_block();
+    reg_write(R_IRQ_ENABLE, 32'h100);
+    expect_reg(R_STATUS, 32'h1, 32'h1, "idle before HALT");
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 0, "no interrupt before HALT");
+    reg_write(R_CTRL, 32'h1);
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 32'h100, "idle interrupt on HALT while idle");
+    if (!irq) fail("no idle interrupt on HALT while idle");
+    reg_write(R_IRQ_STATUS, 32'h100);
+    reg_write(R_CTRL, 32'h0);
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 0, "idle interrupt cleared");
+    reg_write(R_CTRL, 32'h1);
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 32'h100, "idle interrupt on the second HALT");
+    reg_write(R_IRQ_STATUS, 32'h100);
+    reg_write(R_CTRL, 32'h0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1770,6 +1847,10 @@ module tb;
     $display("record write error with waiting records done");
     scenario_abort_stored();
     $display("abort with waiting records done");
+    scenario_abort_blocked_load();
+    $display("abort of a blocked profile load done");
+    scenario_halt_while_idle();
+    $display("halt while idle done");
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
