@@ -797,7 +797,12 @@ module kl_regs_jobq #(
   wire status_quiet = !in_flight && core_quiet;
   wire halt_idle = ctrl_halt_reg && status_idle;
 
-  wire [IRQ_W-1:0] irq_set = {halt_idle && !halt_idle_reg, ring_halt_event, ring_cpl_written};
+  // Bit 8 is set when IDLE rises under HALT, and by every write of HALT = 1
+  // that finds the block idle, even with HALT already set.
+  wire halt_write = global_write && write_word == G_CTRL && reg_write_strb[0] && reg_write_data[0];
+  wire idle_event = (halt_idle && !halt_idle_reg) || (halt_write && status_idle);
+
+  wire [IRQ_W-1:0] irq_set = {idle_event, ring_halt_event, ring_cpl_written};
   wire [IRQ_W-1:0] irq_clear = (global_write && write_word == G_IRQ_STATUS) ?
       (reg_write_data[IRQ_W-1:0] & {reg_write_strb[1], {8{reg_write_strb[0]}}}) : {IRQ_W{1'b0}};
 

@@ -1775,8 +1775,8 @@ module tb;
     expect_reg(R_PROFILE_STATUS, 32'h0000_FF00, 32'h0000_1100, "slot 1 loaded by ring 1");
   endtask
 
-  // HALT written while the block is idle sets IRQ_STATUS bit 8 at once, and
-  // again after HALT was cleared and written once more.
+  // Every write of HALT = 1 that finds the block idle sets IRQ_STATUS bit 8:
+  // from HALT 0, again after HALT was cleared, and with HALT already 1.
   task automatic scenario_halt_while_idle();
     reset_block();
     reg_write(R_IRQ_ENABLE, 32'h100);
@@ -1791,7 +1791,16 @@ module tb;
     reg_write(R_CTRL, 32'h1);
     expect_reg(R_IRQ_STATUS, 32'h1FF, 32'h100, "idle interrupt on the second HALT");
     reg_write(R_IRQ_STATUS, 32'h100);
+    repeat (20) tick();
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 0, "no interrupt while HALT stays");
+    reg_write(R_CTRL, 32'h1);
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 32'h100, "idle interrupt on HALT written again");
+    reg_write(R_CTRL, 32'h0, 4'b1110);
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 32'h100, "a write without byte 0 leaves HALT");
+    reg_write(R_IRQ_STATUS, 32'h100);
     reg_write(R_CTRL, 32'h0);
+    reg_write(R_CTRL, 32'h0);
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 0, "writing HALT = 0 sets nothing");
   endtask
 
   // ---------------------------------------------------------------------------
