@@ -237,12 +237,16 @@ statements of the ordinary checkers (``c_held`` and ``c_abort`` in
      - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``
    * - rings and ordering
      - ``c_two_rings_ready`` (ring priority), ``c_cpl_ring_full``,
-       ``c_four_in_flight``, ``c_ring_out_of_order``
+       ``c_four_in_flight``, ``c_ring_out_of_order``, ``c_record_waits`` (a
+       record in a ring's store waits for an earlier job of the ring),
+       ``c_store_full_one_active`` (four jobs in flight on a ring, one of
+       them active), ``c_fetch_past_waiting_ring``
      - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``
    * - profile loads
      - ``c_held_job``, ``c_held_released_valid``, ``c_held_after_refused``,
        ``c_load_on_pending_slot`` (a LOAD_PROFILE waiting for a load of its
-       slot from another ring), ``cg_record.cp_status.profile_invalid``,
+       slot from another ring), ``c_aborted_load_on_busy_slot``,
+       ``cg_record.cp_status.profile_invalid``,
        ``c_refused_header``, ``c_refused_entry_range``,
        ``c_refused_row_list``, ``c_refused_column_order``,
        ``c_refused_column_list``, ``c_refused_degree``
@@ -289,7 +293,9 @@ statements of the ordinary checkers (``c_held`` and ``c_abort`` in
        nine DMA clients), ``c_sample_read_error``, ``c_harq_read_error``,
        ``c_harq_write_error``, ``c_abort_in_fill``, ``c_abort_in_decoder``,
        ``c_error_pass_through``, ``c_halt_in_flight``,
-       ``c_idle_under_halt``, ``c_idle_irq``, ``c_halt_draining``,
+       ``c_idle_under_halt``, ``c_idle_irq``, ``c_halt_while_idle``,
+       ``c_abort_with_waiting_records``,
+       ``c_write_error_with_waiting_records``, ``c_halt_draining``,
        ``c_halt_idle``, ``c_reset_in_flight``
      - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``, ``kl_dma_cov``,
        ``kl_frontend_cov``, ``kl_iter_ctl_cov``
