@@ -215,7 +215,7 @@ module kl_regs_jobq #(
   wire                         global_write = reg_write && (write_page == PAGE_GLOBAL);
 
   // ---------------------------------------------------------------------------
-  // Entry fields, one array per field
+  // Entry fields, one array or bus per field
 
   wire [                  1:0] e_unit                                                  [0:JOBS-1];
   wire [       `KL_RING_W-1:0] e_ring                                                  [0:JOBS-1];
