@@ -56,7 +56,7 @@ SystemVerilog checkers, written for ASAP7 at 384 MHz.
   holds up no encode or profile load queued behind it.
 - Every register bank that keeps its contents over many cycles is clocked
   through an integrated clock gate whose enable is the write enable it
-  replaces (16,605 gates at the default build). A scan test enable
+  replaces (16,621 gates at the default build). A scan test enable
   (`test_en`) opens every gate. Lanes, memories and table banks are quiet
   within 16 cycles of the queue going empty, and a bound checker holds every
   top-level test to that.
@@ -109,7 +109,7 @@ The phase table store and the table load time follow the message width:
 | check-node lane activity | 1.031 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | variable-node lane activity | 1.009 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | table loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
-| clock gates at the default build | 16,605 (41 of them in the job queue), and no other latch | | `make elab` |
+| clock gates at the default build | 16,621 (57 of them in the job queue), and no other latch | | `make elab` |
 | cells at the default build, RTL of 36c6254 | 1,018,143, with 16,604 clock gates and 28 SRAM macros | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +40 ps by the layout estimate; -83.0 ps with ideal clocks and wires by fan-out alone, on the encoder buffer's write data (a net of fan-out 128 before buffering) | 0 or more | `make synth` |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), RTL of 9fc95b0 | 612,813 cells, every net routed, 0 router violations, 83,247 hold buffers inserted; setup -63.8 ps at WC (four input-port paths) and +536.9 ps at BC; hold +39.8 ps at WC and +2.2 ps at BC | routed and clean, no negative slack at WC and BC (missed at WC setup) | `make pnr` |
@@ -160,9 +160,6 @@ Each line is a known weakness, with its reason. None of them fails CI.
   synthesis kept before, when it merged the identical copies, and each copy
   would need its own clock gates. This departure is for the customer to
   accept (`doc/design_review.rst`, G7).
-- All four job entries can be held by one ring: a long decode followed by
-  three encodes keeps every entry until the decode's record is written, so no
-  ring fetches in that time (`doc/design_review.rst`, G4).
 - The layout of the reduced build (`make pnr`, RTL of commit 9fc95b0) misses
   setup at WC by 63.8 ps on four endpoints, all paths from input ports
   (`m_axi_bvalid`, `m_axi_rvalid`, `rst_n`) through chains of 59 to 69 hold
