@@ -940,7 +940,8 @@ Where requests meet
        ``ABORTED``, whatever its opcode. A LOAD_PROFILE fetched this way is
        accepted even if its slot has a load pending or a held job, and it
        changes no slot state
-     - ``top_races`` (``abort_during_fetch``), unit ``regs_jobq_flow``
+     - ``top_races`` (``abort_during_fetch``,
+       ``abort_blocked_load_during_fetch``), unit ``regs_jobq_flow``
    * - completion record write error while a descriptor fetch of the ring
        is in flight
      - the fetch completes, the job is accepted and runs, and its record is

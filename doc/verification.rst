@@ -50,10 +50,15 @@ Test plan
        strobes, unmapped pages, set-up writes ignored while a disabled ring
        still has jobs and a reset that then drops them
    * - rings and ordering
-     - top ``back_to_back``; unit ``regs_jobq_*``
+     - top ``back_to_back``, ``ring_priority``; unit ``regs_jobq_*``
      - two rings ready at one fetch, completion ring full, four jobs in
        flight, records of one ring completing out of order in the units, a
-       ring started from written ``DESC_CONS`` and ``CPL_PROD``
+       ring started from written ``DESC_CONS`` and ``CPL_PROD``, ring 3's
+       records waiting behind its own 20-iteration decode while an encode of
+       ring 0 is fetched and completed, ring 3 stopped at four jobs in flight
+       behind a held decode while rings 0 and 1 complete encodes and a load,
+       and four rings posting decodes, encodes and loads at random times into
+       small completion rings that software frees at random
    * - profile loads
      - top ``profile_order``, ``generation_wrap``; unit ``regs_jobq_*``,
        ``profile_tbl_*``
@@ -104,12 +109,15 @@ Test plan
        while the ring's next descriptor is fetched, a record write error of
        one ring and a descriptor fetch error of another swept into one
        cycle, a fetch error whose record write fails too, an abort of jobs
-       that wait for dispatch or behind a load, an abort before a HARQ read
+       that wait for dispatch or behind a load, an abort before a HARQ read,
+       ``HALT`` written while the block is idle, after reset and after a job
    * - aborts that meet other requests
-     - top ``record_race``, ``entry_reuse``
+     - top ``record_race``, ``entry_reuse``, ``races``
      - ABORT swept across the build and AW request of a completion record,
        ABORT during a job's field check while the next descriptor waits for
-       its entry
+       its entry, ABORT during the fetch of a LOAD_PROFILE that its slot
+       would not accept, first with a load pending and then also with a held
+       job
    * - AXI write channel
      - top ``write_channel``; unit ``dma_axi_aw_waits_w``,
        ``dma_axi_w_first``
@@ -119,6 +127,15 @@ Test plan
      - top ``targets``
      - latency at 20 iterations, throughput on back-to-back jobs, lane
        activity, table loads per job
+
+The random test of ``ring_priority`` also watches for starvation. It counts
+a job as possibly active from the AR request of its descriptor until its
+record's write response, or until every buffer it writes has its write
+responses. While some ring has posted work, fewer than four jobs in flight
+and room for one more record, and fewer than four jobs are possibly active,
+a descriptor fetch must follow within 1,500 cycles. The count is an upper
+bound, so the check never blames the block for jobs that are really active,
+and it misses a stall shorter than that window.
 
 Builds
 ------
@@ -151,7 +168,7 @@ until it fits, and random tables.
    * - m4
      - 16, 2,048, 4
      - every file except ``targets``, ``races``, ``record_race``,
-       ``resets``, ``dispatch`` and ``quiesce``
+       ``resets``, ``dispatch``, ``quiesce`` and ``ring_priority``
    * - m6
      - 16, 6,144, 6
      - ``registers`` (reset values, access types, first-cycle access),

@@ -1,4 +1,4 @@
-"""Rings halted by a completion record write error, alone and beside a descriptor fetch error."""
+"""Ring halts after record write errors, alone and beside fetch errors, and HALT of an idle block."""
 
 from collections import deque
 
@@ -14,6 +14,7 @@ from kltraffic import descriptor_address, record_address
 
 OP_INVALID = 0x5A
 HALTED = 1
+IDLE_REACHED = 1 << 8
 
 
 class Pins:
@@ -337,3 +338,65 @@ async def halt_causes_in_one_cycle(dut):
         await env.finish()
 
     await env.run(body(), 300000)
+
+
+async def halt_sets_idle_bit(env, what):
+    """Write HALT to an idle block and expect IRQ_STATUS bit 8 and irq at once."""
+    status = await env.read(kltb.STATUS)
+    check(status & kltb.STATUS_IDLE, f"{what}: STATUS 0x{status:x} before HALT, expected IDLE")
+    irq_status = await env.read(kltb.IRQ_STATUS)
+    check(irq_status == 0, f"{what}: IRQ_STATUS 0x{irq_status:x} before HALT, expected 0")
+    await env.write(kltb.CTRL, 1)
+    irq_status = await env.read(kltb.IRQ_STATUS)
+    check(irq_status == IDLE_REACHED,
+          f"{what}: IRQ_STATUS 0x{irq_status:x} after HALT, expected bit 8 only")
+    await RisingEdge(env.dut.clk)
+    check(str(env.dut.irq.value) == "1", f"{what}: irq {env.dut.irq.value} with bit 8 enabled")
+
+    # cleared, it stays clear while HALT stays 1
+    await env.write(kltb.IRQ_STATUS, IDLE_REACHED)
+    await env.cycles(20)
+    irq_status = await env.read(kltb.IRQ_STATUS)
+    check(irq_status == 0, f"{what}: IRQ_STATUS 0x{irq_status:x} after the W1C under HALT")
+    check(str(env.dut.irq.value) == "0", f"{what}: irq {env.dut.irq.value} after the W1C")
+    status = await env.read(kltb.STATUS)
+    check(status & kltb.STATUS_IDLE, f"{what}: STATUS 0x{status:x} under HALT, expected IDLE")
+    await env.write(kltb.CTRL, 0)
+
+
+@cocotb.test()
+async def halt_while_idle(dut):
+    """HALT written to a block that is already idle sets IRQ_STATUS bit 8."""
+    env = await kltb.start(dut, "halts_while_idle", delays=0.2)
+
+    async def body():
+        await env.write(kltb.IRQ_ENABLE, IDLE_REACHED)
+        check(str(dut.irq.value) == "0", f"irq {dut.irq.value} after reset")
+        await halt_sets_idle_bit(env, "after reset")
+
+        # with bit 8 disabled the status still sets and irq stays low
+        await env.write(kltb.IRQ_ENABLE, 0)
+        await env.write(kltb.CTRL, 1)
+        irq_status = await env.read(kltb.IRQ_STATUS)
+        check(irq_status == IDLE_REACHED,
+              f"IRQ_STATUS 0x{irq_status:x} after HALT with the enable clear, expected bit 8")
+        await env.cycles(4)
+        check(str(dut.irq.value) == "0", f"irq {dut.irq.value} with IRQ_ENABLE 0")
+        await env.write(kltb.IRQ_STATUS, IDLE_REACHED)
+        await env.write(kltb.CTRL, 0)
+        await env.write(kltb.IRQ_ENABLE, IDLE_REACHED)
+
+        # a job runs and ends, then HALT again
+        ring = env.ring(2, size=4, cpl_size=4)
+        await ring.program()
+        code = await short_code(env, ring, 1)
+        await kltb.post_decode(env, ring, 1, code, kltraffic.samples(env, code), max_iter=3,
+                               label="decode between the halts")
+        await ring.collect()
+        await kltraffic.poll(env, kltb.STATUS, kltb.STATUS_IDLE | kltb.STATUS_BUSY,
+                             kltb.STATUS_IDLE)
+        await env.write(kltb.IRQ_STATUS, 0x1FF)
+        await halt_sets_idle_bit(env, "after a decode")
+        await env.finish()
+
+    await env.run(body(), 100000)

@@ -1,11 +1,13 @@
 """Requests that meet on one ring: doorbells and aborts against fetches and records."""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import kltb
 import kltraffic
 from kltb import check
 from klmodel import formats
+from klmodel.formats import Descriptor, Record
 from kltraffic import descriptor_address, record_address
 
 
@@ -300,3 +302,129 @@ async def counter_clear_while_adding(dut):
         await env.finish()
 
     await env.run(body(), 200000)
+
+
+class FetchWindow:
+    """AR request and last R beat of the first read of one address, by cycle."""
+
+    def __init__(self, env, address):
+        self.env = env
+        self.address = address
+        self.requested = None
+        self.arrived = None
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+
+        def high(signal):
+            return str(signal.value) == "1"
+
+        identifier = None
+        while self.arrived is None:
+            await RisingEdge(dut.clk)
+            if identifier is None:
+                if high(dut.m_axi_arvalid) and high(dut.m_axi_arready) \
+                        and int(dut.m_axi_araddr.value) == self.address:
+                    identifier = int(dut.m_axi_arid.value)
+                    self.requested = self.env.cycle()
+            elif high(dut.m_axi_rvalid) and high(dut.m_axi_rready) and high(dut.m_axi_rlast) \
+                    and int(dut.m_axi_rid.value) == identifier:
+                self.arrived = self.env.cycle()
+
+
+@cocotb.test()
+async def abort_blocked_load_during_fetch(dut):
+    """ABORT during the fetch of a LOAD_PROFILE that its slot would not accept.
+
+    Ring 0 holds a load of slot 1 pending behind a decode on the slot, and
+    the memory holds that decode's result response, so the slot's state stays
+    put. Ring 1 then posts another load of slot 1, which is blocked at its
+    descriptor, and aborts it while a beat of the fetch is held. In the second
+    round a decode of ring 2 is also held behind the pending load.
+    """
+    env = await kltb.start(dut, "races_abort_blocked_load", delays=0.2)
+
+    async def body():
+        loads = env.ring(0, size=8, cpl_size=8)
+        aborted = env.ring(1, size=8, cpl_size=8)
+        held = env.ring(2, size=8, cpl_size=8)
+        for ring in (loads, aborted, held):
+            await ring.program()
+        profile, _, _, data = kltraffic.small_profile(env, z=64)
+        await kltb.load_profile(env, loads, 1, data, label="first load of slot 1")
+        await loads.collect()
+        writes = kltraffic.RegisterWrites(env)
+
+        for round_number, beat in enumerate((1, 0)):
+            what = f"round {round_number}"
+            decode = await kltb.post_decode(env, loads, 1, profile, kltraffic.samples(env, profile),
+                                            max_iter=6, label=f"{what}: decode on slot 1",
+                                            doorbell=False)
+            result = kltraffic.ResponseGate(env, decode.descriptor.dst, 16)
+            new = kltb.image_for(env, profile=profile, designed=False)[3]
+            await kltb.load_profile(env, loads, 1, new, label=f"{what}: pending load of slot 1")
+            await kltraffic.wait_consumed(env, loads, loads.prod)
+            if round_number:
+                await kltb.post_decode(env, held, 1, profile, kltraffic.samples(env, profile),
+                                       max_iter=2, label=f"{what}: held decode")
+                await kltraffic.wait_consumed(env, held, held.prod)
+            await result.wait()
+            before = await kltb.profile_status(env, 1)
+            wanted = 0x6 if round_number else 0x2
+            check(before & 0x7 == wanted | 1,
+                  f"{what}: slot 1 state 0x{before:02x} before the abort, expected "
+                  f"0x{wanted | 1:x} in the low bits")
+
+            # the blocked load, aborted while the memory holds a beat of its fetch
+            index = aborted.prod
+            address = descriptor_address(aborted, index)
+            gate = kltraffic.hold_reads(env, address + 16 * beat, 16)
+            window = FetchWindow(env, address)
+            source = env.load_image(kltb.image_for(env, profile=profile, designed=False)[3],
+                                    f"{what}: image of the aborted load")
+            descriptor = Descriptor(formats.OP_LOAD_PROFILE, slot=1, src=source,
+                                    cookie=int(env.rng.integers(1 << 32)))
+            record = Record(cookie=descriptor.cookie, status=formats.ABORTED,
+                            opcode=formats.OP_LOAD_PROFILE, desc_index=index)
+            job = await aborted.post(descriptor, label=f"{what}: blocked load",
+                                     expected=kltb.Expected(record))
+            await gate.wait()
+            await env.write(aborted.reg(kltb.RING_CTRL), kltb.RING_ABORT)
+            taken = writes.taken(aborted.reg(kltb.RING_CTRL))[-1][0]
+            await env.cycles(int(env.rng.integers(0, 8)))
+            gate.release()
+            await kltraffic.wait_until(env, lambda: window.arrived is not None,
+                                       what=f"{what}: end of the held fetch")
+            env.log.info("%s: descriptor AR at %s, ABORT taken at %d, last beat at %d", what,
+                         window.requested, taken, window.arrived)
+            check(window.requested is not None and window.requested < taken < window.arrived,
+                  f"{what}: ABORT taken at edge {taken}, outside the fetch from "
+                  f"{window.requested} to {window.arrived}")
+
+            # accepted and aborted, and the slot untouched by it
+            await kltraffic.poll(env, aborted.reg(kltb.RING_CTRL), 0x3, 0)
+            consumed = await env.read(aborted.reg(kltb.DESC_CONS))
+            check(consumed == aborted.prod, f"{what}: DESC_CONS {consumed} after the abort, "
+                                            f"expected {aborted.prod}")
+            await aborted.collect()
+            check(job.record == record, f"{what}: record {job.record.describe()}")
+            after = await kltb.profile_status(env, 1)
+            check(after == before, f"{what}: slot 1 state 0x{after:02x} after the aborted load, "
+                                   f"0x{before:02x} before it")
+            status = await env.read(aborted.reg(kltb.RING_STATUS))
+            check(status & 0xFF0003 == 0, f"{what}: ring 1 RING_STATUS 0x{status:08x}")
+
+            # ring 0's decode and load, and the held decode, finish as the model says
+            result.release()
+            await env.wait_all()
+            generation = before >> 4
+            final = await kltb.profile_status(env, 1)
+            check(final == ((generation + 1) & 0xF) << 4 | 1,
+                  f"{what}: slot 1 state 0x{final:02x} at the end, expected valid with generation "
+                  f"{(generation + 1) & 0xF} after one more load")
+            await env.write(aborted.reg(kltb.RING_CTRL), kltb.RING_ENABLE)
+        writes.stop()
+        await env.finish()
+
+    await env.run(body(), 300000)
