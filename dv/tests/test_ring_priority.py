@@ -438,13 +438,25 @@ async def random_four_rings(dut):
             posting[ring.number] = False
 
         async def collector(ring):
+            # The completion bit must be set whenever CPL_PROD moved after our
+            # last clear of it, so the reference is the index read after a clear.
+            reference = ring.cpl_cons
             while posting[ring.number] or ring.pending:
                 await env.cycles(int(rng.integers(20, 1200)))
                 produced = await env.read(ring.reg(kltb.CPL_PROD))
-                count = (produced - ring.cpl_cons) % ring.cpl_size
-                if count:
-                    await ring.collect(count=count)
-                    watch.consumed[ring.number] = len(ring.done)
+                if produced == reference:
+                    continue
+                status = await env.read(kltb.IRQ_STATUS)
+                check(status >> ring.number & 1,
+                      f"ring {ring.number}: CPL_PROD advanced to {produced}, IRQ_STATUS "
+                      f"0x{status:x} lacks the completion bit")
+                await env.write(kltb.IRQ_STATUS, 1 << ring.number)
+                produced = reference = await env.read(ring.reg(kltb.CPL_PROD))
+                while ring.cpl_cons != produced:
+                    ring._check_record(ring.cpl_cons)
+                    ring.cpl_cons = (ring.cpl_cons + 1) % ring.cpl_size
+                await env.write(ring.reg(kltb.CPL_CONS), ring.cpl_cons)
+                watch.consumed[ring.number] = len(ring.done)
 
         tasks = [cocotb.start_soon(poster(ring, 5)) for ring in rings]
         tasks += [cocotb.start_soon(collector(ring)) for ring in rings]
