@@ -57,8 +57,10 @@ Test plan
        records waiting behind its own 20-iteration decode while an encode of
        ring 0 is fetched and completed, ring 3 stopped at four jobs in flight
        behind a held decode while rings 0 and 1 complete encodes and a load,
-       and four rings posting decodes, encodes and loads at random times into
-       small completion rings that software frees at random
+       a load of a slot whose finished encode waits for ring order, ``BUSY``,
+       the in-flight count and the locked ring registers while only a record
+       remains, and four rings posting decodes, encodes and loads at random
+       times into small completion rings that software frees at random
    * - profile loads
      - top ``profile_order``, ``generation_wrap``; unit ``regs_jobq_*``,
        ``profile_tbl_*``
