@@ -950,7 +950,8 @@ Where requests meet
    * - LOAD_PROFILE and jobs on one slot
      - as in Jobs and ordering
      - ``top_profile_order``, ``top_errors`` (``abort_profile_load``),
-       ``top_dispatch`` (``decode_behind_queued_loads``)
+       ``top_dispatch`` (``decode_behind_queued_loads``),
+       ``top_ring_priority`` (``load_behind_waiting_record``)
    * - completion ring full
      - the ring fetches nothing until software advances ``CPL_CONS``; other
        rings go on
