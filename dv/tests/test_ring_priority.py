@@ -291,6 +291,7 @@ class FetchWatch:
         self.patience = patience
         self.jobs = {ring.number: [] for ring in rings}  # in post order
         self.announced = {ring.number: 0 for ring in rings}
+        self.taken_before = {ring.number: len(ring.done) for ring in rings}
         self.consumed = {ring.number: 0 for ring in rings}
         self.fetched = {ring.number: 0 for ring in rings}
         self.written = {ring.number: 0 for ring in rings}
@@ -305,6 +306,10 @@ class FetchWatch:
 
     def post(self, job):
         self.jobs[job.ring.number].append(job)
+
+    def freed(self, ring):
+        """Software has taken the ring's records and written CPL_CONS."""
+        self.consumed[ring.number] = len(ring.done) - self.taken_before[ring.number]
 
     def _needed(self, job):
         if job.descriptor.opcode == formats.OP_LOAD_PROFILE or not job.expected.writes:
@@ -359,9 +364,13 @@ class FetchWatch:
         elif self.since is None:
             self.since = cycle
         elif cycle - self.since > self.patience and self.failure is None:
+            waiting = [self.jobs[number][self.fetched[number]].label for number in ready]
             self.failure = (f"from cycle {self.since} to {cycle} rings {ready} could fetch with at "
                             f"most {active} jobs active and none was fetched; in flight by ring "
-                            f"{[self.fetched[n] - self.written[n] for n in self.announced]}")
+                            f"{[self.fetched[n] - self.written[n] for n in self.announced]}, "
+                            f"records not taken by ring "
+                            f"{[self.written[n] - self.consumed[n] for n in self.announced]}, "
+                            f"next jobs {waiting}")
 
 
 @cocotb.test()
@@ -456,7 +465,7 @@ async def random_four_rings(dut):
                     ring._check_record(ring.cpl_cons)
                     ring.cpl_cons = (ring.cpl_cons + 1) % ring.cpl_size
                 await env.write(ring.reg(kltb.CPL_CONS), ring.cpl_cons)
-                watch.consumed[ring.number] = len(ring.done)
+                watch.freed(ring)
 
         tasks = [cocotb.start_soon(poster(ring, 5)) for ring in rings]
         tasks += [cocotb.start_soon(collector(ring)) for ring in rings]
