@@ -112,7 +112,8 @@ Test plan
        one ring and a descriptor fetch error of another swept into one
        cycle, a fetch error whose record write fails too, an abort of jobs
        that wait for dispatch or behind a load, an abort before a HARQ read,
-       ``HALT`` written while the block is idle, after reset and after a job
+       ``HALT`` written while the block is idle, after reset and after a job,
+       and written again while it is already set
    * - aborts that meet other requests
      - top ``record_race``, ``entry_reuse``, ``races``
      - ABORT swept across the build and AW request of a completion record,

@@ -341,7 +341,7 @@ async def halt_causes_in_one_cycle(dut):
 
 
 async def halt_sets_idle_bit(env, what):
-    """Write HALT to an idle block and expect IRQ_STATUS bit 8 and irq at once."""
+    """Write HALT to an idle block, twice, and expect IRQ_STATUS bit 8 and irq after each write."""
     status = await env.read(kltb.STATUS)
     check(status & kltb.STATUS_IDLE, f"{what}: STATUS 0x{status:x} before HALT, expected IDLE")
     irq_status = await env.read(kltb.IRQ_STATUS)
@@ -361,7 +361,19 @@ async def halt_sets_idle_bit(env, what):
     check(str(env.dut.irq.value) == "0", f"{what}: irq {env.dut.irq.value} after the W1C")
     status = await env.read(kltb.STATUS)
     check(status & kltb.STATUS_IDLE, f"{what}: STATUS 0x{status:x} under HALT, expected IDLE")
+
+    # a second write of 1 sets it again, a write of 0 does not
+    await env.write(kltb.CTRL, 1)
+    irq_status = await env.read(kltb.IRQ_STATUS)
+    check(irq_status == IDLE_REACHED,
+          f"{what}: IRQ_STATUS 0x{irq_status:x} after a second HALT write, expected bit 8 only")
+    await RisingEdge(env.dut.clk)
+    check(str(env.dut.irq.value) == "1", f"{what}: irq {env.dut.irq.value} after a second HALT")
+    await env.write(kltb.IRQ_STATUS, IDLE_REACHED)
     await env.write(kltb.CTRL, 0)
+    await env.cycles(20)
+    irq_status = await env.read(kltb.IRQ_STATUS)
+    check(irq_status == 0, f"{what}: IRQ_STATUS 0x{irq_status:x} after HALT was cleared")
 
 
 @cocotb.test()

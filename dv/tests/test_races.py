@@ -305,7 +305,11 @@ async def counter_clear_while_adding(dut):
 
 
 class FetchWindow:
-    """AR request and last R beat of the first read of one address, by cycle."""
+    """First AR request and last R beat of the fetch of a descriptor, by cycle.
+
+    The two beats may come in one burst or in two, and a response of an ID
+    is matched to the oldest request of that ID.
+    """
 
     def __init__(self, env, address):
         self.env = env
@@ -320,17 +324,26 @@ class FetchWindow:
         def high(signal):
             return str(signal.value) == "1"
 
-        identifier = None
+        outstanding = {}  # id: list of beats of this descriptor per request, oldest first
+        beats = 0
         while self.arrived is None:
             await RisingEdge(dut.clk)
-            if identifier is None:
-                if high(dut.m_axi_arvalid) and high(dut.m_axi_arready) \
-                        and int(dut.m_axi_araddr.value) == self.address:
-                    identifier = int(dut.m_axi_arid.value)
-                    self.requested = self.env.cycle()
-            elif high(dut.m_axi_rvalid) and high(dut.m_axi_rready) and high(dut.m_axi_rlast) \
-                    and int(dut.m_axi_rid.value) == identifier:
-                self.arrived = self.env.cycle()
+            if high(dut.m_axi_rvalid) and high(dut.m_axi_rready) and high(dut.m_axi_rlast):
+                requests = outstanding.get(int(dut.m_axi_rid.value))
+                if requests and requests.pop(0) and beats >= 2 \
+                        and not any(any(mine) for mine in outstanding.values()):
+                    self.arrived = self.env.cycle()
+            if high(dut.m_axi_arvalid) and high(dut.m_axi_arready):
+                start = int(dut.m_axi_araddr.value)
+                end = start + 16 * (int(dut.m_axi_arlen.value) + 1)
+                mine = max(0, min(end, self.address + 32) - max(start, self.address)) // 16
+                identifier = int(dut.m_axi_arid.value)
+                if mine or identifier in outstanding:
+                    outstanding.setdefault(identifier, []).append(mine)
+                if mine and beats < 2:
+                    beats += mine
+                    if self.requested is None:
+                        self.requested = self.env.cycle()
 
 
 @cocotb.test()
