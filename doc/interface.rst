@@ -963,7 +963,8 @@ Where requests meet
        ``ABORTED``, whatever its opcode. A LOAD_PROFILE fetched this way is
        accepted even if its slot has a load pending or a held job, and it
        changes no slot state
-     - ``top_races`` (``abort_during_fetch``), unit ``regs_jobq_flow``
+     - ``top_races`` (``abort_during_fetch``,
+       ``abort_blocked_load_during_fetch``), unit ``regs_jobq_flow``
    * - completion record write error while a descriptor fetch of the ring
        is in flight
      - the fetch completes, the job is accepted and runs, and its record is
@@ -972,7 +973,8 @@ Where requests meet
    * - LOAD_PROFILE and jobs on one slot
      - as in Jobs and ordering
      - ``top_profile_order``, ``top_errors`` (``abort_profile_load``),
-       ``top_dispatch`` (``decode_behind_queued_loads``)
+       ``top_dispatch`` (``decode_behind_queued_loads``),
+       ``top_ring_priority`` (``load_behind_waiting_record``)
    * - completion ring full
      - the ring fetches nothing until software advances ``CPL_CONS``; other
        rings go on
