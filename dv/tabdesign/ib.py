@@ -25,9 +25,17 @@ def log_safe(values):
     return np.log(np.maximum(values, TINY))
 
 
+# rows per product in nearest(), so that the scores stay in cache
+NEAREST_ROWS = 4096
+
+
 def nearest(posteriors, centroids):
     """Index of the centroid with the least KL divergence from each posterior (rows)."""
-    return np.argmax(posteriors @ log_safe(centroids).T, axis=1)
+    logs = log_safe(centroids).T
+    out = np.empty(posteriors.shape[0], dtype=np.int64)
+    for begin in range(0, posteriors.shape[0], NEAREST_ROWS):
+        out[begin : begin + NEAREST_ROWS] = np.argmax(posteriors[begin : begin + NEAREST_ROWS] @ logs, axis=1)
+    return out
 
 
 class Clustering:
@@ -56,6 +64,7 @@ def _statistics(post, weight, assignment, clusters, fixed):
 
 def _lloyd(post, weight, assignment, clusters, fixed, max_iterations):
     entropy_term = (post * log_safe(post)).sum(axis=0)
+    rows = np.ascontiguousarray(post.T)
     for _ in range(max_iterations):
         joint_xt, centroids, mass = _statistics(post, weight, assignment, clusters, fixed)
 
@@ -63,14 +72,13 @@ def _lloyd(post, weight, assignment, clusters, fixed, max_iterations):
         first_free = 0 if fixed is None else len(fixed)
         empty = [t for t in range(first_free, clusters) if mass[t] == 0]
         if empty:
-            score = post.T @ log_safe(centroids).T
-            loss = weight * (entropy_term - score[np.arange(post.shape[1]), assignment])
+            own = (post * log_safe(centroids[assignment]).T).sum(axis=0)
+            loss = weight * (entropy_term - own)
             for t, item in zip(empty, np.argsort(-loss)[: len(empty)]):
                 centroids[t] = post[:, item]
                 assignment[item] = t
 
-        score = post.T @ log_safe(centroids).T
-        updated = np.argmax(score, axis=1)
+        updated = nearest(rows, centroids)
         if np.array_equal(updated, assignment):
             break
         assignment = updated
@@ -78,10 +86,52 @@ def _lloyd(post, weight, assignment, clusters, fixed, max_iterations):
     return assignment, joint_xt, centroids
 
 
-def _cluster_score(rows):
-    """sum_x J(x, t) log p(x | t) per cluster t, the part of I(X; T) that moves."""
-    total = rows.sum(axis=-1, keepdims=True)
-    return (rows * (log_safe(rows) - log_safe(total))).sum(axis=-1)
+def _xlogx(values):
+    return values * log_safe(values)
+
+
+# Only the clusters nearest to an input in KL divergence are tried as its
+# target. A far cluster loses about the input's mass times that divergence.
+CANDIDATES = 4
+
+# Gains are computed for a block of inputs at once. Smaller blocks have fewer
+# moves that touch a cluster changed earlier in the same block.
+BLOCK = 2048
+
+
+def _nearest_clusters(post, centroids, count):
+    score = post.T @ log_safe(centroids).T
+    if count >= score.shape[1]:
+        return np.broadcast_to(np.arange(score.shape[1]), score.shape)
+    rows = np.arange(score.shape[0])
+    nearest_list = []
+    for _ in range(count):
+        best = np.argmax(score, axis=1)
+        nearest_list.append(best)
+        score[rows, best] = -np.inf
+    return np.stack(nearest_list, axis=1)
+
+
+def _move_gains(joint, items, item_mass, own, targets):
+    """Change of sum_t score(t) when each input leaves its own cluster for each of its targets."""
+    mass = joint.sum(axis=1)
+    score = _xlogx(joint).sum(axis=1) - _xlogx(mass)
+    plus = joint[targets] + items[:, None, :]
+    gain = _xlogx(plus).sum(axis=2) - _xlogx(mass[targets] + item_mass[:, None]) - score[targets]
+    minus = np.maximum(joint[own] - items, 0.0)
+    gain += (_xlogx(minus).sum(axis=1) - _xlogx(np.maximum(mass[own] - item_mass, 0.0)) - score[own])[:, None]
+    gain[targets == own[:, None]] = 0.0
+    return gain
+
+
+def _first_touch(own, target):
+    """Mask of the moves whose two clusters no earlier move in the list touches."""
+    ends = np.concatenate([own, target])
+    order = np.concatenate([np.arange(own.size)] * 2)
+    first = np.full(ends.max() + 1, own.size)
+    np.minimum.at(first, ends, order)
+    index = np.arange(own.size)
+    return (first[own] == index) & (first[target] == index)
 
 
 def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
@@ -90,30 +140,61 @@ def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
     Starts from a Lloyd result and only ever raises I(X; T). Inputs in fixed
     clusters stay there and no input joins one, because a fixed centroid is
     not the mean of its members.
+
+    The gains of a block of inputs are computed at once against the clusters
+    as they stand at the start of the block. Moves whose clusters no earlier
+    move of the block touches are taken together. The others get their gains
+    again, one input at a time, so every move raises I(X; T) by exactly the
+    gain it was chosen for.
     """
-    n = post.shape[1]
+    q, n = post.shape
     first_free = 0 if fixed is None else len(fixed)
+    free = np.arange(first_free, clusters)
     items = (post * weight).T
-    joint = np.zeros((clusters, post.shape[0]))
+    joint = np.zeros((clusters, q))
     np.add.at(joint, assignment, items)
     count = np.bincount(assignment, minlength=clusters)
-    free = joint[first_free:]
+    threshold = 1e-12 * weight
+
+    def move(ys, targets):
+        np.subtract.at(joint, assignment[ys], items[ys])
+        np.maximum(joint, 0.0, out=joint)
+        np.add.at(joint, targets, items[ys])
+        np.subtract.at(count, assignment[ys], 1)
+        np.add.at(count, targets, 1)
+        assignment[ys] = targets
+
     for _ in range(max_passes):
         moved = 0
-        for y in rng.permutation(n):
-            t = assignment[y]
-            if t < first_free or count[t] == 1:
+        order = rng.permutation(n)
+        for begin in range(0, n, BLOCK):
+            ys = order[begin : begin + BLOCK]
+            ys = ys[assignment[ys] >= first_free]
+            if ys.size == 0:
                 continue
-            item = items[y]
-            joint[t] = np.maximum(joint[t] - item, 0.0)
-            gain = _cluster_score(free + item) - _cluster_score(free)
-            best = first_free + int(np.argmax(gain))
-            joint[best] += item
-            if best != t:
-                assignment[y] = best
-                count[t] -= 1
-                count[best] += 1
-                moved += 1
+            centroids = joint[free] / np.maximum(joint[free].sum(axis=1, keepdims=True), TINY)
+            targets = free[_nearest_clusters(post[:, ys], centroids, CANDIDATES)]
+            gain = _move_gains(joint, items[ys], weight[ys], assignment[ys], targets)
+            best = np.argmax(gain, axis=1)
+            wants = (gain[np.arange(ys.size), best] > threshold[ys]) & (count[assignment[ys]] > 1)
+            if not wants.any():
+                continue
+            ys, targets, best = ys[wants], targets[wants], best[wants]
+            chosen = targets[np.arange(ys.size), best]
+
+            clear = _first_touch(assignment[ys], chosen)
+            move(ys[clear], chosen[clear])
+            moved += int(clear.sum())
+
+            for index in np.flatnonzero(~clear):
+                y = ys[index]
+                if count[assignment[y]] == 1:
+                    continue
+                fresh = _move_gains(joint, items[y : y + 1], weight[y : y + 1], assignment[y : y + 1], targets[index : index + 1])[0]
+                pick = int(np.argmax(fresh))
+                if fresh[pick] > threshold[y]:
+                    move(np.array([y]), targets[index, pick : pick + 1])
+                    moved += 1
         if moved == 0:
             break
     return assignment
@@ -125,13 +206,14 @@ def _seed(post, weight, clusters, fixed, rng):
     centers = [] if fixed is None else [np.asarray(c, dtype=float) for c in fixed]
     if not centers:
         centers.append(post[:, rng.choice(n, p=weight / weight.sum())])
+    best_score = (post.T @ log_safe(np.array(centers)).T).max(axis=1)
     while len(centers) < clusters:
-        score = post.T @ log_safe(np.array(centers)).T
-        distance = np.maximum(entropy_term - score.max(axis=1), 0.0) * weight
+        distance = np.maximum(entropy_term - best_score, 0.0) * weight
         if distance.sum() <= 0:
             centers.append(post[:, rng.integers(n)])
         else:
             centers.append(post[:, rng.choice(n, p=distance / distance.sum())])
+        best_score = np.maximum(best_score, post.T @ log_safe(centers[-1]))
     return np.argmax(post.T @ log_safe(np.array(centers)).T, axis=1)
 
 
