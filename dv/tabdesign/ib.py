@@ -94,9 +94,9 @@ def _xlogx(values):
 # target. A far cluster loses about the input's mass times that divergence.
 CANDIDATES = 4
 
-# Gains are computed for a block of inputs at once. Smaller blocks have fewer
-# moves that touch a cluster changed earlier in the same block.
-BLOCK = 2048
+# Inputs are taken in blocks of this many. The target clusters of a block are
+# found once, at its start.
+BLOCK = 256
 
 
 def _nearest_clusters(post, centroids, count):
@@ -124,16 +124,6 @@ def _move_gains(joint, items, item_mass, own, targets):
     return gain
 
 
-def _first_touch(own, target):
-    """Mask of the moves whose two clusters no earlier move in the list touches."""
-    ends = np.concatenate([own, target])
-    order = np.concatenate([np.arange(own.size)] * 2)
-    first = np.full(ends.max() + 1, own.size)
-    np.minimum.at(first, ends, order)
-    index = np.arange(own.size)
-    return (first[own] == index) & (first[target] == index)
-
-
 def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
     """Sequential IB: move single inputs to the cluster that gains the most information.
 
@@ -141,11 +131,11 @@ def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
     clusters stay there and no input joins one, because a fixed centroid is
     not the mean of its members.
 
-    The gains of a block of inputs are computed at once against the clusters
-    as they stand at the start of the block. Moves whose clusters no earlier
-    move of the block touches are taken together. The others get their gains
-    again, one input at a time, so every move raises I(X; T) by exactly the
-    gain it was chosen for.
+    The gains of the inputs left in a block are computed together, and the
+    first input that gains moves. The gains of the rest are then computed
+    again, so the moves are those of the input-by-input algorithm. Moving
+    all gaining inputs of a block at once, even with exact gains, gave tables
+    with two to three times the frame error rate of the 32-letter designs.
     """
     q, n = post.shape
     first_free = 0 if fixed is None else len(fixed)
@@ -155,15 +145,6 @@ def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
     np.add.at(joint, assignment, items)
     count = np.bincount(assignment, minlength=clusters)
     threshold = 1e-12 * weight
-
-    def move(ys, targets):
-        np.subtract.at(joint, assignment[ys], items[ys])
-        np.maximum(joint, 0.0, out=joint)
-        np.add.at(joint, targets, items[ys])
-        np.subtract.at(count, assignment[ys], 1)
-        np.add.at(count, targets, 1)
-        assignment[ys] = targets
-
     for _ in range(max_passes):
         moved = 0
         order = rng.permutation(n)
@@ -174,27 +155,23 @@ def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
                 continue
             centroids = joint[free] / np.maximum(joint[free].sum(axis=1, keepdims=True), TINY)
             targets = free[_nearest_clusters(post[:, ys], centroids, CANDIDATES)]
-            gain = _move_gains(joint, items[ys], weight[ys], assignment[ys], targets)
-            best = np.argmax(gain, axis=1)
-            wants = (gain[np.arange(ys.size), best] > threshold[ys]) & (count[assignment[ys]] > 1)
-            if not wants.any():
-                continue
-            ys, targets, best = ys[wants], targets[wants], best[wants]
-            chosen = targets[np.arange(ys.size), best]
-
-            clear = _first_touch(assignment[ys], chosen)
-            move(ys[clear], chosen[clear])
-            moved += int(clear.sum())
-
-            for index in np.flatnonzero(~clear):
-                y = ys[index]
-                if count[assignment[y]] == 1:
-                    continue
-                fresh = _move_gains(joint, items[y : y + 1], weight[y : y + 1], assignment[y : y + 1], targets[index : index + 1])[0]
-                pick = int(np.argmax(fresh))
-                if fresh[pick] > threshold[y]:
-                    move(np.array([y]), targets[index, pick : pick + 1])
-                    moved += 1
+            while ys.size:
+                own = assignment[ys]
+                gain = _move_gains(joint, items[ys], weight[ys], own, targets)
+                best = np.argmax(gain, axis=1)
+                wants = (gain[np.arange(ys.size), best] > threshold[ys]) & (count[own] > 1)
+                hits = np.flatnonzero(wants)
+                if hits.size == 0:
+                    break
+                index = hits[0]
+                y, t, target = ys[index], own[index], targets[index, best[index]]
+                joint[t] = np.maximum(joint[t] - items[y], 0.0)
+                joint[target] += items[y]
+                assignment[y] = target
+                count[t] -= 1
+                count[target] += 1
+                moved += 1
+                ys, targets = ys[index + 1 :], targets[index + 1 :]
         if moved == 0:
             break
     return assignment
