@@ -16,7 +16,7 @@ SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all test lint elab synth pnr netlist versions clean accuracy mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG)
+.PHONY: all test lint elab synth pnr netlist versions clean accuracy accuracy-split mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG)
 
 all: test lint elab
 
@@ -63,6 +63,11 @@ PYTHON_FROM_DV = $(if $(findstring /,$(PYTHON)),$(abspath $(PYTHON)),$(PYTHON))
 accuracy:
 	mkdir -p build/accuracy
 	cd dv && OMP_NUM_THREADS=1 $(PYTHON_FROM_DV) -m accuracy.measure --jobs $(JOBS) --out ../build/accuracy/accuracy.rst
+
+# loss of the default profile by message width and phases, with its own sum-product curve
+accuracy-split:
+	mkdir -p build/accuracy/split
+	cd dv && OMP_NUM_THREADS=1 $(PYTHON_FROM_DV) -m accuracy.split alphabet --jobs $(JOBS) --out ../build/accuracy/split/alphabet.txt
 
 # proofs at small sizes
 formal:

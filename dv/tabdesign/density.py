@@ -60,9 +60,12 @@ def equal_joint(first, second):
 
 
 class Mixtures:
-    def __init__(self, q, messages):
+    """Table input joints summed over their uses. inner_weight weighs the VN_A uses inside degree-3 columns."""
+
+    def __init__(self, q, messages, inner_weight=1.0):
         self.q = q
         self.messages = messages
+        self.inner_weight = inner_weight
         sizes = {
             "cn_mul": LABEL_ROWS * messages,
             "cn_conv": messages * messages,
@@ -136,10 +139,10 @@ def variable_pass(field, graph, tables, c2v, channel, messages, mixtures=None):
     v2c = [None] * len(c2v)
     errors = []
 
-    def node(name, first, second):
+    def node(name, first, second, inner=False):
         joint = equal_joint(first, second)
         if mixtures is not None:
-            mixtures.add(name, joint)
+            mixtures.add(name, joint, mixtures.inner_weight if inner else 1.0)
         return push(joint, tables[name], messages)
 
     for column, edges in graph.columns:
@@ -148,8 +151,8 @@ def variable_pass(field, graph, tables, c2v, channel, messages, mixtures=None):
         if len(edges) == 2:
             out = [node("vn_a", ch, y[1]), node("vn_a", ch, y[0])]
         else:
-            a0 = node("vn_a", ch, y[0])
-            a1 = node("vn_a", ch, y[1])
+            a0 = node("vn_a", ch, y[0], inner=True)
+            a1 = node("vn_a", ch, y[1], inner=True)
             out = [node("vn_b", a1, y[2]), node("vn_b", a0, y[2]), node("vn_b", a0, y[1])]
         for e, joint in zip(edges, out):
             v2c[e] = joint

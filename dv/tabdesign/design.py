@@ -37,8 +37,10 @@ def _normalize(rows):
 
 
 class Designer:
-    def __init__(self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10):
+    def __init__(self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10, phase_mixture=True, inner_weight=1.0):
         self.profile = profile
+        self.phase_mixture = phase_mixture
+        self.inner_weight = inner_weight
         self.messages = 1 << msg_w
         self.field = gf.field(profile.m)
         self.graph = density.Graph(profile)
@@ -189,7 +191,7 @@ class Designer:
 
     def run(self, tables_by_iteration, start_state, iterations, collect=None):
         """Density evolution over some iterations; start_state is v2c or None for iteration 1."""
-        mixtures = density.Mixtures(self.field.q, self.messages) if collect else None
+        mixtures = density.Mixtures(self.field.q, self.messages, self.inner_weight) if collect else None
         state = start_state
         steps = []
         for k in iterations:
@@ -226,9 +228,10 @@ class Designer:
     def refine_phase(self, tables, start_state, iterations):
         """Gauss-Seidel passes over the alphabets of one phase on its mixture of iterations."""
         best = (self._phase_score(tables, start_state, iterations), {k: v.copy() for k, v in tables.items()})
+        designed_on = iterations if self.phase_mixture else iterations[:1]
         for _ in range(self.passes):
             for group in (PRODUCT, C2V, V2C, DECISION):
-                self._design_group(group, self._collect(tables, start_state, iterations), tables)
+                self._design_group(group, self._collect(tables, start_state, designed_on), tables)
             score = self._phase_score(tables, start_state, iterations)
             if score < best[0]:
                 best = (score, {k: v.copy() for k, v in tables.items()})
