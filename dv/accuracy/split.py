@@ -37,6 +37,8 @@ class Variant:
     phase_mixture: bool = True
     inner_weight: float = 1.0
     seed: int = 1
+    # Eb/N0 offsets (dB) of the densities that every phase is designed on
+    spread: tuple = (0.0,)
 
     @property
     def label(self):
@@ -45,6 +47,7 @@ class Variant:
             phases = "20ph"
         points = "-".join(f"{k}:{e}" for k, e in self.schedule)
         options = ("" if self.phase_mixture else "_first") + ("" if self.inner_weight == 1.0 else f"_inner{self.inner_weight}")
+        options += "" if self.spread == (0.0,) else "_spread" + "".join(f"{o:+.2f}" for o in self.spread)
         options += "" if self.seed == 1 else f"_seed{self.seed}"
         return f"{self.profile}_w{self.msg_w}_{phases}_{self.ebn0_db}_{points}{options}"
 
@@ -59,7 +62,13 @@ def design(variant, folder):
     profile, _ = codes.PROFILES[variant.profile]()
     profile.phase_start = variant.phase_start[:4]
     designer = Designer(
-        profile, variant.msg_w, variant.ebn0_db, seed=variant.seed, phase_mixture=variant.phase_mixture, inner_weight=variant.inner_weight
+        profile,
+        variant.msg_w,
+        variant.ebn0_db,
+        seed=variant.seed,
+        phase_mixture=variant.phase_mixture,
+        inner_weight=variant.inner_weight,
+        spread=variant.spread,
     )
     phases = designer.design(variant.phase_start, variant.phase_ebn0())
     arrays = {f"{p}_{name}": np.asarray(t[name]) for p, t in enumerate(phases) for name in DESIGN_ORDER}
@@ -124,6 +133,11 @@ def _wait_for_tables(variant, folder, seconds):
 WIDE_SCHEDULE = ((1, 2.5), (8, 2.25))
 
 VARIANTS = {
+    "spread": [
+        Variant("default", 5, starts, seed=seed, spread=(0.0, -0.25, -0.5))
+        for starts in (FOUR_PHASES, EVERY_ITERATION)
+        for seed in (1, 2, 3)
+    ],
     "points": [
         Variant("default", 5, starts, schedule[0][1], schedule, seed=seed)
         for seed in (1, 2, 3)

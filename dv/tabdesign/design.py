@@ -37,8 +37,12 @@ def _normalize(rows):
 
 
 class Designer:
-    def __init__(self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10, phase_mixture=True, inner_weight=1.0):
+    def __init__(
+        self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10, phase_mixture=True, inner_weight=1.0, spread=(0.0,)
+    ):
         self.profile = profile
+        self.ebn0_db = ebn0_db
+        self.spread = tuple(spread)
         self.phase_mixture = phase_mixture
         self.inner_weight = inner_weight
         self.messages = 1 << msg_w
@@ -225,21 +229,37 @@ class Designer:
         self._design_group(DECISION, self._collect(tables, state, first), tables)
         return tables
 
-    def refine_phase(self, tables, start_state, iterations):
-        """Gauss-Seidel passes over the alphabets of one phase on its mixture of iterations."""
-        best = (self._phase_score(tables, start_state, iterations), {k: v.copy() for k, v in tables.items()})
+    def refine_phase(self, tables, points, iterations):
+        """Gauss-Seidel passes over the alphabets of one phase on its mixture of iterations and Eb/N0 points."""
+        best = (self._phase_score(tables, points, iterations), {k: v.copy() for k, v in tables.items()})
         designed_on = iterations if self.phase_mixture else iterations[:1]
         for _ in range(self.passes):
             for group in (PRODUCT, C2V, V2C, DECISION):
-                self._design_group(group, self._collect(tables, start_state, designed_on), tables)
-            score = self._phase_score(tables, start_state, iterations)
+                self._design_group(group, self._collect_points(tables, points, designed_on), tables)
+            score = self._phase_score(tables, points, iterations)
             if score < best[0]:
                 best = (score, {k: v.copy() for k, v in tables.items()})
         return best[1]
 
-    def _phase_score(self, tables, start_state, iterations):
-        steps, _ = self.run(lambda k: tables, start_state, iterations)
-        return float(np.mean([s.decision_error for s in steps]) + steps[-1].decision_error)
+    def _collect_points(self, tables, points, iterations):
+        total = None
+        for channel, state in points:
+            self.channel = channel
+            mixtures = self._collect(tables, state, iterations)
+            if total is None:
+                total = mixtures
+            else:
+                for name, joint in mixtures.joint.items():
+                    total.joint[name] += joint
+        return total
+
+    def _phase_score(self, tables, points, iterations):
+        scores = []
+        for channel, state in points:
+            self.channel = channel
+            steps, _ = self.run(lambda k: tables, state, iterations)
+            scores.append(np.mean([s.decision_error for s in steps]) + steps[-1].decision_error)
+        return float(np.mean(scores))
 
     def _use_channel(self, ebn0_db):
         sigma = channel_module.noise_sigma(ebn0_db, self.profile.k / self.profile.n)
@@ -264,27 +284,30 @@ class Designer:
                 if not iterations:
                     phase_tables.append(None)
                     continue
-                if phase_ebn0[p] is None:
-                    self.channel = saved
-                else:
-                    self._use_channel(phase_ebn0[p])
+                # messages entering the phase at each of its Eb/N0 points, from the phases before
+                designed = [(phase_start[i], t) for i, t in enumerate(phase_tables) if t is not None]
 
-                # messages entering the phase, from the phases before at this phase's Eb/N0
-                state = None
-                if latest is not None:
-                    designed = [(phase_start[i], t) for i, t in enumerate(phase_tables) if t is not None]
+                def tables_of(k):
+                    return [t for start, t in designed if start <= k][-1]
 
-                    def tables_of(k):
-                        return [t for start, t in designed if start <= k][-1]
-
-                    steps, _ = self.run(tables_of, None, range(1, iterations[0]))
-                    state = steps[-1].v2c
+                points = []
+                for offset in self.spread:
+                    if phase_ebn0[p] is None and offset == 0.0:
+                        self.channel = saved
+                    else:
+                        self._use_channel((self.ebn0_db if phase_ebn0[p] is None else phase_ebn0[p]) + offset)
+                    state = None
+                    if latest is not None:
+                        steps, _ = self.run(tables_of, None, range(1, iterations[0]))
+                        state = steps[-1].v2c
+                    points.append((self.channel, state))
 
                 if latest is None:
+                    self.channel = points[0][0]
                     tables = self.design_first()
                 else:
                     tables = {k: v.copy() for k, v in latest.items()}
-                tables = self.refine_phase(tables, state, iterations)
+                tables = self.refine_phase(tables, points, iterations)
                 phase_tables.append(tables)
                 latest = tables
         finally:
