@@ -124,6 +124,47 @@ def _move_gains(joint, items, item_mass, own, targets):
     return gain
 
 
+def _cluster_score(rows):
+    """sum_x J(x, t) log p(x | t) per cluster t, the part of I(X; T) that moves."""
+    total = rows.sum(axis=-1, keepdims=True)
+    return (rows * (log_safe(rows) - log_safe(total))).sum(axis=-1)
+
+
+def _sequential_by_input(post, weight, assignment, clusters, fixed, rng, max_passes):
+    """Sequential IB one input at a time over every free cluster."""
+    n = post.shape[1]
+    first_free = 0 if fixed is None else len(fixed)
+    items = (post * weight).T
+    joint = np.zeros((clusters, post.shape[0]))
+    np.add.at(joint, assignment, items)
+    count = np.bincount(assignment, minlength=clusters)
+    free = joint[first_free:]
+    for _ in range(max_passes):
+        moved = 0
+        for y in rng.permutation(n):
+            t = assignment[y]
+            if t < first_free or count[t] == 1:
+                continue
+            item = items[y]
+            joint[t] = np.maximum(joint[t] - item, 0.0)
+            gain = _cluster_score(free + item) - _cluster_score(free)
+            best = first_free + int(np.argmax(gain))
+            joint[best] += item
+            if best != t:
+                assignment[y] = best
+                count[t] -= 1
+                count[best] += 1
+                moved += 1
+        if moved == 0:
+            break
+    return assignment
+
+
+# Up to this many clusters sequential IB takes one input at a time over every
+# cluster. It is fast enough there, and it writes the committed images.
+BY_INPUT_CLUSTERS = 64
+
+
 def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
     """Sequential IB: move single inputs to the cluster that gains the most information.
 
@@ -131,12 +172,14 @@ def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
     clusters stay there and no input joins one, because a fixed centroid is
     not the mean of its members.
 
-    The gains of the inputs left in a block are computed together, and the
-    first input that gains moves. The gains of the rest are then computed
-    again, so the moves are those of the input-by-input algorithm. Moving
-    all gaining inputs of a block at once, even with exact gains, gave tables
-    with two to three times the frame error rate of the 32-letter designs.
+    Above BY_INPUT_CLUSTERS, only the CANDIDATES clusters nearest to an
+    input are tried. The gains of the inputs left in a block are computed
+    together, and the first input that gains moves. The gains of the rest are
+    then computed again, so the moves are those of the input-by-input
+    algorithm over the same targets.
     """
+    if clusters <= BY_INPUT_CLUSTERS:
+        return _sequential_by_input(post, weight, assignment, clusters, fixed, rng, max_passes)
     q, n = post.shape
     first_free = 0 if fixed is None else len(fixed)
     free = np.arange(first_free, clusters)
