@@ -2,7 +2,6 @@
 
 import argparse
 import multiprocessing
-import os
 import sys
 import time
 import zipfile
@@ -15,7 +14,6 @@ from klmodel import decoder, frontend, image
 
 from tabdesign import channel, codes
 from tabdesign.design import DESIGN_ORDER, Designer
-
 from tabdesign.scan import frame_error_rate
 
 from .measure import ITERATIONS, SumProductRun, crossing, curve
@@ -127,9 +125,8 @@ def _wait_for_tables(variant, folder, seconds):
             time.sleep(20)
 
 
-# Wider alphabets decode lower, so they are designed lower too. At MSG_W = 7,
-# designs at 2.25 dB and at 2.5 / 2.25 dB move the density evolution threshold
-# from about 2.05 dB (3.0 / 2.75 dB) to about 1.9 dB.
+# Wider alphabets decode lower, so they are designed lower too. Designed at
+# 3.0 / 2.75 dB, they have density evolution thresholds 0.1 to 0.2 dB higher.
 WIDE_SCHEDULE = ((1, 2.5), (8, 2.25))
 
 VARIANTS = {

@@ -79,6 +79,7 @@ make synth     # full-size synthesis and timing, outside CI
 make pnr       # layout of the reduced build and equivalence of the routed netlist, outside CI
 make netlist   # the reduced build's netlist replays a decode and leaves reset known from x, outside CI
 make accuracy  # frame error rates of the table decoder against sum-product, outside CI
+make accuracy-split  # the default profile's loss by message width and phases, outside CI
 ```
 
 `.ci/run` installs what the checks need and runs `make test`, `make lint`,
@@ -128,31 +129,36 @@ sum-product decoding of the same 4-bit samples, as Eb/N0 at FER 1e-2:
 | default, GF(4) rate 1/2 | 5 bits | 1.72 dB | 2.82 dB | 1.10 dB | at most 0.4 dB, missed | `make accuracy` |
 | GF(16) rate 2/3 | 5 bits | 2.21 dB | 5.49 dB | 3.28 dB | at most 0.8 dB, missed | `make accuracy` |
 | default | 6 bits | 1.72 dB | 2.57 dB | 0.85 dB | | `make accuracy` |
-| GF(16) rate 2/3 | 6 bits | 2.21 dB | 5.18 dB | 2.97 dB | | `make accuracy` |
+| GF(16) rate 2/3 | 6 bits | 2.21 dB | 5.18 dB | 2.98 dB | | `make accuracy` |
 
-The table curves come from the last `make accuracy` run, with the images of
-this release. That run was stopped before its sum-product curves were done, so
-the sum-product crossings are those of the run before. The reference decoders
-do not read the images.
+All figures come from one `make accuracy` run with its own sum-product curves.
+`make accuracy-split` splits the gap of the default profile by message
+width and phases:
 
-`dv/accuracy/README.rst` has the curves, the gap to unquantized sum-product
-and what was tried.
+| default profile, tables against sum-product at FER 1e-2 | gap | measured by |
+|---|---|---|
+| 5-bit messages, four phases (the image) / one table set per iteration | 1.08 dB / 1.16 dB | `make accuracy-split` |
+| 7-bit messages, four phases / one table set per iteration | 0.64 dB / 0.61 dB | `make accuracy-split` |
+| 8-bit messages, four phases / one table set per iteration | 0.51 dB / 0.51 dB | `make accuracy-split` |
+
+`dv/accuracy/README.rst` has the curves, the gap to unquantized sum-product,
+the split of the loss and what was tried.
 
 ## Known issues
 
 Each line is a known weakness, with its reason. None of them fails CI.
 
-- Accuracy targets missed after a third design approach: the default profile
-  is 1.10 dB from sum-product at FER 1e-2 (target 0.4 dB) and the GF(16)
-  rate-2/3 profile 3.28 dB (target 0.8 dB), at 5-bit messages
-  (`make accuracy`). The loss budget in `dv/accuracy/README.rst` puts the loss
-  in the 32-letter message alphabets: every two-input lookup loses 0.01 to
-  0.03 bit (up to 0.09 bit for GF(16)), and density evolution agrees with the
-  model's messages. Meeting the targets would need wider messages and larger
-  tables, a change of the image layout that was not made. The last
-  `make accuracy` run measured every table curve but only one sum-product
-  curve, so the gaps use the earlier run's sum-product crossings. The
-  calibration of the designer at 256-letter alphabets did not finish.
+- Accuracy targets missed: the default profile is 1.10 dB from sum-product
+  at FER 1e-2 (target 0.4 dB) and the GF(16) rate-2/3 profile 3.28 dB
+  (target 0.8 dB), at 5-bit messages (`make accuracy`). About 0.6 dB of the
+  1.10 dB is the 32-letter alphabet, because 8-bit messages designed the same
+  way are 0.51 dB away (`make accuracy-split`). One table set per iteration
+  instead of four phases gains nothing measurable. Density evolution puts
+  0.13 dB of the rest on the 64-letter channel index and, by an extrapolation
+  over the alphabet size, about 0.2 dB on the method itself. No design change
+  within the image layout came near the targets, and meeting them would need
+  wider messages and larger tables, a change of the image layout that was
+  not made.
 - The lane tables keep one copy of each table with a read port per lane, and
   the frontend keeps one copy of each working table with a read port per
   symbol. The requirements ask for dual-port banks per lane pair and two
