@@ -12,7 +12,7 @@ import numpy as np
 
 from klmodel import decoder, frontend, image
 
-from tabdesign import channel, codes
+from tabdesign import channel, codes, ib
 from tabdesign.design import DESIGN_ORDER, Designer
 from tabdesign.scan import frame_error_rate
 
@@ -180,9 +180,12 @@ def main(argv=None):
     parser.add_argument("--at", type=float, nargs="*", help="score FER on the same frames at these Eb/N0 values instead of curves")
     parser.add_argument("--frames", type=int, default=2000)
     parser.add_argument("--out", type=Path, help="file for the summary")
+    parser.add_argument("--block-search", action="store_true", help="use the block search of sequential IB at every size")
     parser.add_argument("--wait", type=float, default=0.0, help="seconds to wait for tables that are still being designed")
     args = parser.parse_args(argv)
 
+    if args.block_search:
+        ib.BY_INPUT_CLUSTERS = 0
     variants = [v for v in VARIANTS[args.set] if not args.only or v.label in args.only]
     args.folder.mkdir(parents=True, exist_ok=True)
     began = time.time()
