@@ -25,9 +25,17 @@ def log_safe(values):
     return np.log(np.maximum(values, TINY))
 
 
+# rows per product in nearest(), so that the scores stay in cache
+NEAREST_ROWS = 4096
+
+
 def nearest(posteriors, centroids):
     """Index of the centroid with the least KL divergence from each posterior (rows)."""
-    return np.argmax(posteriors @ log_safe(centroids).T, axis=1)
+    logs = log_safe(centroids).T
+    out = np.empty(posteriors.shape[0], dtype=np.int64)
+    for begin in range(0, posteriors.shape[0], NEAREST_ROWS):
+        out[begin : begin + NEAREST_ROWS] = np.argmax(posteriors[begin : begin + NEAREST_ROWS] @ logs, axis=1)
+    return out
 
 
 class Clustering:
@@ -56,6 +64,7 @@ def _statistics(post, weight, assignment, clusters, fixed):
 
 def _lloyd(post, weight, assignment, clusters, fixed, max_iterations):
     entropy_term = (post * log_safe(post)).sum(axis=0)
+    rows = np.ascontiguousarray(post.T)
     for _ in range(max_iterations):
         joint_xt, centroids, mass = _statistics(post, weight, assignment, clusters, fixed)
 
@@ -63,19 +72,56 @@ def _lloyd(post, weight, assignment, clusters, fixed, max_iterations):
         first_free = 0 if fixed is None else len(fixed)
         empty = [t for t in range(first_free, clusters) if mass[t] == 0]
         if empty:
-            score = post.T @ log_safe(centroids).T
-            loss = weight * (entropy_term - score[np.arange(post.shape[1]), assignment])
+            own = (post * log_safe(centroids[assignment]).T).sum(axis=0)
+            loss = weight * (entropy_term - own)
             for t, item in zip(empty, np.argsort(-loss)[: len(empty)]):
                 centroids[t] = post[:, item]
                 assignment[item] = t
 
-        score = post.T @ log_safe(centroids).T
-        updated = np.argmax(score, axis=1)
+        updated = nearest(rows, centroids)
         if np.array_equal(updated, assignment):
             break
         assignment = updated
     joint_xt, centroids, _ = _statistics(post, weight, assignment, clusters, fixed)
     return assignment, joint_xt, centroids
+
+
+def _xlogx(values):
+    return values * log_safe(values)
+
+
+# Only the clusters nearest to an input in KL divergence are tried as its
+# target. A far cluster loses about the input's mass times that divergence.
+CANDIDATES = 4
+
+# Inputs are taken in blocks of this many. The target clusters of a block are
+# found once, at its start.
+BLOCK = 256
+
+
+def _nearest_clusters(post, centroids, count):
+    score = post.T @ log_safe(centroids).T
+    if count >= score.shape[1]:
+        return np.broadcast_to(np.arange(score.shape[1]), score.shape)
+    rows = np.arange(score.shape[0])
+    nearest_list = []
+    for _ in range(count):
+        best = np.argmax(score, axis=1)
+        nearest_list.append(best)
+        score[rows, best] = -np.inf
+    return np.stack(nearest_list, axis=1)
+
+
+def _move_gains(joint, items, item_mass, own, targets):
+    """Change of sum_t score(t) when each input leaves its own cluster for each of its targets."""
+    mass = joint.sum(axis=1)
+    score = _xlogx(joint).sum(axis=1) - _xlogx(mass)
+    plus = joint[targets] + items[:, None, :]
+    gain = _xlogx(plus).sum(axis=2) - _xlogx(mass[targets] + item_mass[:, None]) - score[targets]
+    minus = np.maximum(joint[own] - items, 0.0)
+    gain += (_xlogx(minus).sum(axis=1) - _xlogx(np.maximum(mass[own] - item_mass, 0.0)) - score[own])[:, None]
+    gain[targets == own[:, None]] = 0.0
+    return gain
 
 
 def _cluster_score(rows):
@@ -84,13 +130,8 @@ def _cluster_score(rows):
     return (rows * (log_safe(rows) - log_safe(total))).sum(axis=-1)
 
 
-def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
-    """Sequential IB: move single inputs to the cluster that gains the most information.
-
-    Starts from a Lloyd result and only ever raises I(X; T). Inputs in fixed
-    clusters stay there and no input joins one, because a fixed centroid is
-    not the mean of its members.
-    """
+def _sequential_by_input(post, weight, assignment, clusters, fixed, rng, max_passes):
+    """Sequential IB one input at a time over every free cluster."""
     n = post.shape[1]
     first_free = 0 if fixed is None else len(fixed)
     items = (post * weight).T
@@ -119,19 +160,80 @@ def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
     return assignment
 
 
+# Up to this many clusters sequential IB takes one input at a time over every
+# cluster. It is fast enough there, and it writes the committed images.
+BY_INPUT_CLUSTERS = 64
+
+
+def _sequential(post, weight, assignment, clusters, fixed, rng, max_passes):
+    """Sequential IB: move single inputs to the cluster that gains the most information.
+
+    Starts from a Lloyd result and only ever raises I(X; T). Inputs in fixed
+    clusters stay there and no input joins one, because a fixed centroid is
+    not the mean of its members.
+
+    Above BY_INPUT_CLUSTERS, only the CANDIDATES clusters nearest to an
+    input are tried. The gains of the inputs left in a block are computed
+    together, and the first input that gains moves. The gains of the rest are
+    then computed again, so the moves are those of the input-by-input
+    algorithm over the same targets.
+    """
+    if clusters <= BY_INPUT_CLUSTERS:
+        return _sequential_by_input(post, weight, assignment, clusters, fixed, rng, max_passes)
+    q, n = post.shape
+    first_free = 0 if fixed is None else len(fixed)
+    free = np.arange(first_free, clusters)
+    items = (post * weight).T
+    joint = np.zeros((clusters, q))
+    np.add.at(joint, assignment, items)
+    count = np.bincount(assignment, minlength=clusters)
+    threshold = 1e-12 * weight
+    for _ in range(max_passes):
+        moved = 0
+        order = rng.permutation(n)
+        for begin in range(0, n, BLOCK):
+            ys = order[begin : begin + BLOCK]
+            ys = ys[assignment[ys] >= first_free]
+            if ys.size == 0:
+                continue
+            centroids = joint[free] / np.maximum(joint[free].sum(axis=1, keepdims=True), TINY)
+            targets = free[_nearest_clusters(post[:, ys], centroids, CANDIDATES)]
+            while ys.size:
+                own = assignment[ys]
+                gain = _move_gains(joint, items[ys], weight[ys], own, targets)
+                best = np.argmax(gain, axis=1)
+                wants = (gain[np.arange(ys.size), best] > threshold[ys]) & (count[own] > 1)
+                hits = np.flatnonzero(wants)
+                if hits.size == 0:
+                    break
+                index = hits[0]
+                y, t, target = ys[index], own[index], targets[index, best[index]]
+                joint[t] = np.maximum(joint[t] - items[y], 0.0)
+                joint[target] += items[y]
+                assignment[y] = target
+                count[t] -= 1
+                count[target] += 1
+                moved += 1
+                ys, targets = ys[index + 1 :], targets[index + 1 :]
+        if moved == 0:
+            break
+    return assignment
+
+
 def _seed(post, weight, clusters, fixed, rng):
     n = post.shape[1]
     entropy_term = (post * log_safe(post)).sum(axis=0)
     centers = [] if fixed is None else [np.asarray(c, dtype=float) for c in fixed]
     if not centers:
         centers.append(post[:, rng.choice(n, p=weight / weight.sum())])
+    best_score = (post.T @ log_safe(np.array(centers)).T).max(axis=1)
     while len(centers) < clusters:
-        score = post.T @ log_safe(np.array(centers)).T
-        distance = np.maximum(entropy_term - score.max(axis=1), 0.0) * weight
+        distance = np.maximum(entropy_term - best_score, 0.0) * weight
         if distance.sum() <= 0:
             centers.append(post[:, rng.integers(n)])
         else:
             centers.append(post[:, rng.choice(n, p=distance / distance.sum())])
+        best_score = np.maximum(best_score, post.T @ log_safe(centers[-1]))
     return np.argmax(post.T @ log_safe(np.array(centers)).T, axis=1)
 
 
