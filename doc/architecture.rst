@@ -441,8 +441,8 @@ and, one cycle later, into a word register in every copy, behind a clock gate
 of its own. All copies then write the same word into the idle bank in the
 same cycle, through their own bank and word gates. A load finishes once the
 shared word register is empty, so the copies write the last word on the edge
-that raises ``load_done`` and the tag. The profile store sends ``tl_done`` a
-cycle after the last word, so ``load_done`` still comes three cycles after
+that raises ``s_load_done`` and the tag. The profile store sends ``m_tl_done`` a
+cycle after the last word, so ``s_load_done`` still comes three cycles after
 that word, as it did with one copy. A cancel also drops the word on its way
 from the shared register to the copies, so no copy writes a bank after its
 load has ended. The copies are identical, and synthesis would merge them, so

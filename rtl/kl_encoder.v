@@ -15,22 +15,22 @@ module kl_encoder #(
     input wire test_en,
 
     // ENCODE jobs
-    input  wire                    job_valid,
-    output wire                    job_ready,
-    input  wire [   `KL_TAG_W-1:0] job_tag,
-    input  wire [  `KL_RING_W-1:0] job_ring,
-    input  wire [  `KL_SLOT_W-1:0] job_slot,
-    input  wire [   `KL_LEN_W-1:0] job_e,
-    input  wire [   `KL_LEN_W-1:0] job_k0,
-    input  wire [   `KL_LEN_W-1:0] job_s,
-    input  wire [   `KL_LEN_W-1:0] job_p,
-    input  wire [   `KL_LEN_W-1:0] job_t,
-    input  wire [  `KL_ADDR_W-1:0] job_src,
-    input  wire [  `KL_ADDR_W-1:0] job_dst,
-    output wire                    done_valid,
-    input  wire                    done_ready,
-    output wire [   `KL_TAG_W-1:0] done_tag,
-    output wire [`KL_STATUS_W-1:0] done_status,
+    input  wire                    s_job_valid,
+    output wire                    s_job_ready,
+    input  wire [   `KL_TAG_W-1:0] s_job_tag,
+    input  wire [  `KL_RING_W-1:0] s_job_ring,
+    input  wire [  `KL_SLOT_W-1:0] s_job_slot,
+    input  wire [   `KL_LEN_W-1:0] s_job_e,
+    input  wire [   `KL_LEN_W-1:0] s_job_k0,
+    input  wire [   `KL_LEN_W-1:0] s_job_s,
+    input  wire [   `KL_LEN_W-1:0] s_job_p,
+    input  wire [   `KL_LEN_W-1:0] s_job_t,
+    input  wire [  `KL_ADDR_W-1:0] s_job_src,
+    input  wire [  `KL_ADDR_W-1:0] s_job_dst,
+    output wire                    m_done_valid,
+    input  wire                    m_done_ready,
+    output wire [   `KL_TAG_W-1:0] m_done_tag,
+    output wire [`KL_STATUS_W-1:0] m_done_status,
     input  wire [   `KL_RINGS-1:0] abort_ring,
 
     // profile records and list port B
@@ -133,8 +133,8 @@ module kl_encoder #(
   reg [IDX_W-1:0] parity_end_reg;
   reg setup_done_reg;
 
-  wire job_accept = job_valid && job_ready;
-  wire done_accept = done_valid && done_ready;
+  wire job_accept = s_job_valid && s_job_ready;
+  wire done_accept = m_done_valid && m_done_ready;
   wire rreq_accept = m_enci_rreq_valid && m_enci_rreq_ready;
   wire beat_accept = m_enci_rdata_valid && m_enci_rdata_ready;
   wire wreq_accept = m_enco_wreq_valid && m_enco_wreq_ready;
@@ -173,15 +173,15 @@ module kl_encoder #(
 
   always @(posedge clk) begin
     if (job_accept) begin
-      tag_reg  <= job_tag;
-      ring_reg <= job_ring;
-      slot_reg <= job_slot;
-      e_reg    <= job_e;
-      k0_reg   <= job_k0;
-      s_reg    <= job_s[IDX_W-1:0];
-      p_reg    <= job_p[IDX_W-1:0];
-      src_reg  <= job_src;
-      dst_reg  <= job_dst;
+      tag_reg  <= s_job_tag;
+      ring_reg <= s_job_ring;
+      slot_reg <= s_job_slot;
+      e_reg    <= s_job_e;
+      k0_reg   <= s_job_k0;
+      s_reg    <= s_job_s[IDX_W-1:0];
+      p_reg    <= s_job_p[IDX_W-1:0];
+      src_reg  <= s_job_src;
+      dst_reg  <= s_job_dst;
     end
   end
 
@@ -618,10 +618,10 @@ module kl_encoder #(
   // ---------------------------------------------------------------------------
   // Outputs
 
-  assign job_ready = (state_reg == ST_IDLE);
-  assign done_valid = (state_reg == ST_DONE);
-  assign done_tag = tag_reg;
-  assign done_status = status_reg;
+  assign s_job_ready = (state_reg == ST_IDLE);
+  assign m_done_valid = (state_reg == ST_DONE);
+  assign m_done_tag = tag_reg;
+  assign m_done_status = status_reg;
 
   assign list_b_slot = slot_reg;
 

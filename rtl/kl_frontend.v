@@ -17,22 +17,22 @@ module kl_frontend #(
     input wire test_en,
 
     // DECODE jobs
-    input  wire                  job_valid,
-    output wire                  job_ready,
-    input  wire [ `KL_TAG_W-1:0] job_tag,
-    input  wire [`KL_RING_W-1:0] job_ring,
-    input  wire [`KL_SLOT_W-1:0] job_slot,
-    input  wire                  job_harq_in,
-    input  wire                  job_harq_out,
-    input  wire [`KL_ITER_W-1:0] job_max_iter,
-    input  wire [ `KL_LEN_W-1:0] job_e,
-    input  wire [ `KL_LEN_W-1:0] job_k0,
-    input  wire [ `KL_LEN_W-1:0] job_s,
-    input  wire [ `KL_LEN_W-1:0] job_p,
-    input  wire [ `KL_LEN_W-1:0] job_t,
-    input  wire [`KL_ADDR_W-1:0] job_src,
-    input  wire [`KL_ADDR_W-1:0] job_dst,
-    input  wire [`KL_ADDR_W-1:0] job_harq_addr,
+    input  wire                  s_job_valid,
+    output wire                  s_job_ready,
+    input  wire [ `KL_TAG_W-1:0] s_job_tag,
+    input  wire [`KL_RING_W-1:0] s_job_ring,
+    input  wire [`KL_SLOT_W-1:0] s_job_slot,
+    input  wire                  s_job_harq_in,
+    input  wire                  s_job_harq_out,
+    input  wire [`KL_ITER_W-1:0] s_job_max_iter,
+    input  wire [ `KL_LEN_W-1:0] s_job_e,
+    input  wire [ `KL_LEN_W-1:0] s_job_k0,
+    input  wire [ `KL_LEN_W-1:0] s_job_s,
+    input  wire [ `KL_LEN_W-1:0] s_job_p,
+    input  wire [ `KL_LEN_W-1:0] s_job_t,
+    input  wire [`KL_ADDR_W-1:0] s_job_src,
+    input  wire [`KL_ADDR_W-1:0] s_job_dst,
+    input  wire [`KL_ADDR_W-1:0] s_job_harq_addr,
     input  wire [ `KL_RINGS-1:0] abort_ring,
 
     // profile records
@@ -48,13 +48,13 @@ module kl_frontend #(
     input wire [  `KL_SLOTS*`KL_CH_W-1:0] prof_zero_idx,
 
     // frontend image load
-    output wire                    ft_req_valid,
-    input  wire                    ft_req_ready,
-    output wire [  `KL_SLOT_W-1:0] ft_req_slot,
-    input  wire                    ft_word_valid,
-    input  wire [`KL_FE_IDX_W-1:0] ft_word_index,
-    input  wire [  `KL_TBL_DW-1:0] ft_word_data,
-    input  wire                    ft_done,
+    output wire                    m_ft_req_valid,
+    input  wire                    m_ft_req_ready,
+    output wire [  `KL_SLOT_W-1:0] m_ft_req_slot,
+    input  wire                    m_ft_word_valid,
+    input  wire [`KL_FE_IDX_W-1:0] m_ft_word_index,
+    input  wire [  `KL_TBL_DW-1:0] m_ft_word_data,
+    input  wire                    m_ft_done,
 
     // sample read
     output wire                  m_smp_rreq_valid,
@@ -97,16 +97,16 @@ module kl_frontend #(
     output wire [LANES*`KL_CH_W-1:0] ch_rd_data,
 
     // filled channel half to the decoder
-    output wire                    fe_job_valid,
-    input  wire                    fe_job_ready,
-    output wire [   `KL_TAG_W-1:0] fe_job_tag,
-    output wire [  `KL_RING_W-1:0] fe_job_ring,
-    output wire [  `KL_SLOT_W-1:0] fe_job_slot,
-    output wire [  `KL_ITER_W-1:0] fe_job_max_iter,
-    output wire [   `KL_LEN_W-1:0] fe_job_s,
-    output wire [  `KL_ADDR_W-1:0] fe_job_dst,
-    output wire                    fe_job_half,
-    output wire [`KL_STATUS_W-1:0] fe_job_status,
+    output wire                    m_fe_job_valid,
+    input  wire                    m_fe_job_ready,
+    output wire [   `KL_TAG_W-1:0] m_fe_job_tag,
+    output wire [  `KL_RING_W-1:0] m_fe_job_ring,
+    output wire [  `KL_SLOT_W-1:0] m_fe_job_slot,
+    output wire [  `KL_ITER_W-1:0] m_fe_job_max_iter,
+    output wire [   `KL_LEN_W-1:0] m_fe_job_s,
+    output wire [  `KL_ADDR_W-1:0] m_fe_job_dst,
+    output wire                    m_fe_job_half,
+    output wire [`KL_STATUS_W-1:0] m_fe_job_status,
     input  wire                    ch_release_valid,
     input  wire                    ch_release_half,
 
@@ -195,7 +195,7 @@ module kl_frontend #(
   reg                    hwr_pending_reg;
   wire                   stop = aborted_reg || read_err_reg;
 
-  wire                   accept = job_valid && job_ready;
+  wire                   accept = s_job_valid && s_job_ready;
   wire                   tables_ready;
   wire                   init_done;
   wire                   walk_ready;
@@ -203,7 +203,7 @@ module kl_frontend #(
   wire                   reads_idle;
   wire                   harq_write_sent;
 
-  assign job_ready = (state_reg == ST_IDLE) && half_free_reg[next_half_reg];
+  assign s_job_ready = (state_reg == ST_IDLE) && half_free_reg[next_half_reg];
 
   // job sequence
   always @(posedge clk) begin
@@ -234,7 +234,7 @@ module kl_frontend #(
         ST_DRAIN: if (reads_idle && tables_ready) state_reg <= ST_HANDOFF;
         ST_HWR:   if (harq_write_sent) state_reg <= ST_WDONE;
         ST_WDONE: if (!hwr_pending_reg) state_reg <= ST_HANDOFF;
-        default:  if (fe_job_ready) state_reg <= ST_IDLE;
+        default:  if (m_fe_job_ready) state_reg <= ST_IDLE;
       endcase
     end
   end
@@ -251,7 +251,7 @@ module kl_frontend #(
         fill_half_reg <= next_half_reg;
       end
       if (ch_release_valid) half_free_reg[ch_release_half] <= 1'b1;
-      if (fe_job_valid && fe_job_ready) next_half_reg <= !fill_half_reg;
+      if (m_fe_job_valid && m_fe_job_ready) next_half_reg <= !fill_half_reg;
     end
   end
 
@@ -276,7 +276,7 @@ module kl_frontend #(
     job_zero_idx = {CH_W{1'b0}};
     slot_gen = {`KL_GEN_W{1'b0}};
     for (slot = 0; slot < `KL_SLOTS; slot = slot + 1) begin
-      if (job_slot == slot[`KL_SLOT_W-1:0]) begin
+      if (s_job_slot == slot[`KL_SLOT_W-1:0]) begin
         job_gf_m = prof_gf_m[slot*`KL_GF_M_W+:`KL_GF_M_W];
         job_z = prof_z[slot*`KL_Z_W+:`KL_Z_W];
         job_mb = prof_mb[slot*`KL_MB_W+:`KL_MB_W];
@@ -292,20 +292,20 @@ module kl_frontend #(
   // job and profile fields
   always @(posedge clk) begin
     if (accept) begin
-      tag_reg <= job_tag;
-      ring_reg <= job_ring;
-      slot_reg <= job_slot;
-      harq_in_reg <= job_harq_in;
-      harq_out_reg <= job_harq_out;
-      max_iter_reg <= job_max_iter;
-      e_reg <= job_e;
-      k0_reg <= job_k0;
-      s_reg <= job_s;
-      p_reg <= job_p;
-      t_reg <= job_t;
-      src_reg <= job_src;
-      dst_reg <= job_dst;
-      harq_addr_reg <= job_harq_addr;
+      tag_reg <= s_job_tag;
+      ring_reg <= s_job_ring;
+      slot_reg <= s_job_slot;
+      harq_in_reg <= s_job_harq_in;
+      harq_out_reg <= s_job_harq_out;
+      max_iter_reg <= s_job_max_iter;
+      e_reg <= s_job_e;
+      k0_reg <= s_job_k0;
+      s_reg <= s_job_s;
+      p_reg <= s_job_p;
+      t_reg <= s_job_t;
+      src_reg <= s_job_src;
+      dst_reg <= s_job_dst;
+      harq_addr_reg <= s_job_harq_addr;
       gf_m_reg <= job_gf_m;
       z_reg <= job_z;
       mb_reg <= job_mb;
@@ -360,7 +360,7 @@ module kl_frontend #(
   reg [`KL_GEN_W-1:0] tag_gen_reg;
   reg tables_ready_reg;
   wire tag_hit = tag_valid_reg && tag_slot_reg == slot_reg && tag_gen_reg == slot_gen;
-  wire table_load = (table_state_reg == TL_LOAD) && ft_word_valid;
+  wire table_load = (table_state_reg == TL_LOAD) && m_ft_word_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -379,9 +379,9 @@ module kl_frontend #(
             tag_valid_reg <= 1'b0;
           end
         end
-        TL_REQ: if (ft_req_ready) table_state_reg <= TL_LOAD;
+        TL_REQ: if (m_ft_req_ready) table_state_reg <= TL_LOAD;
         default: begin
-          if (ft_done) begin
+          if (m_ft_done) begin
             table_state_reg <= TL_IDLE;
             tag_valid_reg   <= !prof_busy[tag_slot_reg] && tag_gen_reg == slot_gen;
           end
@@ -389,13 +389,13 @@ module kl_frontend #(
       endcase
       if (accept) tables_ready_reg <= 1'b0;
       else if (prep_start_reg && tag_hit && table_state_reg == TL_IDLE) tables_ready_reg <= 1'b1;
-      else if (table_state_reg == TL_LOAD && ft_done) tables_ready_reg <= 1'b1;
+      else if (table_state_reg == TL_LOAD && m_ft_done) tables_ready_reg <= 1'b1;
     end
   end
 
-  assign tables_ready = tables_ready_reg;
-  assign ft_req_valid = (table_state_reg == TL_REQ);
-  assign ft_req_slot  = tag_slot_reg;
+  assign tables_ready   = tables_ready_reg;
+  assign m_ft_req_valid = (table_state_reg == TL_REQ);
+  assign m_ft_req_slot  = tag_slot_reg;
 
   // half initialisation, one chunk of CHUNK symbols a cycle
   reg [CHUNK_W-1:0] init_chunk_reg;
@@ -558,8 +558,8 @@ module kl_frontend #(
       .gf_m        (gf_m_reg),
       .groups      (flush ? {`KL_LEN_W{1'b0}} : groups_reg),
       .load_en     (table_load),
-      .load_index  (ft_word_index),
-      .load_data   (ft_word_data),
+      .load_index  (m_ft_word_index),
+      .load_data   (m_ft_word_data),
       .s_beat_valid(m_smp_rdata_valid && smp_active_reg && !stop),
       .s_beat_ready(chan_beat_ready),
       .s_beat_data (m_smp_rdata),
@@ -580,8 +580,8 @@ module kl_frontend #(
       .test_en         (test_en),
       .flush           (flush),
       .load_en         (table_load),
-      .load_index      (ft_word_index),
-      .load_data       (ft_word_data),
+      .load_index      (m_ft_word_index),
+      .load_data       (m_ft_word_data),
       .s_pos_valid     (pos_valid),
       .s_pos_ready     (pos_ready),
       .s_pos_sym       (pos_sym),
@@ -761,15 +761,15 @@ module kl_frontend #(
   );
 
   // filled half to the decoder
-  assign fe_job_valid = (state_reg == ST_HANDOFF);
-  assign fe_job_tag = tag_reg;
-  assign fe_job_ring = ring_reg;
-  assign fe_job_slot = slot_reg;
-  assign fe_job_max_iter = max_iter_reg;
-  assign fe_job_s = s_reg;
-  assign fe_job_dst = dst_reg;
-  assign fe_job_half = fill_half_reg;
-  assign fe_job_status = aborted_reg ? STATUS_ABORTED : read_err_reg ? STATUS_READ_ERR :
+  assign m_fe_job_valid = (state_reg == ST_HANDOFF);
+  assign m_fe_job_tag = tag_reg;
+  assign m_fe_job_ring = ring_reg;
+  assign m_fe_job_slot = slot_reg;
+  assign m_fe_job_max_iter = max_iter_reg;
+  assign m_fe_job_s = s_reg;
+  assign m_fe_job_dst = dst_reg;
+  assign m_fe_job_half = fill_half_reg;
+  assign m_fe_job_status = aborted_reg ? STATUS_ABORTED : read_err_reg ? STATUS_READ_ERR :
       write_err_reg ? STATUS_WRITE_ERR : STATUS_OK;
 
   assign busy = (state_reg != ST_IDLE) || (table_state_reg != TL_IDLE);

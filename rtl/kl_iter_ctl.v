@@ -17,16 +17,16 @@ module kl_iter_ctl #(
     input wire test_en,
 
     // filled channel half from the frontend
-    input  wire                    fe_job_valid,
-    output wire                    fe_job_ready,
-    input  wire [   `KL_TAG_W-1:0] fe_job_tag,
-    input  wire [  `KL_RING_W-1:0] fe_job_ring,
-    input  wire [  `KL_SLOT_W-1:0] fe_job_slot,
-    input  wire [  `KL_ITER_W-1:0] fe_job_max_iter,
-    input  wire [   `KL_LEN_W-1:0] fe_job_s,
-    input  wire [  `KL_ADDR_W-1:0] fe_job_dst,
-    input  wire                    fe_job_half,
-    input  wire [`KL_STATUS_W-1:0] fe_job_status,
+    input  wire                    s_fe_job_valid,
+    output wire                    s_fe_job_ready,
+    input  wire [   `KL_TAG_W-1:0] s_fe_job_tag,
+    input  wire [  `KL_RING_W-1:0] s_fe_job_ring,
+    input  wire [  `KL_SLOT_W-1:0] s_fe_job_slot,
+    input  wire [  `KL_ITER_W-1:0] s_fe_job_max_iter,
+    input  wire [   `KL_LEN_W-1:0] s_fe_job_s,
+    input  wire [  `KL_ADDR_W-1:0] s_fe_job_dst,
+    input  wire                    s_fe_job_half,
+    input  wire [`KL_STATUS_W-1:0] s_fe_job_status,
     output wire                    ch_release_valid,
     output wire                    ch_release_half,
     input  wire [   `KL_RINGS-1:0] abort_ring,
@@ -48,14 +48,14 @@ module kl_iter_ctl #(
 
     // lane table banks
     output wire                     tbl_sel_bank,
-    output wire                     tbl_load_valid,
-    input  wire                     tbl_load_ready,
-    output wire                     tbl_load_bank,
-    output wire [   `KL_SLOT_W-1:0] tbl_load_slot,
-    output wire [    `KL_GEN_W-1:0] tbl_load_gen,
-    output wire [  `KL_PHASE_W-1:0] tbl_load_phase,
-    output wire                     tbl_load_cancel,
-    input  wire                     tbl_load_done,
+    output wire                     m_tbl_load_valid,
+    input  wire                     m_tbl_load_ready,
+    output wire                     m_tbl_load_bank,
+    output wire [   `KL_SLOT_W-1:0] m_tbl_load_slot,
+    output wire [    `KL_GEN_W-1:0] m_tbl_load_gen,
+    output wire [  `KL_PHASE_W-1:0] m_tbl_load_phase,
+    output wire                     m_tbl_load_cancel,
+    input  wire                     m_tbl_load_done,
     input  wire [              1:0] tbl_tag_valid,
     input  wire [ 2*`KL_SLOT_W-1:0] tbl_tag_slot,
     input  wire [  2*`KL_GEN_W-1:0] tbl_tag_gen,
@@ -63,22 +63,22 @@ module kl_iter_ctl #(
     input  wire [              1:0] tbl_loading,
 
     // step stream to kl_msgmem_perm, one circulant and one lane group a step
-    output wire                   step_valid,
-    input  wire                   step_ready,
-    output wire [            1:0] step_kind,
-    output wire                   step_first_pass,
-    output wire                   step_syn,
-    output wire                   step_half,
-    output wire [    EDGE_AW-1:0] step_base,
-    output wire [  `KL_COL_W-1:0] step_col,
-    output wire [`KL_SHIFT_W-1:0] step_shift,
-    output wire [`KL_LABEL_W-1:0] step_label,
-    output wire [    `KL_Z_W-1:0] step_z,
-    output wire [    `KL_Z_W-1:0] step_z0,
-    output wire                   step_node_start,
-    output wire                   step_node_end,
-    output wire [  `KL_DEG_W-1:0] step_edge,
-    output wire [  `KL_DEG_W-1:0] step_degree,
+    output wire                   m_step_valid,
+    input  wire                   m_step_ready,
+    output wire [            1:0] m_step_kind,
+    output wire                   m_step_first_pass,
+    output wire                   m_step_syn,
+    output wire                   m_step_half,
+    output wire [    EDGE_AW-1:0] m_step_base,
+    output wire [  `KL_COL_W-1:0] m_step_col,
+    output wire [`KL_SHIFT_W-1:0] m_step_shift,
+    output wire [`KL_LABEL_W-1:0] m_step_label,
+    output wire [    `KL_Z_W-1:0] m_step_z,
+    output wire [    `KL_Z_W-1:0] m_step_z0,
+    output wire                   m_step_node_start,
+    output wire                   m_step_node_end,
+    output wire [  `KL_DEG_W-1:0] m_step_edge,
+    output wire [  `KL_DEG_W-1:0] m_step_degree,
     input  wire                   mm_idle,
 
     // lanes
@@ -87,16 +87,16 @@ module kl_iter_ctl #(
     input  wire [     LANES-1:0] cn_syn_nonzero,
 
     // decoded job to kl_output
-    output wire                    out_job_valid,
-    input  wire                    out_job_ready,
-    output wire [   `KL_TAG_W-1:0] out_job_tag,
-    output wire [  `KL_RING_W-1:0] out_job_ring,
-    output wire [  `KL_SLOT_W-1:0] out_job_slot,
-    output wire [`KL_STATUS_W-1:0] out_job_status,
-    output wire [  `KL_ITER_W-1:0] out_job_iterations,
-    output wire [`KL_WEIGHT_W-1:0] out_job_weight,
-    output wire [   `KL_LEN_W-1:0] out_job_s,
-    output wire [  `KL_ADDR_W-1:0] out_job_dst,
+    output wire                    m_out_job_valid,
+    input  wire                    m_out_job_ready,
+    output wire [   `KL_TAG_W-1:0] m_out_job_tag,
+    output wire [  `KL_RING_W-1:0] m_out_job_ring,
+    output wire [  `KL_SLOT_W-1:0] m_out_job_slot,
+    output wire [`KL_STATUS_W-1:0] m_out_job_status,
+    output wire [  `KL_ITER_W-1:0] m_out_job_iterations,
+    output wire [`KL_WEIGHT_W-1:0] m_out_job_weight,
+    output wire [   `KL_LEN_W-1:0] m_out_job_s,
+    output wire [  `KL_ADDR_W-1:0] m_out_job_dst,
     input  wire                    dec_release_valid,
 
     output wire busy
@@ -177,25 +177,25 @@ module kl_iter_ctl #(
     end
   endgenerate
 
-  wire                    job_take = fe_job_valid && fe_job_ready;
-  wire [   `KL_GEN_W-1:0] fe_gen = slot_gen[fe_job_slot];
-  wire [`KL_PHASES*8-1:0] fe_starts = slot_starts[fe_job_slot];
+  wire                    job_take = s_fe_job_valid && s_fe_job_ready;
+  wire [   `KL_GEN_W-1:0] fe_gen = slot_gen[s_fe_job_slot];
+  wire [`KL_PHASES*8-1:0] fe_starts = slot_starts[s_fe_job_slot];
 
   always @(posedge clk) begin
     if (job_take) begin
-      job_tag_reg      <= fe_job_tag;
-      job_ring_reg     <= fe_job_ring;
-      job_slot_reg     <= fe_job_slot;
-      job_max_iter_reg <= fe_job_max_iter;
-      job_s_reg        <= fe_job_s;
-      job_dst_reg      <= fe_job_dst;
-      job_half_reg     <= fe_job_half;
+      job_tag_reg      <= s_fe_job_tag;
+      job_ring_reg     <= s_fe_job_ring;
+      job_slot_reg     <= s_fe_job_slot;
+      job_max_iter_reg <= s_fe_job_max_iter;
+      job_s_reg        <= s_fe_job_s;
+      job_dst_reg      <= s_fe_job_dst;
+      job_half_reg     <= s_fe_job_half;
       job_gen_reg      <= fe_gen;
-      job_m_reg        <= slot_m[fe_job_slot];
-      job_z_reg        <= slot_z[fe_job_slot];
-      job_ncirc_reg    <= slot_ncirc[fe_job_slot];
-      job_mb_reg       <= slot_mb[fe_job_slot];
-      job_nb_reg       <= slot_nb[fe_job_slot];
+      job_m_reg        <= slot_m[s_fe_job_slot];
+      job_z_reg        <= slot_z[s_fe_job_slot];
+      job_ncirc_reg    <= slot_ncirc[s_fe_job_slot];
+      job_mb_reg       <= slot_mb[s_fe_job_slot];
+      job_nb_reg       <= slot_nb[s_fe_job_slot];
       job_starts_reg   <= fe_starts;
     end
   end
@@ -272,7 +272,7 @@ module kl_iter_ctl #(
   wire [1:0] need_banks = banks_holding(bank_tags, job_slot_reg, job_gen_reg, phase_reg);
   wire [1:0] next_banks = banks_holding(bank_tags, job_slot_reg, job_gen_reg, next_phase_reg);
   wire [`KL_PHASE_W-1:0] fe_first_phase = phase_of(fe_starts[`KL_PHASES*8-1:8], 8'd1);
-  wire [1:0] fe_banks = banks_holding(bank_tags, fe_job_slot, fe_gen, fe_first_phase);
+  wire [1:0] fe_banks = banks_holding(bank_tags, s_fe_job_slot, fe_gen, fe_first_phase);
 
   // a bank that is the target of a load cannot be selected
   wire load_open = load_valid_reg || load_busy_reg;
@@ -302,9 +302,9 @@ module kl_iter_ctl #(
       need_next_reg && (iter_byte + 8'd1 == next_start_reg) && (next_banks == 2'b00);
   wire job_done_with_tables = (state_reg == ST_OUT) ||
       (job_selected_reg && !need_next_reg && (state_reg == ST_RUN || state_reg == ST_SETTLE));
-  wire want_prefetch = job_done_with_tables && fe_job_valid && (fe_job_status == STATUS_OK) &&
+  wire want_prefetch = job_done_with_tables && s_fe_job_valid && (s_fe_job_status == STATUS_OK) &&
       (fe_banks == 2'b00) && slot_usable(
-      prof_valid, prof_busy, fe_job_slot
+      prof_valid, prof_busy, s_fe_job_slot
   );
   wire load_idle = !load_open && !selecting;
   wire start_need = load_idle && setup_missing && slot_usable(prof_valid, prof_busy, job_slot_reg);
@@ -317,7 +317,7 @@ module kl_iter_ctl #(
   // An abort cancels its own job's load, and a slot that starts loading a new
   // profile cancels any copy still being made of it.
   wire abort_release;
-  wire cancel_now = load_busy_reg && !tbl_load_done &&
+  wire cancel_now = load_busy_reg && !m_tbl_load_done &&
       ((abort_release && load_current_reg) || prof_busy[load_slot_reg]);
 
   always @(posedge clk) begin
@@ -334,10 +334,10 @@ module kl_iter_ctl #(
         load_valid_reg   <= 1'b1;
         load_current_reg <= !start_prefetch;
         load_bank_reg    <= !sel_bank_reg;
-      end else if (load_valid_reg && tbl_load_ready) begin
+      end else if (load_valid_reg && m_tbl_load_ready) begin
         load_valid_reg <= 1'b0;
         load_busy_reg  <= 1'b1;
-      end else if (tbl_load_done || cancel_now) begin
+      end else if (m_tbl_load_done || cancel_now) begin
         load_busy_reg <= 1'b0;
       end
       if (selecting) sel_bank_reg <= pick_bank;
@@ -346,19 +346,19 @@ module kl_iter_ctl #(
 
   always @(posedge clk) begin
     if (load_start) begin
-      load_slot_reg  <= start_prefetch ? fe_job_slot : job_slot_reg;
+      load_slot_reg  <= start_prefetch ? s_fe_job_slot : job_slot_reg;
       load_gen_reg   <= start_prefetch ? fe_gen : job_gen_reg;
       load_phase_reg <= start_prefetch ? fe_first_phase : start_next ? next_phase_reg : phase_reg;
     end
   end
 
   assign tbl_sel_bank = sel_bank_reg;
-  assign tbl_load_valid = load_valid_reg;
-  assign tbl_load_bank = load_bank_reg;
-  assign tbl_load_slot = load_slot_reg;
-  assign tbl_load_gen = load_gen_reg;
-  assign tbl_load_phase = load_phase_reg;
-  assign tbl_load_cancel = cancel_reg;
+  assign m_tbl_load_valid = load_valid_reg;
+  assign m_tbl_load_bank = load_bank_reg;
+  assign m_tbl_load_slot = load_slot_reg;
+  assign m_tbl_load_gen = load_gen_reg;
+  assign m_tbl_load_phase = load_phase_reg;
+  assign m_tbl_load_cancel = cancel_reg;
 
   // ---------------------------------------------------------------------
   // Steps
@@ -372,43 +372,43 @@ module kl_iter_ctl #(
       .LANES  (LANES),
       .EDGE_AW(EDGE_AW)
   ) u_steps (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .test_en         (test_en),
-      .job_slot        (job_slot_reg),
-      .job_ncirc       (job_ncirc_reg),
-      .job_mb          (job_mb_reg),
-      .job_nb          (job_nb_reg),
-      .job_z           (job_z_reg),
-      .job_half        (job_half_reg),
-      .build_start     (build_start),
-      .build_done      (build_done),
-      .pass_start      (pass_start),
-      .pass_kind       (kind_reg),
-      .pass_first      (pass_first),
-      .pass_syn        (pass_syn),
-      .pass_stop       (aborting_reg),
-      .pass_issued     (pass_issued),
-      .list_a_slot     (list_a_slot),
-      .list_a_index    (list_a_index),
-      .list_a_row_entry(list_a_row_entry),
-      .list_a_col_entry(list_a_col_entry),
-      .step_valid      (step_valid),
-      .step_ready      (step_ready),
-      .step_kind       (step_kind),
-      .step_first_pass (step_first_pass),
-      .step_syn        (step_syn),
-      .step_half       (step_half),
-      .step_base       (step_base),
-      .step_col        (step_col),
-      .step_shift      (step_shift),
-      .step_label      (step_label),
-      .step_z          (step_z),
-      .step_z0         (step_z0),
-      .step_node_start (step_node_start),
-      .step_node_end   (step_node_end),
-      .step_edge       (step_edge),
-      .step_degree     (step_degree)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .test_en          (test_en),
+      .job_slot         (job_slot_reg),
+      .job_ncirc        (job_ncirc_reg),
+      .job_mb           (job_mb_reg),
+      .job_nb           (job_nb_reg),
+      .job_z            (job_z_reg),
+      .job_half         (job_half_reg),
+      .build_start      (build_start),
+      .build_done       (build_done),
+      .pass_start       (pass_start),
+      .pass_kind        (kind_reg),
+      .pass_first       (pass_first),
+      .pass_syn         (pass_syn),
+      .pass_stop        (aborting_reg),
+      .pass_issued      (pass_issued),
+      .list_a_slot      (list_a_slot),
+      .list_a_index     (list_a_index),
+      .list_a_row_entry (list_a_row_entry),
+      .list_a_col_entry (list_a_col_entry),
+      .m_step_valid     (m_step_valid),
+      .m_step_ready     (m_step_ready),
+      .m_step_kind      (m_step_kind),
+      .m_step_first_pass(m_step_first_pass),
+      .m_step_syn       (m_step_syn),
+      .m_step_half      (m_step_half),
+      .m_step_base      (m_step_base),
+      .m_step_col       (m_step_col),
+      .m_step_shift     (m_step_shift),
+      .m_step_label     (m_step_label),
+      .m_step_z         (m_step_z),
+      .m_step_z0        (m_step_z0),
+      .m_step_node_start(m_step_node_start),
+      .m_step_node_end  (m_step_node_end),
+      .m_step_edge      (m_step_edge),
+      .m_step_degree    (m_step_degree)
   );
 
   // ---------------------------------------------------------------------
@@ -419,7 +419,7 @@ module kl_iter_ctl #(
   reg                     syn_count_valid_reg;
   reg  [`KL_WEIGHT_W-1:0] weight_reg;
   wire [  LANE_CNT_W-1:0] syn_count;
-  wire                    syn_issue = step_valid && step_ready && step_node_end && step_syn;
+  wire                    syn_issue = m_step_valid && m_step_ready && m_step_node_end && m_step_syn;
   wire                    syn_idle = (syn_outstanding_reg == {SYN_W{1'b0}}) && !syn_count_valid_reg;
 
   kl_popcount #(
@@ -460,7 +460,7 @@ module kl_iter_ctl #(
   reg                     dec_owned_reg;
 
   wire                    pass_done = pass_issued && mm_idle && syn_idle;
-  wire                    out_take = out_job_valid && out_job_ready;
+  wire                    out_take = m_out_job_valid && m_out_job_ready;
   wire                    converged = (weight_reg == {`KL_WEIGHT_W{1'b0}});
   wire                    last_iter = (iter_reg == job_max_iter_reg);
   wire                    list_hit;
@@ -468,7 +468,7 @@ module kl_iter_ctl #(
   reg  [  `KL_SLOT_W-1:0] list_slot_reg;
   reg  [   `KL_GEN_W-1:0] list_gen_reg;
 
-  assign list_hit = list_valid_reg && (list_slot_reg == fe_job_slot) && (list_gen_reg == fe_gen);
+  assign list_hit = list_valid_reg && (list_slot_reg == s_fe_job_slot) && (list_gen_reg == fe_gen);
   assign dec_wait = (kind_reg == STEP_VN) && (iter_reg == ITER_ONE) && !dec_owned_reg;
   assign abort_release = (state_reg == ST_ABORT) && pass_done && !load_valid_reg;
 
@@ -521,8 +521,8 @@ module kl_iter_ctl #(
           if (job_take) begin
             out_iter_reg   <= {`KL_ITER_W{1'b0}};
             out_weight_reg <= {`KL_WEIGHT_W{1'b0}};
-            if (fe_job_status != STATUS_OK) begin
-              out_status_reg <= fe_job_status;
+            if (s_fe_job_status != STATUS_OK) begin
+              out_status_reg <= s_fe_job_status;
               ch_release_reg <= 1'b1;
               state_reg      <= ST_OUT;
             end else if (list_hit) begin
@@ -611,20 +611,20 @@ module kl_iter_ctl #(
   // ---------------------------------------------------------------------
   // Outputs
 
-  assign fe_job_ready = ready_reg && (state_reg == ST_IDLE);
+  assign s_fe_job_ready = ready_reg && (state_reg == ST_IDLE);
   assign ch_release_valid = ch_release_reg;
   assign ch_release_half = job_half_reg;
   assign gf_m = job_m_reg;
   assign busy = (state_reg != ST_IDLE);
 
-  assign out_job_valid = (state_reg == ST_OUT);
-  assign out_job_tag = job_tag_reg;
-  assign out_job_ring = job_ring_reg;
-  assign out_job_slot = job_slot_reg;
-  assign out_job_status = out_status_reg;
-  assign out_job_iterations = out_iter_reg;
-  assign out_job_weight = out_weight_reg;
-  assign out_job_s = job_s_reg;
-  assign out_job_dst = job_dst_reg;
+  assign m_out_job_valid = (state_reg == ST_OUT);
+  assign m_out_job_tag = job_tag_reg;
+  assign m_out_job_ring = job_ring_reg;
+  assign m_out_job_slot = job_slot_reg;
+  assign m_out_job_status = out_status_reg;
+  assign m_out_job_iterations = out_iter_reg;
+  assign m_out_job_weight = out_weight_reg;
+  assign m_out_job_s = job_s_reg;
+  assign m_out_job_dst = job_dst_reg;
 
 endmodule

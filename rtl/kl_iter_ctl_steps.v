@@ -46,22 +46,22 @@ module kl_iter_ctl_steps #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // steps
-    output wire                   step_valid,
-    input  wire                   step_ready,
-    output wire [            1:0] step_kind,
-    output wire                   step_first_pass,
-    output wire                   step_syn,
-    output wire                   step_half,
-    output wire [    EDGE_AW-1:0] step_base,
-    output wire [  `KL_COL_W-1:0] step_col,
-    output wire [`KL_SHIFT_W-1:0] step_shift,
-    output wire [`KL_LABEL_W-1:0] step_label,
-    output wire [    `KL_Z_W-1:0] step_z,
-    output wire [    `KL_Z_W-1:0] step_z0,
-    output wire                   step_node_start,
-    output wire                   step_node_end,
-    output wire [  `KL_DEG_W-1:0] step_edge,
-    output wire [  `KL_DEG_W-1:0] step_degree
+    output wire                   m_step_valid,
+    input  wire                   m_step_ready,
+    output wire [            1:0] m_step_kind,
+    output wire                   m_step_first_pass,
+    output wire                   m_step_syn,
+    output wire                   m_step_half,
+    output wire [    EDGE_AW-1:0] m_step_base,
+    output wire [  `KL_COL_W-1:0] m_step_col,
+    output wire [`KL_SHIFT_W-1:0] m_step_shift,
+    output wire [`KL_LABEL_W-1:0] m_step_label,
+    output wire [    `KL_Z_W-1:0] m_step_z,
+    output wire [    `KL_Z_W-1:0] m_step_z0,
+    output wire                   m_step_node_start,
+    output wire                   m_step_node_end,
+    output wire [  `KL_DEG_W-1:0] m_step_edge,
+    output wire [  `KL_DEG_W-1:0] m_step_degree
 );
 
   localparam integer LANE_W = $clog2(LANES);
@@ -399,7 +399,7 @@ module kl_iter_ctl_steps #(
   /* verilator lint_on UNUSEDSIGNAL */
   {{(BASE_W - BLOCK_W) {1'b0}}, block_words};
 
-  assign advance = !s3_valid_reg || step_ready;
+  assign advance = !s3_valid_reg || m_step_ready;
 
   always @(posedge clk) begin
     if (!rst_n) s3_valid_reg <= 1'b0;
@@ -423,21 +423,21 @@ module kl_iter_ctl_steps #(
     end
   end
 
-  assign step_valid = s3_valid_reg;
-  assign step_kind = s3_kind_reg;
-  assign step_first_pass = s3_first_reg;
-  assign step_syn = s3_syn_reg;
-  assign step_half = job_half;
-  assign step_base = s3_base_reg;
-  assign step_col = s3_col_reg;
-  assign step_shift = s3_shift_reg;
-  assign step_label = s3_label_reg;
-  assign step_z = job_z;
-  assign step_z0 = s3_z0_reg;
-  assign step_node_start = s3_node_start_reg;
-  assign step_node_end = s3_node_end_reg;
-  assign step_edge = s3_edge_reg;
-  assign step_degree = s3_degree_reg;
+  assign m_step_valid = s3_valid_reg;
+  assign m_step_kind = s3_kind_reg;
+  assign m_step_first_pass = s3_first_reg;
+  assign m_step_syn = s3_syn_reg;
+  assign m_step_half = job_half;
+  assign m_step_base = s3_base_reg;
+  assign m_step_col = s3_col_reg;
+  assign m_step_shift = s3_shift_reg;
+  assign m_step_label = s3_label_reg;
+  assign m_step_z = job_z;
+  assign m_step_z0 = s3_z0_reg;
+  assign m_step_node_start = s3_node_start_reg;
+  assign m_step_node_end = s3_node_end_reg;
+  assign m_step_edge = s3_edge_reg;
+  assign m_step_degree = s3_degree_reg;
 
 
   assign pass_issued = !walk_active_reg && !s1_valid_reg && !s2_valid_reg && !s3_valid_reg;

@@ -17,14 +17,14 @@ module kl_lane_tbl #(
 
     // bank control from kl_iter_ctl
     input  wire                     sel_bank,
-    input  wire                     load_valid,
-    output wire                     load_ready,
-    input  wire                     load_bank,
-    input  wire [   `KL_SLOT_W-1:0] load_slot,
-    input  wire [    `KL_GEN_W-1:0] load_gen,
-    input  wire [  `KL_PHASE_W-1:0] load_phase,
-    input  wire                     load_cancel,
-    output wire                     load_done,
+    input  wire                     s_load_valid,
+    output wire                     s_load_ready,
+    input  wire                     s_load_bank,
+    input  wire [   `KL_SLOT_W-1:0] s_load_slot,
+    input  wire [    `KL_GEN_W-1:0] s_load_gen,
+    input  wire [  `KL_PHASE_W-1:0] s_load_phase,
+    input  wire                     s_load_cancel,
+    output wire                     s_load_done,
     output wire [              1:0] tag_valid,
     output wire [ 2*`KL_SLOT_W-1:0] tag_slot,
     output wire [  2*`KL_GEN_W-1:0] tag_gen,
@@ -34,15 +34,15 @@ module kl_lane_tbl #(
     output wire                     load_pulse,
 
     // phase image broadcast from kl_profile_tbl
-    output wire                    tl_req_valid,
-    input  wire                    tl_req_ready,
-    output wire [  `KL_SLOT_W-1:0] tl_req_slot,
-    output wire [ `KL_PHASE_W-1:0] tl_req_phase,
-    output wire                    tl_cancel,
-    input  wire                    tl_word_valid,
-    input  wire [`KL_PH_IDX_W-1:0] tl_word_index,
-    input  wire [  `KL_TBL_DW-1:0] tl_word_data,
-    input  wire                    tl_done,
+    output wire                    m_tl_req_valid,
+    input  wire                    m_tl_req_ready,
+    output wire [  `KL_SLOT_W-1:0] m_tl_req_slot,
+    output wire [ `KL_PHASE_W-1:0] m_tl_req_phase,
+    output wire                    m_tl_cancel,
+    input  wire                    m_tl_word_valid,
+    input  wire [`KL_PH_IDX_W-1:0] m_tl_word_index,
+    input  wire [  `KL_TBL_DW-1:0] m_tl_word_data,
+    input  wire                    m_tl_done,
 
     // check-node lookups, lane i on port i, active bank
     input  wire [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_mul_addr,
@@ -93,22 +93,22 @@ module kl_lane_tbl #(
   reg [`KL_PH_IDX_W-1:0] word_index_reg;
   reg [`KL_TBL_DW-1:0] word_data_reg;
 
-  wire load_accept = load_valid && load_ready;
+  wire load_accept = s_load_valid && s_load_ready;
   wire active = (state_reg == ST_REQ) || (state_reg == ST_RECV);
-  wire cancel = load_cancel && (state_reg != ST_IDLE);
-  wire word_accept = tl_word_valid && (state_reg == ST_RECV) && !load_cancel;
+  wire cancel = s_load_cancel && (state_reg != ST_IDLE);
+  wire word_accept = m_tl_word_valid && (state_reg == ST_RECV) && !s_load_cancel;
 
   // A load finishes once the shared word register is empty. The copies write
-  // their last word on the same edge that raises load_done and the tag.
-  wire finish = (state_reg == ST_FINISH) && !word_valid_reg && !load_cancel;
+  // their last word on the same edge that raises s_load_done and the tag.
+  wire finish = (state_reg == ST_FINISH) && !word_valid_reg && !s_load_cancel;
 
   // load sequence
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      ST_IDLE:   if (load_valid) state_next = ST_REQ;
-      ST_REQ:    if (tl_req_ready) state_next = ST_RECV;
-      ST_RECV:   if (tl_done) state_next = ST_FINISH;
+      ST_IDLE:   if (s_load_valid) state_next = ST_REQ;
+      ST_REQ:    if (m_tl_req_ready) state_next = ST_RECV;
+      ST_RECV:   if (m_tl_done) state_next = ST_FINISH;
       ST_FINISH: if (!word_valid_reg) state_next = ST_IDLE;
       default:   state_next = ST_IDLE;
     endcase
@@ -130,10 +130,10 @@ module kl_lane_tbl #(
 
   always @(posedge clk) begin
     if (load_accept) begin
-      current_bank_reg  <= load_bank;
-      current_slot_reg  <= load_slot;
-      current_gen_reg   <= load_gen;
-      current_phase_reg <= load_phase;
+      current_bank_reg  <= s_load_bank;
+      current_slot_reg  <= s_load_slot;
+      current_gen_reg   <= s_load_gen;
+      current_phase_reg <= s_load_phase;
     end
   end
 
@@ -146,7 +146,7 @@ module kl_lane_tbl #(
       always @(posedge clk) begin
         if (!rst_n) begin
           tag_valid_reg[bank] <= 1'b0;
-        end else if (load_accept && load_bank == bank) begin
+        end else if (load_accept && s_load_bank == bank) begin
           tag_valid_reg[bank] <= 1'b0;
         end else if (finish_here) begin
           tag_valid_reg[bank] <= !stale_reg && !prof_busy[current_slot_reg];
@@ -178,14 +178,14 @@ module kl_lane_tbl #(
 
   always @(posedge clk) begin
     if (word_accept) begin
-      word_index_reg <= tl_word_index;
-      word_data_reg  <= tl_word_data;
+      word_index_reg <= m_tl_word_index;
+      word_data_reg  <= m_tl_word_data;
     end
   end
 
   // One copy of the banks per lane pair, each loaded with the same word in
   // the same cycle. A cancel also drops the word on its way to the copies.
-  wire word_load = word_valid_reg && !load_cancel;
+  wire word_load = word_valid_reg && !s_load_cancel;
 
   genvar pair;
   generate
@@ -225,13 +225,13 @@ module kl_lane_tbl #(
   endgenerate
 
   // outputs
-  assign load_ready = (state_reg == ST_IDLE);
-  assign load_done = load_done_reg;
+  assign s_load_ready = (state_reg == ST_IDLE);
+  assign s_load_done = load_done_reg;
   assign load_pulse = load_done_reg;
   assign tag_valid = tag_valid_reg;
-  assign tl_req_valid = (state_reg == ST_REQ) && !load_cancel;
-  assign tl_req_slot = current_slot_reg;
-  assign tl_req_phase = current_phase_reg;
-  assign tl_cancel = load_cancel && active;
+  assign m_tl_req_valid = (state_reg == ST_REQ) && !s_load_cancel;
+  assign m_tl_req_slot = current_slot_reg;
+  assign m_tl_req_phase = current_phase_reg;
+  assign m_tl_cancel = s_load_cancel && active;
 
 endmodule

@@ -18,27 +18,27 @@ module kl_msgmem_perm #(
     input wire test_en,
 
     // step stream from kl_iter_ctl
-    input  wire                   step_valid,
-    output wire                   step_ready,
-    input  wire [            1:0] step_kind,
-    input  wire                   step_first_pass,
-    input  wire                   step_syn,
-    input  wire                   step_half,
-    input  wire [    EDGE_AW-1:0] step_base,
-    input  wire [  `KL_COL_W-1:0] step_col,
-    input  wire [`KL_SHIFT_W-1:0] step_shift,
-    input  wire [`KL_LABEL_W-1:0] step_label,
+    input  wire                   s_step_valid,
+    output wire                   s_step_ready,
+    input  wire [            1:0] s_step_kind,
+    input  wire                   s_step_first_pass,
+    input  wire                   s_step_syn,
+    input  wire                   s_step_half,
+    input  wire [    EDGE_AW-1:0] s_step_base,
+    input  wire [  `KL_COL_W-1:0] s_step_col,
+    input  wire [`KL_SHIFT_W-1:0] s_step_shift,
+    input  wire [`KL_LABEL_W-1:0] s_step_label,
     // Z and z0 are multiples of LANES
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [    `KL_Z_W-1:0] step_z,
+    input  wire [    `KL_Z_W-1:0] s_step_z,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [    `KL_Z_W-1:0] step_z0,
+    input  wire [    `KL_Z_W-1:0] s_step_z0,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                   step_node_start,
-    input  wire                   step_node_end,
-    input  wire [  `KL_DEG_W-1:0] step_edge,
-    input  wire [  `KL_DEG_W-1:0] step_degree,
+    input  wire                   s_step_node_start,
+    input  wire                   s_step_node_end,
+    input  wire [  `KL_DEG_W-1:0] s_step_edge,
+    input  wire [  `KL_DEG_W-1:0] s_step_degree,
     output wire                   mm_idle,
 
     // channel memory read port in kl_frontend
@@ -135,22 +135,22 @@ module kl_msgmem_perm #(
   wire [NODE_W:0] dec_count = dec_issue_ptr_reg - dec_wb_ptr_reg;
   wire node_full = node_count[NODE_W];
   wire dec_full = dec_count[NODE_W];
-  wire step_writes = (step_kind != STEP_CHECK);
-  wire step_is_vn = (step_kind == STEP_VN);
+  wire step_writes = (s_step_kind != STEP_CHECK);
+  wire step_is_vn = (s_step_kind == STEP_VN);
 
   // A new node needs a free record slot, and a variable node also a decision slot.
-  wire ring_stall = step_node_start && step_writes && (node_full || (step_is_vn && dec_full));
+  wire ring_stall = s_step_node_start && step_writes && (node_full || (step_is_vn && dec_full));
 
-  assign step_ready = ready_reg && !ring_stall;
+  assign s_step_ready = ready_reg && !ring_stall;
 
-  wire step_take = step_valid && step_ready;
-  wire new_node = step_take && step_node_start && step_writes;
+  wire step_take = s_step_valid && s_step_ready;
+  wire new_node = step_take && s_step_node_start && step_writes;
   wire new_dec = new_node && step_is_vn;
-  wire [NODE_W-1:0] step_slot = step_node_start ? node_issue_ptr_reg[NODE_W-1:0] : node_slot_reg;
+  wire [NODE_W-1:0] step_slot = s_step_node_start ? node_issue_ptr_reg[NODE_W-1:0] : node_slot_reg;
   // Each lane bus has its own group parity, so the bit toggles from one node
   // to the next of that bus even when a pass is cut short by an abort.
   wire step_parity = step_is_vn ? vn_parity_reg : cn_parity_reg;
-  wire step_group = step_node_start ? !step_parity : step_parity;
+  wire step_group = s_step_node_start ? !step_parity : step_parity;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -167,7 +167,7 @@ module kl_msgmem_perm #(
         node_slot_reg      <= node_issue_ptr_reg[NODE_W-1:0];
       end
       if (new_dec) dec_issue_ptr_reg <= dec_issue_ptr_reg + 1'b1;
-      if (step_take && step_node_start) begin
+      if (step_take && s_step_node_start) begin
         if (step_is_vn) vn_parity_reg <= !vn_parity_reg;
         else cn_parity_reg <= !cn_parity_reg;
       end
@@ -176,10 +176,10 @@ module kl_msgmem_perm #(
 
   // Word of the block read by the banks at or above s mod LANES, and by the
   // banks below it. Variable-node steps read the aligned word.
-  wire [BLK_W:0] block_words = step_z[`KL_Z_W-1:LANE_W];
-  wire [BLK_W - 1:0] group_word = step_z0[LANE_W+BLK_W-1:LANE_W];
-  wire [   SHIFT_HI_W-1:0] shift_hi = step_is_vn ? {SHIFT_HI_W{1'b0}} : step_shift[`KL_SHIFT_W-1:LANE_W];
-  wire [LANE_W-1:0] shift_lo = step_is_vn ? {LANE_W{1'b0}} : step_shift[LANE_W-1:0];
+  wire [BLK_W:0] block_words = s_step_z[`KL_Z_W-1:LANE_W];
+  wire [BLK_W - 1:0] group_word = s_step_z0[LANE_W+BLK_W-1:LANE_W];
+  wire [   SHIFT_HI_W-1:0] shift_hi = step_is_vn ? {SHIFT_HI_W{1'b0}} : s_step_shift[`KL_SHIFT_W-1:LANE_W];
+  wire [LANE_W-1:0] shift_lo = step_is_vn ? {LANE_W{1'b0}} : s_step_shift[LANE_W-1:0];
   wire [BLK_W:0] word_sum = {1'b0, group_word} + {{(BLK_W + 1 - SHIFT_HI_W) {1'b0}}, shift_hi};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BLK_W:0] word_wrap = word_sum - block_words;
@@ -188,7 +188,7 @@ module kl_msgmem_perm #(
 
   wire [BLK_W:0] word_inc = {1'b0, word_low} + 1'b1;
   wire [BLK_W - 1:0] word_high = (word_inc == block_words) ? {BLK_W{1'b0}} : word_inc[BLK_W-1:0];
-  wire [      SYM_AW-1:0] column_base = {{(SYM_AW - `KL_COL_W) {1'b0}}, step_col} *
+  wire [      SYM_AW-1:0] column_base = {{(SYM_AW - `KL_COL_W) {1'b0}}, s_step_col} *
       {{(SYM_AW - BLK_W - 1) {1'b0}}, block_words};
 
   // ---------------------------------------------------------------------
@@ -220,20 +220,20 @@ module kl_msgmem_perm #(
 
   always @(posedge clk) begin
     if (step_take) begin
-      p1_kind_reg        <= step_kind;
-      p1_first_pass_reg  <= step_first_pass;
-      p1_syn_reg         <= step_syn;
-      p1_half_reg        <= step_half;
-      p1_base_reg        <= step_base;
+      p1_kind_reg        <= s_step_kind;
+      p1_first_pass_reg  <= s_step_first_pass;
+      p1_syn_reg         <= s_step_syn;
+      p1_half_reg        <= s_step_half;
+      p1_base_reg        <= s_step_base;
       p1_column_base_reg <= column_base;
       p1_word_low_reg    <= word_low;
       p1_word_high_reg   <= word_high;
       p1_shift_lo_reg    <= shift_lo;
-      p1_label_reg       <= step_label;
-      p1_node_start_reg  <= step_node_start;
-      p1_node_end_reg    <= step_node_end;
-      p1_edge_reg        <= step_edge;
-      p1_degree_reg      <= step_degree;
+      p1_label_reg       <= s_step_label;
+      p1_node_start_reg  <= s_step_node_start;
+      p1_node_end_reg    <= s_step_node_end;
+      p1_edge_reg        <= s_step_edge;
+      p1_degree_reg      <= s_step_degree;
       p1_group_reg       <= step_group;
       p1_slot_reg        <= step_slot;
       p1_dec_slot_reg    <= dec_issue_ptr_reg[NODE_W-1:0];

@@ -17,16 +17,16 @@ module kl_output #(
     input wire rst_n,
 
     // decoded job from kl_iter_ctl
-    input  wire                    out_job_valid,
-    output wire                    out_job_ready,
-    input  wire [   `KL_TAG_W-1:0] out_job_tag,
-    input  wire [  `KL_RING_W-1:0] out_job_ring,
-    input  wire [  `KL_SLOT_W-1:0] out_job_slot,
-    input  wire [`KL_STATUS_W-1:0] out_job_status,
-    input  wire [  `KL_ITER_W-1:0] out_job_iterations,
-    input  wire [`KL_WEIGHT_W-1:0] out_job_weight,
-    input  wire [   `KL_LEN_W-1:0] out_job_s,
-    input  wire [  `KL_ADDR_W-1:0] out_job_dst,
+    input  wire                    s_out_job_valid,
+    output wire                    s_out_job_ready,
+    input  wire [   `KL_TAG_W-1:0] s_out_job_tag,
+    input  wire [  `KL_RING_W-1:0] s_out_job_ring,
+    input  wire [  `KL_SLOT_W-1:0] s_out_job_slot,
+    input  wire [`KL_STATUS_W-1:0] s_out_job_status,
+    input  wire [  `KL_ITER_W-1:0] s_out_job_iterations,
+    input  wire [`KL_WEIGHT_W-1:0] s_out_job_weight,
+    input  wire [   `KL_LEN_W-1:0] s_out_job_s,
+    input  wire [  `KL_ADDR_W-1:0] s_out_job_dst,
     input  wire [   `KL_RINGS-1:0] abort_ring,
 
     // decision memory, aligned words, data one cycle after enable
@@ -55,15 +55,15 @@ module kl_output #(
     input  wire                  m_res_wdone_err,
 
     // completion to kl_regs_jobq
-    output wire                    done_valid,
-    input  wire                    done_ready,
-    output wire [   `KL_TAG_W-1:0] done_tag,
-    output wire [`KL_STATUS_W-1:0] done_status,
-    output wire [  `KL_ITER_W-1:0] done_iterations,
-    output wire [`KL_WEIGHT_W-1:0] done_weight,
-    output wire [   `KL_CRC_W-1:0] done_crc,
-    output wire                    done_crc_checked,
-    output wire                    done_crc_ok,
+    output wire                    m_done_valid,
+    input  wire                    m_done_ready,
+    output wire [   `KL_TAG_W-1:0] m_done_tag,
+    output wire [`KL_STATUS_W-1:0] m_done_status,
+    output wire [  `KL_ITER_W-1:0] m_done_iterations,
+    output wire [`KL_WEIGHT_W-1:0] m_done_weight,
+    output wire [   `KL_CRC_W-1:0] m_done_crc,
+    output wire                    m_done_crc_checked,
+    output wire                    m_done_crc_ok,
 
     output wire busy
 );
@@ -135,15 +135,15 @@ module kl_output #(
   wire [      `KL_NB_W-1:0] job_nb;
   wire [`KL_CRC_TYPE_W-1:0] job_crc;
 
-  assign job_gf_m = prof_gf_m[out_job_slot*`KL_GF_M_W+:`KL_GF_M_W];
-  assign job_z = prof_z[out_job_slot*`KL_Z_W+:`KL_Z_W];
-  assign job_mb = prof_mb[out_job_slot*`KL_MB_W+:`KL_MB_W];
-  assign job_nb = prof_nb[out_job_slot*`KL_NB_W+:`KL_NB_W];
-  assign job_crc = prof_crc[out_job_slot*`KL_CRC_TYPE_W+:`KL_CRC_TYPE_W];
+  assign job_gf_m = prof_gf_m[s_out_job_slot*`KL_GF_M_W+:`KL_GF_M_W];
+  assign job_z = prof_z[s_out_job_slot*`KL_Z_W+:`KL_Z_W];
+  assign job_mb = prof_mb[s_out_job_slot*`KL_MB_W+:`KL_MB_W];
+  assign job_nb = prof_nb[s_out_job_slot*`KL_NB_W+:`KL_NB_W];
+  assign job_crc = prof_crc[s_out_job_slot*`KL_CRC_TYPE_W+:`KL_CRC_TYPE_W];
 
-  assign out_job_ready = (state_reg == ST_IDLE);
-  assign accept_job = out_job_valid & out_job_ready;
-  assign job_aborted = abort_ring[out_job_ring];
+  assign s_out_job_ready = (state_reg == ST_IDLE);
+  assign accept_job = s_out_job_valid & s_out_job_ready;
+  assign job_aborted = abort_ring[s_out_job_ring];
   // statuses that end a job without a result write
   function error_status;
     input [`KL_STATUS_W-1:0] status;
@@ -152,7 +152,7 @@ module kl_output #(
     end
   endfunction
 
-  assign error_job = job_aborted || error_status(out_job_status);
+  assign error_job = job_aborted || error_status(s_out_job_status);
 
   // Job sizes, one cycle after acceptance
   wire [  BITS_W-1:0] k_syms;
@@ -181,12 +181,12 @@ module kl_output #(
 
   always @(posedge clk) begin
     if (accept_job) begin
-      tag_reg        <= out_job_tag;
-      status_reg     <= job_aborted ? `KL_ST_ABORTED : out_job_status;
-      iterations_reg <= out_job_iterations;
-      weight_reg     <= out_job_weight;
-      dst_reg        <= out_job_dst;
-      s_reg          <= out_job_s;
+      tag_reg        <= s_out_job_tag;
+      status_reg     <= job_aborted ? `KL_ST_ABORTED : s_out_job_status;
+      iterations_reg <= s_out_job_iterations;
+      weight_reg     <= s_out_job_weight;
+      dst_reg        <= s_out_job_dst;
+      s_reg          <= s_out_job_s;
       gf_m_reg       <= job_gf_m;
       crc_type_reg   <= job_crc;
       job_nb_reg     <= job_nb;
@@ -560,7 +560,7 @@ module kl_output #(
         end
       end
       ST_DONE: begin
-        if (done_ready) begin
+        if (m_done_ready) begin
           state_next = ST_IDLE;
         end
       end
@@ -593,14 +593,14 @@ module kl_output #(
     end
   end
 
-  assign done_valid = (state_reg == ST_DONE);
-  assign done_tag = tag_reg;
-  assign done_status = final_status;
-  assign done_iterations = iterations_reg;
-  assign done_weight = weight_reg;
-  assign done_crc = (result_written && crc_on && !werr_reg) ? rx_crc : {`KL_CRC_W{1'b0}};
-  assign done_crc_checked = result_written && crc_on && !werr_reg;
-  assign done_crc_ok = result_written && crc_on && !werr_reg && crc_match;
+  assign m_done_valid = (state_reg == ST_DONE);
+  assign m_done_tag = tag_reg;
+  assign m_done_status = final_status;
+  assign m_done_iterations = iterations_reg;
+  assign m_done_weight = weight_reg;
+  assign m_done_crc = (result_written && crc_on && !werr_reg) ? rx_crc : {`KL_CRC_W{1'b0}};
+  assign m_done_crc_checked = result_written && crc_on && !werr_reg;
+  assign m_done_crc_ok = result_written && crc_on && !werr_reg && crc_match;
 
   assign busy = (state_reg != ST_IDLE);
 

@@ -17,16 +17,16 @@ module kl_profile_tbl #(
     input wire test_en,
 
     // LOAD_PROFILE jobs
-    input  wire                    job_valid,
-    output wire                    job_ready,
-    input  wire [   `KL_TAG_W-1:0] job_tag,
-    input  wire [  `KL_RING_W-1:0] job_ring,
-    input  wire [  `KL_SLOT_W-1:0] job_slot,
-    input  wire [  `KL_ADDR_W-1:0] job_src,
-    output wire                    done_valid,
-    input  wire                    done_ready,
-    output wire [   `KL_TAG_W-1:0] done_tag,
-    output wire [`KL_STATUS_W-1:0] done_status,
+    input  wire                    s_job_valid,
+    output wire                    s_job_ready,
+    input  wire [   `KL_TAG_W-1:0] s_job_tag,
+    input  wire [  `KL_RING_W-1:0] s_job_ring,
+    input  wire [  `KL_SLOT_W-1:0] s_job_slot,
+    input  wire [  `KL_ADDR_W-1:0] s_job_src,
+    output wire                    m_done_valid,
+    input  wire                    m_done_ready,
+    output wire [   `KL_TAG_W-1:0] m_done_tag,
+    output wire [`KL_STATUS_W-1:0] m_done_status,
     input  wire [   `KL_RINGS-1:0] abort_ring,
 
     // profile image read
@@ -67,24 +67,24 @@ module kl_profile_tbl #(
     output wire [`KL_ROW_ENTRY_W-1:0] list_b_row_entry,
 
     // phase image broadcast to the lane tables
-    input  wire                    tl_req_valid,
-    output wire                    tl_req_ready,
-    input  wire [  `KL_SLOT_W-1:0] tl_req_slot,
-    input  wire [ `KL_PHASE_W-1:0] tl_req_phase,
-    input  wire                    tl_cancel,
-    output wire                    tl_word_valid,
-    output wire [`KL_PH_IDX_W-1:0] tl_word_index,
-    output wire [  `KL_TBL_DW-1:0] tl_word_data,
-    output wire                    tl_done,
+    input  wire                    s_tl_req_valid,
+    output wire                    s_tl_req_ready,
+    input  wire [  `KL_SLOT_W-1:0] s_tl_req_slot,
+    input  wire [ `KL_PHASE_W-1:0] s_tl_req_phase,
+    input  wire                    s_tl_cancel,
+    output wire                    s_tl_word_valid,
+    output wire [`KL_PH_IDX_W-1:0] s_tl_word_index,
+    output wire [  `KL_TBL_DW-1:0] s_tl_word_data,
+    output wire                    s_tl_done,
 
     // frontend image to the frontend working tables
-    input  wire                    ft_req_valid,
-    output wire                    ft_req_ready,
-    input  wire [  `KL_SLOT_W-1:0] ft_req_slot,
-    output wire                    ft_word_valid,
-    output wire [`KL_FE_IDX_W-1:0] ft_word_index,
-    output wire [  `KL_TBL_DW-1:0] ft_word_data,
-    output wire                    ft_done,
+    input  wire                    s_ft_req_valid,
+    output wire                    s_ft_req_ready,
+    input  wire [  `KL_SLOT_W-1:0] s_ft_req_slot,
+    output wire                    s_ft_word_valid,
+    output wire [`KL_FE_IDX_W-1:0] s_ft_word_index,
+    output wire [  `KL_TBL_DW-1:0] s_ft_word_data,
+    output wire                    s_ft_done,
 
     output wire busy
 );
@@ -196,8 +196,8 @@ module kl_profile_tbl #(
   wire [ROW_FIELD_W-1:0] check_circ_fields;
   wire [`KL_COL_W-1:0] check_col;
 
-  wire job_accept = job_valid && job_ready;
-  wire done_accept = done_valid && done_ready;
+  wire job_accept = s_job_valid && s_job_ready;
+  wire done_accept = m_done_valid && m_done_ready;
   wire rreq_accept = m_prof_rreq_valid && m_prof_rreq_ready;
   wire beat_accept = m_prof_rdata_valid && m_prof_rdata_ready;
   wire in_header = !header_count_reg[4];
@@ -226,10 +226,10 @@ module kl_profile_tbl #(
 
   always @(posedge clk) begin
     if (job_accept) begin
-      tag_reg  <= job_tag;
-      ring_reg <= job_ring;
-      slot_reg <= job_slot;
-      src_reg  <= job_src;
+      tag_reg  <= s_job_tag;
+      ring_reg <= s_job_ring;
+      slot_reg <= s_job_slot;
+      src_reg  <= s_job_src;
     end
   end
 
@@ -270,8 +270,8 @@ module kl_profile_tbl #(
         gen_reg[slot_index] <= {`KL_GEN_W{1'b0}};
       end
     end else if (job_accept) begin
-      valid_reg[job_slot] <= 1'b0;
-      busy_reg[job_slot]  <= 1'b1;
+      valid_reg[s_job_slot] <= 1'b0;
+      busy_reg[s_job_slot]  <= 1'b1;
     end else if (done_accept) begin
       valid_reg[slot_reg] <= load_ok;
       busy_reg[slot_reg]  <= 1'b0;
@@ -547,7 +547,7 @@ module kl_profile_tbl #(
   end
 
   always @(posedge clk) begin
-    if (job_accept) load_fe_addr_reg <= fe_base(job_slot);
+    if (job_accept) load_fe_addr_reg <= fe_base(s_job_slot);
     else if (table_beat && half_reg && load_fe_reg) load_fe_addr_reg <= load_fe_addr_reg + 1'b1;
   end
 
@@ -621,11 +621,11 @@ module kl_profile_tbl #(
 
   wire tl_active;
   wire ft_active;
-  wire tl_start = tl_req_valid && tl_req_ready;
-  wire ft_start = ft_req_valid && ft_req_ready;
+  wire tl_start = s_tl_req_valid && s_tl_req_ready;
+  wire ft_start = s_ft_req_valid && s_ft_req_ready;
 
-  assign tl_req_ready = !tl_active && !tl_cancel;
-  assign ft_req_ready = !ft_active;
+  assign s_tl_req_ready = !tl_active && !s_tl_cancel;
+  assign s_ft_req_ready = !ft_active;
 
   kl_profile_tbl_bcast #(
       .WORDS(PH_WORDS),
@@ -636,16 +636,16 @@ module kl_profile_tbl #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (tl_start),
-      .base_addr ({tl_req_slot, tl_req_phase, {PH_AW{1'b0}}}),
-      .cancel    (tl_cancel),
+      .base_addr ({s_tl_req_slot, s_tl_req_phase, {PH_AW{1'b0}}}),
+      .cancel    (s_tl_cancel),
       .active    (tl_active),
       .rd_en     (tl_rd_en),
       .rd_addr   (tl_rd_addr),
       .rd_data   (ph_rdata),
-      .word_valid(tl_word_valid),
-      .word_index(tl_word_index),
-      .word_data (tl_word_data),
-      .done      (tl_done)
+      .word_valid(s_tl_word_valid),
+      .word_index(s_tl_word_index),
+      .word_data (s_tl_word_data),
+      .done      (s_tl_done)
   );
 
   kl_profile_tbl_bcast #(
@@ -657,25 +657,25 @@ module kl_profile_tbl #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (ft_start),
-      .base_addr (fe_base(ft_req_slot)),
+      .base_addr (fe_base(s_ft_req_slot)),
       .cancel    (1'b0),
       .active    (ft_active),
       .rd_en     (ft_rd_en),
       .rd_addr   (ft_rd_addr),
       .rd_data   (fe_rdata),
-      .word_valid(ft_word_valid),
-      .word_index(ft_word_index),
-      .word_data (ft_word_data),
-      .done      (ft_done)
+      .word_valid(s_ft_word_valid),
+      .word_index(s_ft_word_index),
+      .word_data (s_ft_word_data),
+      .done      (s_ft_done)
   );
 
   // ---------------------------------------------------------------------------
   // Outputs
 
-  assign job_ready = (state_reg == ST_IDLE);
-  assign done_valid = (state_reg == ST_DONE);
-  assign done_tag = tag_reg;
-  assign done_status = status_reg;
+  assign s_job_ready = (state_reg == ST_IDLE);
+  assign m_done_valid = (state_reg == ST_DONE);
+  assign m_done_tag = tag_reg;
+  assign m_done_status = status_reg;
 
   assign m_prof_rreq_valid = (state_reg == ST_REQ);
   assign m_prof_rreq_addr = src_reg;

@@ -64,45 +64,45 @@ module kl_regs_jobq #(
     input  wire                  m_cpl_wdone_err,
 
     // dispatch, the fields are shared by the three job ports
-    output wire                  job_load_valid,
-    input  wire                  job_load_ready,
-    output wire                  job_enc_valid,
-    input  wire                  job_enc_ready,
-    output wire                  job_dec_valid,
-    input  wire                  job_dec_ready,
-    output wire [ `KL_TAG_W-1:0] job_tag,
-    output wire [`KL_RING_W-1:0] job_ring,
-    output wire [`KL_SLOT_W-1:0] job_slot,
-    output wire                  job_harq_in,
-    output wire                  job_harq_out,
-    output wire [`KL_ITER_W-1:0] job_max_iter,
-    output wire [ `KL_LEN_W-1:0] job_e,
-    output wire [ `KL_LEN_W-1:0] job_k0,
-    output wire [ `KL_LEN_W-1:0] job_s,
-    output wire [ `KL_LEN_W-1:0] job_p,
-    output wire [ `KL_LEN_W-1:0] job_t,
-    output wire [`KL_ADDR_W-1:0] job_src,
-    output wire [`KL_ADDR_W-1:0] job_dst,
-    output wire [`KL_ADDR_W-1:0] job_harq_addr,
+    output wire                  m_job_load_valid,
+    input  wire                  m_job_load_ready,
+    output wire                  m_job_enc_valid,
+    input  wire                  m_job_enc_ready,
+    output wire                  m_job_dec_valid,
+    input  wire                  m_job_dec_ready,
+    output wire [ `KL_TAG_W-1:0] m_job_tag,
+    output wire [`KL_RING_W-1:0] m_job_ring,
+    output wire [`KL_SLOT_W-1:0] m_job_slot,
+    output wire                  m_job_harq_in,
+    output wire                  m_job_harq_out,
+    output wire [`KL_ITER_W-1:0] m_job_max_iter,
+    output wire [ `KL_LEN_W-1:0] m_job_e,
+    output wire [ `KL_LEN_W-1:0] m_job_k0,
+    output wire [ `KL_LEN_W-1:0] m_job_s,
+    output wire [ `KL_LEN_W-1:0] m_job_p,
+    output wire [ `KL_LEN_W-1:0] m_job_t,
+    output wire [`KL_ADDR_W-1:0] m_job_src,
+    output wire [`KL_ADDR_W-1:0] m_job_dst,
+    output wire [`KL_ADDR_W-1:0] m_job_harq_addr,
 
     // completions from the units
-    input  wire                    load_done_valid,
-    output wire                    load_done_ready,
-    input  wire [   `KL_TAG_W-1:0] load_done_tag,
-    input  wire [`KL_STATUS_W-1:0] load_done_status,
-    input  wire                    enc_done_valid,
-    output wire                    enc_done_ready,
-    input  wire [   `KL_TAG_W-1:0] enc_done_tag,
-    input  wire [`KL_STATUS_W-1:0] enc_done_status,
-    input  wire                    dec_done_valid,
-    output wire                    dec_done_ready,
-    input  wire [   `KL_TAG_W-1:0] dec_done_tag,
-    input  wire [`KL_STATUS_W-1:0] dec_done_status,
-    input  wire [  `KL_ITER_W-1:0] dec_done_iterations,
-    input  wire [`KL_WEIGHT_W-1:0] dec_done_weight,
-    input  wire [   `KL_CRC_W-1:0] dec_done_crc,
-    input  wire                    dec_done_crc_checked,
-    input  wire                    dec_done_crc_ok,
+    input  wire                    s_load_done_valid,
+    output wire                    s_load_done_ready,
+    input  wire [   `KL_TAG_W-1:0] s_load_done_tag,
+    input  wire [`KL_STATUS_W-1:0] s_load_done_status,
+    input  wire                    s_enc_done_valid,
+    output wire                    s_enc_done_ready,
+    input  wire [   `KL_TAG_W-1:0] s_enc_done_tag,
+    input  wire [`KL_STATUS_W-1:0] s_enc_done_status,
+    input  wire                    s_dec_done_valid,
+    output wire                    s_dec_done_ready,
+    input  wire [   `KL_TAG_W-1:0] s_dec_done_tag,
+    input  wire [`KL_STATUS_W-1:0] s_dec_done_status,
+    input  wire [  `KL_ITER_W-1:0] s_dec_done_iterations,
+    input  wire [`KL_WEIGHT_W-1:0] s_dec_done_weight,
+    input  wire [   `KL_CRC_W-1:0] s_dec_done_crc,
+    input  wire                    s_dec_done_crc_checked,
+    input  wire                    s_dec_done_crc_ok,
 
     // profile slots
     input wire [               `KL_SLOTS-1:0] prof_valid,
@@ -523,7 +523,7 @@ module kl_regs_jobq #(
     (enc_head & in_ready) != {JOBS{1'b0}},
     (load_head & in_ready & ~slot_users_before) != {JOBS{1'b0}}
   };
-  wire [2:0] unit_ready_now = {job_dec_ready, job_enc_ready, job_load_ready};
+  wire [2:0] unit_ready_now = {m_job_dec_ready, m_job_enc_ready, m_job_load_ready};
 
   reg disp_valid_reg;
   reg [2:0] disp_unit_reg;
@@ -594,31 +594,31 @@ module kl_regs_jobq #(
     job_harq_addr_reg <= e_harq[launch_tag];
   end
 
-  assign job_load_valid  = disp_valid_reg && disp_unit_reg[0];
-  assign job_enc_valid   = disp_valid_reg && disp_unit_reg[1];
-  assign job_dec_valid   = disp_valid_reg && disp_unit_reg[2];
-  assign job_tag         = job_tag_reg;
-  assign job_ring        = job_ring_reg;
-  assign job_slot        = job_slot_reg;
-  assign job_harq_in     = job_harq_in_reg;
-  assign job_harq_out    = job_harq_out_reg;
-  assign job_max_iter    = job_max_iter_reg;
-  assign job_e           = job_e_reg;
-  assign job_k0          = job_k0_reg;
-  assign job_s           = job_s_reg;
-  assign job_p           = job_p_reg;
-  assign job_t           = job_t_reg;
-  assign job_src         = job_src_reg;
-  assign job_dst         = job_dst_reg;
-  assign job_harq_addr   = job_harq_addr_reg;
+  assign m_job_load_valid  = disp_valid_reg && disp_unit_reg[0];
+  assign m_job_enc_valid   = disp_valid_reg && disp_unit_reg[1];
+  assign m_job_dec_valid   = disp_valid_reg && disp_unit_reg[2];
+  assign m_job_tag         = job_tag_reg;
+  assign m_job_ring        = job_ring_reg;
+  assign m_job_slot        = job_slot_reg;
+  assign m_job_harq_in     = job_harq_in_reg;
+  assign m_job_harq_out    = job_harq_out_reg;
+  assign m_job_max_iter    = job_max_iter_reg;
+  assign m_job_e           = job_e_reg;
+  assign m_job_k0          = job_k0_reg;
+  assign m_job_s           = job_s_reg;
+  assign m_job_p           = job_p_reg;
+  assign m_job_t           = job_t_reg;
+  assign m_job_src         = job_src_reg;
+  assign m_job_dst         = job_dst_reg;
+  assign m_job_harq_addr   = job_harq_addr_reg;
 
   // unit completions
-  assign load_done_ready = run_reg;
-  assign enc_done_ready  = run_reg;
-  assign dec_done_ready  = run_reg;
-  wire                         load_done = load_done_valid && load_done_ready;
-  wire                         enc_done = enc_done_valid && enc_done_ready;
-  wire                         dec_done = dec_done_valid && dec_done_ready;
+  assign s_load_done_ready = run_reg;
+  assign s_enc_done_ready  = run_reg;
+  assign s_dec_done_ready  = run_reg;
+  wire                         load_done = s_load_done_valid && s_load_done_ready;
+  wire                         enc_done = s_enc_done_valid && s_enc_done_ready;
+  wire                         dec_done = s_dec_done_valid && s_dec_done_ready;
 
   // ---------------------------------------------------------------------------
   // Record stores and completion records, in acceptance order within each ring
@@ -691,95 +691,95 @@ module kl_regs_jobq #(
       kl_regs_jobq_entry #(
           .TAG(g)
       ) u_entry (
-          .clk                 (clk),
-          .rst_n               (rst_n),
-          .test_en             (test_en),
-          .allocate            (accept && free_pick[g]),
-          .accept              (accept),
-          .free_pick           (free_pick),
-          .busy_now            (busy),
-          .start_held          (accept_held),
-          .start_check         (accept_check),
-          .start_ready         (accept_ready),
-          .start_aborted       (accept_aborting),
-          .start_drop          (accept_drop),
-          .start_unit          (accept_unit),
-          .start_status        (accept_status),
-          .d_ring              (fetch_ring),
-          .d_opcode            (d_opcode),
-          .d_slot              (d_slot),
-          .d_harq_in           (d_harq_in),
-          .d_harq_out          (d_harq_out),
-          .d_max_iter          (d_max_iter),
-          .d_cookie            (d_cookie),
-          .d_e                 (d_e),
-          .d_k0                (d_k0),
-          .d_s                 (d_s),
-          .d_p                 (d_p),
-          .d_src               (d_src),
-          .d_dst               (d_dst),
-          .d_harq              (d_harq),
-          .d_index             (fetch_index),
-          .d_store_slot        (accept_store_slot),
-          .check_start         (check_start),
-          .check_start_tag     (check_tag),
-          .check_done          (check_done),
-          .check_tag           (check_done_tag),
-          .check_status        (check_status),
-          .check_t             (check_t),
-          .launch              (disp_launch),
-          .launch_tag          (launch_tag),
-          .load_done           (load_done),
-          .load_done_tag       (load_done_tag),
-          .load_done_status    (load_done_status),
-          .enc_done            (enc_done),
-          .enc_done_tag        (enc_done_tag),
-          .enc_done_status     (enc_done_status),
-          .dec_done            (dec_done),
-          .dec_done_tag        (dec_done_tag),
-          .dec_done_status     (dec_done_status),
-          .dec_done_iterations (dec_done_iterations),
-          .dec_done_weight     (dec_done_weight),
-          .dec_done_crc        (dec_done_crc),
-          .dec_done_crc_checked(dec_done_crc_checked),
-          .dec_done_crc_ok     (dec_done_crc_ok),
-          .record_fail         (write_fail),
-          .record_ring         (fail_ring),
-          .ring_abort_start    (ring_abort_start),
-          .load_pending        (load_pending),
-          .busy                (busy[g]),
-          .held                (in_held[g]),
-          .checking            (in_check[g]),
-          .ready               (in_ready[g]),
-          .running             (in_run[g]),
-          .done                (in_done[g]),
-          .aborted             (e_aborted[g]),
-          .drop                (e_drop[g]),
-          .older               (e_older[g*JOBS+:JOBS]),
-          .unit                (e_unit[g]),
-          .ring                (e_ring[g]),
-          .slot                (e_slot[g]),
-          .opcode              (e_opcode[g]),
-          .harq_in             (e_harq_in[g]),
-          .harq_out            (e_harq_out[g]),
-          .max_iter            (e_max_iter[g]),
-          .cookie              (e_cookie[g*32+:32]),
-          .e                   (e_e[g]),
-          .k0                  (e_k0[g]),
-          .s                   (e_s[g]),
-          .p                   (e_p[g]),
-          .t                   (e_t[g]),
-          .index               (e_index[g*LW+:LW]),
-          .store_slot          (e_store_slot[g*`KL_TAG_W+:`KL_TAG_W]),
-          .src                 (e_src[g]),
-          .dst                 (e_dst[g]),
-          .harq                (e_harq[g]),
-          .status              (e_status[g*`KL_STATUS_W+:`KL_STATUS_W]),
-          .iterations          (e_iterations[g*`KL_ITER_W+:`KL_ITER_W]),
-          .weight              (e_weight[g*`KL_WEIGHT_W+:`KL_WEIGHT_W]),
-          .crc                 (e_crc[g*`KL_CRC_W+:`KL_CRC_W]),
-          .crc_checked         (e_crc_checked[g]),
-          .crc_ok              (e_crc_ok[g])
+          .clk                   (clk),
+          .rst_n                 (rst_n),
+          .test_en               (test_en),
+          .allocate              (accept && free_pick[g]),
+          .accept                (accept),
+          .free_pick             (free_pick),
+          .busy_now              (busy),
+          .start_held            (accept_held),
+          .start_check           (accept_check),
+          .start_ready           (accept_ready),
+          .start_aborted         (accept_aborting),
+          .start_drop            (accept_drop),
+          .start_unit            (accept_unit),
+          .start_status          (accept_status),
+          .d_ring                (fetch_ring),
+          .d_opcode              (d_opcode),
+          .d_slot                (d_slot),
+          .d_harq_in             (d_harq_in),
+          .d_harq_out            (d_harq_out),
+          .d_max_iter            (d_max_iter),
+          .d_cookie              (d_cookie),
+          .d_e                   (d_e),
+          .d_k0                  (d_k0),
+          .d_s                   (d_s),
+          .d_p                   (d_p),
+          .d_src                 (d_src),
+          .d_dst                 (d_dst),
+          .d_harq                (d_harq),
+          .d_index               (fetch_index),
+          .d_store_slot          (accept_store_slot),
+          .check_start           (check_start),
+          .check_start_tag       (check_tag),
+          .check_done            (check_done),
+          .check_tag             (check_done_tag),
+          .check_status          (check_status),
+          .check_t               (check_t),
+          .launch                (disp_launch),
+          .launch_tag            (launch_tag),
+          .load_done             (load_done),
+          .s_load_done_tag       (s_load_done_tag),
+          .s_load_done_status    (s_load_done_status),
+          .enc_done              (enc_done),
+          .s_enc_done_tag        (s_enc_done_tag),
+          .s_enc_done_status     (s_enc_done_status),
+          .dec_done              (dec_done),
+          .s_dec_done_tag        (s_dec_done_tag),
+          .s_dec_done_status     (s_dec_done_status),
+          .s_dec_done_iterations (s_dec_done_iterations),
+          .s_dec_done_weight     (s_dec_done_weight),
+          .s_dec_done_crc        (s_dec_done_crc),
+          .s_dec_done_crc_checked(s_dec_done_crc_checked),
+          .s_dec_done_crc_ok     (s_dec_done_crc_ok),
+          .record_fail           (write_fail),
+          .record_ring           (fail_ring),
+          .ring_abort_start      (ring_abort_start),
+          .load_pending          (load_pending),
+          .busy                  (busy[g]),
+          .held                  (in_held[g]),
+          .checking              (in_check[g]),
+          .ready                 (in_ready[g]),
+          .running               (in_run[g]),
+          .done                  (in_done[g]),
+          .aborted               (e_aborted[g]),
+          .drop                  (e_drop[g]),
+          .older                 (e_older[g*JOBS+:JOBS]),
+          .unit                  (e_unit[g]),
+          .ring                  (e_ring[g]),
+          .slot                  (e_slot[g]),
+          .opcode                (e_opcode[g]),
+          .harq_in               (e_harq_in[g]),
+          .harq_out              (e_harq_out[g]),
+          .max_iter              (e_max_iter[g]),
+          .cookie                (e_cookie[g*32+:32]),
+          .e                     (e_e[g]),
+          .k0                    (e_k0[g]),
+          .s                     (e_s[g]),
+          .p                     (e_p[g]),
+          .t                     (e_t[g]),
+          .index                 (e_index[g*LW+:LW]),
+          .store_slot            (e_store_slot[g*`KL_TAG_W+:`KL_TAG_W]),
+          .src                   (e_src[g]),
+          .dst                   (e_dst[g]),
+          .harq                  (e_harq[g]),
+          .status                (e_status[g*`KL_STATUS_W+:`KL_STATUS_W]),
+          .iterations            (e_iterations[g*`KL_ITER_W+:`KL_ITER_W]),
+          .weight                (e_weight[g*`KL_WEIGHT_W+:`KL_WEIGHT_W]),
+          .crc                   (e_crc[g*`KL_CRC_W+:`KL_CRC_W]),
+          .crc_checked           (e_crc_checked[g]),
+          .crc_ok                (e_crc_ok[g])
       );
 
       assign entry_ring[g*`KL_RING_W+:`KL_RING_W] = e_ring[g];

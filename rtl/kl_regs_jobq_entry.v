@@ -51,19 +51,19 @@ module kl_regs_jobq_entry #(
     input wire                    launch,
     input wire [   `KL_TAG_W-1:0] launch_tag,
     input wire                    load_done,
-    input wire [   `KL_TAG_W-1:0] load_done_tag,
-    input wire [`KL_STATUS_W-1:0] load_done_status,
+    input wire [   `KL_TAG_W-1:0] s_load_done_tag,
+    input wire [`KL_STATUS_W-1:0] s_load_done_status,
     input wire                    enc_done,
-    input wire [   `KL_TAG_W-1:0] enc_done_tag,
-    input wire [`KL_STATUS_W-1:0] enc_done_status,
+    input wire [   `KL_TAG_W-1:0] s_enc_done_tag,
+    input wire [`KL_STATUS_W-1:0] s_enc_done_status,
     input wire                    dec_done,
-    input wire [   `KL_TAG_W-1:0] dec_done_tag,
-    input wire [`KL_STATUS_W-1:0] dec_done_status,
-    input wire [  `KL_ITER_W-1:0] dec_done_iterations,
-    input wire [`KL_WEIGHT_W-1:0] dec_done_weight,
-    input wire [   `KL_CRC_W-1:0] dec_done_crc,
-    input wire                    dec_done_crc_checked,
-    input wire                    dec_done_crc_ok,
+    input wire [   `KL_TAG_W-1:0] s_dec_done_tag,
+    input wire [`KL_STATUS_W-1:0] s_dec_done_status,
+    input wire [  `KL_ITER_W-1:0] s_dec_done_iterations,
+    input wire [`KL_WEIGHT_W-1:0] s_dec_done_weight,
+    input wire [   `KL_CRC_W-1:0] s_dec_done_crc,
+    input wire                    s_dec_done_crc_checked,
+    input wire                    s_dec_done_crc_ok,
     input wire                    record_fail,
     input wire [  `KL_RING_W-1:0] record_ring,
     input wire [   `KL_RINGS-1:0] ring_abort_start,
@@ -191,9 +191,9 @@ module kl_regs_jobq_entry #(
 
   wire checked = check_done && (check_tag == OWN_TAG) && checking && check_owned_reg;
   wire launched = launch && (launch_tag == OWN_TAG);
-  wire loaded = load_done && (load_done_tag == OWN_TAG) && running;
-  wire encoded = enc_done && (enc_done_tag == OWN_TAG) && running;
-  wire decoded = dec_done && (dec_done_tag == OWN_TAG) && running;
+  wire loaded = load_done && (s_load_done_tag == OWN_TAG) && running;
+  wire encoded = enc_done && (s_enc_done_tag == OWN_TAG) && running;
+  wire decoded = dec_done && (s_dec_done_tag == OWN_TAG) && running;
   wire waiting = held || checking || ready;
 
   wire [2:0] start_state = start_held ? E_HELD : start_check ? E_CHECK : start_ready ? E_READY :
@@ -309,9 +309,9 @@ module kl_regs_jobq_entry #(
   always @(posedge status_clk) begin
     if (allocate) status_reg <= start_status;
     else if (checked) status_reg <= check_status;
-    else if (loaded) status_reg <= load_done_status;
-    else if (encoded) status_reg <= enc_done_status;
-    else status_reg <= dec_done_status;
+    else if (loaded) status_reg <= s_load_done_status;
+    else if (encoded) status_reg <= s_enc_done_status;
+    else status_reg <= s_dec_done_status;
   end
 
   always @(posedge length_clk) begin
@@ -327,11 +327,11 @@ module kl_regs_jobq_entry #(
       crc_checked_reg <= 1'b0;
       crc_ok_reg      <= 1'b0;
     end else begin
-      iterations_reg  <= dec_done_iterations;
-      weight_reg      <= dec_done_weight;
-      crc_reg         <= dec_done_crc;
-      crc_checked_reg <= dec_done_crc_checked;
-      crc_ok_reg      <= dec_done_crc_ok;
+      iterations_reg  <= s_dec_done_iterations;
+      weight_reg      <= s_dec_done_weight;
+      crc_reg         <= s_dec_done_crc;
+      crc_checked_reg <= s_dec_done_crc_checked;
+      crc_ok_reg      <= s_dec_done_crc_ok;
     end
   end
 

@@ -10,22 +10,22 @@ module kl_encoder_chk #(
     input wire clk,
     input wire rst_n,
 
-    input wire                    job_valid,
-    input wire                    job_ready,
-    input wire [   `KL_TAG_W-1:0] job_tag,
-    input wire [  `KL_RING_W-1:0] job_ring,
-    input wire [  `KL_SLOT_W-1:0] job_slot,
-    input wire [   `KL_LEN_W-1:0] job_e,
-    input wire [   `KL_LEN_W-1:0] job_k0,
-    input wire [   `KL_LEN_W-1:0] job_s,
-    input wire [   `KL_LEN_W-1:0] job_p,
-    input wire [   `KL_LEN_W-1:0] job_t,
-    input wire [  `KL_ADDR_W-1:0] job_src,
-    input wire [  `KL_ADDR_W-1:0] job_dst,
-    input wire                    done_valid,
-    input wire                    done_ready,
-    input wire [   `KL_TAG_W-1:0] done_tag,
-    input wire [`KL_STATUS_W-1:0] done_status,
+    input wire                    s_job_valid,
+    input wire                    s_job_ready,
+    input wire [   `KL_TAG_W-1:0] s_job_tag,
+    input wire [  `KL_RING_W-1:0] s_job_ring,
+    input wire [  `KL_SLOT_W-1:0] s_job_slot,
+    input wire [   `KL_LEN_W-1:0] s_job_e,
+    input wire [   `KL_LEN_W-1:0] s_job_k0,
+    input wire [   `KL_LEN_W-1:0] s_job_s,
+    input wire [   `KL_LEN_W-1:0] s_job_p,
+    input wire [   `KL_LEN_W-1:0] s_job_t,
+    input wire [  `KL_ADDR_W-1:0] s_job_src,
+    input wire [  `KL_ADDR_W-1:0] s_job_dst,
+    input wire                    m_done_valid,
+    input wire                    m_done_ready,
+    input wire [   `KL_TAG_W-1:0] m_done_tag,
+    input wire [`KL_STATUS_W-1:0] m_done_status,
 
     input wire                  m_enci_rreq_valid,
     input wire                  m_enci_rreq_ready,
@@ -76,11 +76,13 @@ module kl_encoder_chk #(
 
   // handshakes hold until taken
   assert_job_hold :
-  assert property (job_valid && !job_ready |=> job_valid && $stable(
-      {job_tag, job_ring, job_slot, job_e, job_k0, job_s, job_p, job_t, job_src, job_dst}
+  assert property (s_job_valid && !s_job_ready |=> s_job_valid && $stable(
+      {s_job_tag, s_job_ring, s_job_slot, s_job_e, s_job_k0, s_job_s, s_job_p, s_job_t, s_job_src, s_job_dst}
   ));
   assert_done_hold :
-  assert property (done_valid && !done_ready |=> done_valid && $stable({done_tag, done_status}));
+  assert property (m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+      {m_done_tag, m_done_status}
+  ));
   assert_rreq_hold :
   assert property (m_enci_rreq_valid && !m_enci_rreq_ready |=> m_enci_rreq_valid && $stable(
       {m_enci_rreq_addr, m_enci_rreq_beats}

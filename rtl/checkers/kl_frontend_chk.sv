@@ -8,17 +8,17 @@ module kl_frontend_chk #(
     input logic clk,
     input logic rst_n,
 
-    input logic                  job_valid,
-    input logic                  job_ready,
-    input logic [ `KL_TAG_W-1:0] job_tag,
-    input logic [`KL_SLOT_W-1:0] job_slot,
-    input logic [ `KL_LEN_W-1:0] job_e,
-    input logic [`KL_ADDR_W-1:0] job_src,
+    input logic                  s_job_valid,
+    input logic                  s_job_ready,
+    input logic [ `KL_TAG_W-1:0] s_job_tag,
+    input logic [`KL_SLOT_W-1:0] s_job_slot,
+    input logic [ `KL_LEN_W-1:0] s_job_e,
+    input logic [`KL_ADDR_W-1:0] s_job_src,
     input logic [ `KL_SLOTS-1:0] prof_busy,
 
-    input logic                  ft_req_valid,
-    input logic                  ft_req_ready,
-    input logic [`KL_SLOT_W-1:0] ft_req_slot,
+    input logic                  m_ft_req_valid,
+    input logic                  m_ft_req_ready,
+    input logic [`KL_SLOT_W-1:0] m_ft_req_slot,
 
     input logic                  m_smp_rreq_valid,
     input logic                  m_smp_rreq_ready,
@@ -40,11 +40,11 @@ module kl_frontend_chk #(
     input logic [LANES-1:0] ch_rd_en,
     input logic             ch_rd_half,
 
-    input logic                    fe_job_valid,
-    input logic                    fe_job_ready,
-    input logic [   `KL_TAG_W-1:0] fe_job_tag,
-    input logic                    fe_job_half,
-    input logic [`KL_STATUS_W-1:0] fe_job_status,
+    input logic                    m_fe_job_valid,
+    input logic                    m_fe_job_ready,
+    input logic [   `KL_TAG_W-1:0] m_fe_job_tag,
+    input logic                    m_fe_job_half,
+    input logic [`KL_STATUS_W-1:0] m_fe_job_status,
     input logic                    ch_release_valid,
     input logic                    ch_release_half,
     input logic                    busy,
@@ -74,11 +74,11 @@ module kl_frontend_chk #(
 
   // handshakes hold until taken
   a_job_hold :
-  assert property (job_valid && !job_ready |=> job_valid && $stable(
-      {job_tag, job_slot, job_e, job_src}
+  assert property (s_job_valid && !s_job_ready |=> s_job_valid && $stable(
+      {s_job_tag, s_job_slot, s_job_e, s_job_src}
   ));
   a_ft_req_hold :
-  assert property (ft_req_valid && !ft_req_ready |=> ft_req_valid && $stable(ft_req_slot));
+  assert property (m_ft_req_valid && !m_ft_req_ready |=> m_ft_req_valid && $stable(m_ft_req_slot));
   a_smp_req_hold :
   assert property (m_smp_rreq_valid && !m_smp_rreq_ready |=> m_smp_rreq_valid && $stable(
       {m_smp_rreq_addr, m_smp_rreq_beats}
@@ -96,8 +96,8 @@ module kl_frontend_chk #(
       m_hwr_wdata
   ));
   a_fe_job_hold :
-  assert property (fe_job_valid && !fe_job_ready |=> fe_job_valid && $stable(
-      {fe_job_tag, fe_job_half, fe_job_status}
+  assert property (m_fe_job_valid && !m_fe_job_ready |=> m_fe_job_valid && $stable(
+      {m_fe_job_tag, m_fe_job_half, m_fe_job_status}
   ));
 
   // channel halves
@@ -106,7 +106,7 @@ module kl_frontend_chk #(
   always_ff @(posedge clk) begin
     if (!checked_rst_n) decoder_owns <= 2'b00;
     else begin
-      if (fe_job_valid && fe_job_ready) decoder_owns[fe_job_half] <= 1'b1;
+      if (m_fe_job_valid && m_fe_job_ready) decoder_owns[m_fe_job_half] <= 1'b1;
       if (ch_release_valid) decoder_owns[ch_release_half] <= 1'b0;
     end
   end
@@ -143,7 +143,7 @@ module kl_frontend_chk #(
   // idle means nothing in flight
   a_idle_quiet :
   assert property (!busy |-> !(m_smp_rreq_valid || m_hrd_rreq_valid || m_hwr_wreq_valid ||
-                              m_hwr_wdata_valid || fe_job_valid || ft_req_valid || |wr_valid));
+                              m_hwr_wdata_valid || m_fe_job_valid || m_ft_req_valid || |wr_valid));
 
   // single-expression forms for formal tools
   a_f_decoder_half :
@@ -174,7 +174,7 @@ module kl_frontend_chk #(
   int last_index[`KL_N_MAX];
 
   always_ff @(posedge clk) begin
-    if (!checked_rst_n || (job_valid && job_ready)) begin
+    if (!checked_rst_n || (s_job_valid && s_job_ready)) begin
       for (int v = 0; v < `KL_N_MAX; v++) last_index[v] <= -1;
     end else begin
       for (int k = 0; k < 4; k++) begin
@@ -197,16 +197,16 @@ bind kl_frontend kl_frontend_chk #(
 ) u_kl_frontend_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .job_valid        (job_valid),
-    .job_ready        (job_ready),
-    .job_tag          (job_tag),
-    .job_slot         (job_slot),
-    .job_e            (job_e),
-    .job_src          (job_src),
+    .s_job_valid      (s_job_valid),
+    .s_job_ready      (s_job_ready),
+    .s_job_tag        (s_job_tag),
+    .s_job_slot       (s_job_slot),
+    .s_job_e          (s_job_e),
+    .s_job_src        (s_job_src),
     .prof_busy        (prof_busy),
-    .ft_req_valid     (ft_req_valid),
-    .ft_req_ready     (ft_req_ready),
-    .ft_req_slot      (ft_req_slot),
+    .m_ft_req_valid   (m_ft_req_valid),
+    .m_ft_req_ready   (m_ft_req_ready),
+    .m_ft_req_slot    (m_ft_req_slot),
     .m_smp_rreq_valid (m_smp_rreq_valid),
     .m_smp_rreq_ready (m_smp_rreq_ready),
     .m_smp_rreq_addr  (m_smp_rreq_addr),
@@ -225,11 +225,11 @@ bind kl_frontend kl_frontend_chk #(
     .m_hwr_wdone_valid(m_hwr_wdone_valid),
     .ch_rd_en         (ch_rd_en),
     .ch_rd_half       (ch_rd_half),
-    .fe_job_valid     (fe_job_valid),
-    .fe_job_ready     (fe_job_ready),
-    .fe_job_tag       (fe_job_tag),
-    .fe_job_half      (fe_job_half),
-    .fe_job_status    (fe_job_status),
+    .m_fe_job_valid   (m_fe_job_valid),
+    .m_fe_job_ready   (m_fe_job_ready),
+    .m_fe_job_tag     (m_fe_job_tag),
+    .m_fe_job_half    (m_fe_job_half),
+    .m_fe_job_status  (m_fe_job_status),
     .ch_release_valid (ch_release_valid),
     .ch_release_half  (ch_release_half),
     .busy             (busy),

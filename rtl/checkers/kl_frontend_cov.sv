@@ -7,17 +7,17 @@ module kl_frontend_cov #(
     input logic clk,
     input logic rst_n,
 
-    input logic                  job_valid,
-    input logic                  job_ready,
-    input logic [`KL_SLOT_W-1:0] job_slot,
-    input logic                  job_harq_in,
-    input logic                  job_harq_out,
-    input logic [ `KL_LEN_W-1:0] job_e,
-    input logic [ `KL_LEN_W-1:0] job_k0,
-    input logic [ `KL_LEN_W-1:0] job_s,
-    input logic [ `KL_LEN_W-1:0] job_p,
-    input logic [ `KL_LEN_W-1:0] job_t,
-    input logic [`KL_ADDR_W-1:0] job_harq_addr,
+    input logic                  s_job_valid,
+    input logic                  s_job_ready,
+    input logic [`KL_SLOT_W-1:0] s_job_slot,
+    input logic                  s_job_harq_in,
+    input logic                  s_job_harq_out,
+    input logic [ `KL_LEN_W-1:0] s_job_e,
+    input logic [ `KL_LEN_W-1:0] s_job_k0,
+    input logic [ `KL_LEN_W-1:0] s_job_s,
+    input logic [ `KL_LEN_W-1:0] s_job_p,
+    input logic [ `KL_LEN_W-1:0] s_job_t,
+    input logic [`KL_ADDR_W-1:0] s_job_harq_addr,
 
     input logic [   `KL_SLOTS*`KL_Z_W-1:0] prof_z,
     input logic [  `KL_SLOTS*`KL_MB_W-1:0] prof_mb,
@@ -46,11 +46,11 @@ module kl_frontend_cov #(
   endclocking
   default disable iff (!checked_rst_n);
 
-  wire accept = job_valid && job_ready;
-  wire [`KL_Z_W-1:0] z = prof_z[job_slot*`KL_Z_W+:`KL_Z_W];
-  wire [`KL_MB_W-1:0] mb = prof_mb[job_slot*`KL_MB_W+:`KL_MB_W];
-  wire [`KL_NB_W-1:0] nb = prof_nb[job_slot*`KL_NB_W+:`KL_NB_W];
-  wire [`KL_NB_MAX-1:0] punct = prof_punct[job_slot*`KL_NB_MAX+:`KL_NB_MAX];
+  wire accept = s_job_valid && s_job_ready;
+  wire [`KL_Z_W-1:0] z = prof_z[s_job_slot*`KL_Z_W+:`KL_Z_W];
+  wire [`KL_MB_W-1:0] mb = prof_mb[s_job_slot*`KL_MB_W+:`KL_MB_W];
+  wire [`KL_NB_W-1:0] nb = prof_nb[s_job_slot*`KL_NB_W+:`KL_NB_W];
+  wire [`KL_NB_MAX-1:0] punct = prof_punct[s_job_slot*`KL_NB_MAX+:`KL_NB_MAX];
 
   logic [`KL_NB_MAX-1:0] parity_columns;
   always_comb begin
@@ -61,8 +61,8 @@ module kl_frontend_cov #(
   // shortening and puncturing that end inside a lane group, S and P modulo
   // LANES at its last three values
   wire [`KL_LEN_W-1:0] lane_mask = `KL_LEN_W'(LANES - 1);
-  wire [`KL_LEN_W-1:0] s_residue = job_s & lane_mask;
-  wire [`KL_LEN_W-1:0] p_residue = job_p & lane_mask;
+  wire [`KL_LEN_W-1:0] s_residue = s_job_s & lane_mask;
+  wire [`KL_LEN_W-1:0] p_residue = s_job_p & lane_mask;
   covergroup cg_rate_match @(posedge clk);
     cp_s_residue: coverpoint s_residue iff (checked_rst_n && accept) {
       bins lanes_minus_3 = {LANES - 3};
@@ -78,17 +78,17 @@ module kl_frontend_cov #(
   cg_rate_match cg_rate_match_inst = new();
 
   c_k0_near_end :
-  cover property (accept && job_t > 16'd2 && job_k0 + 16'd2 >= job_t);
+  cover property (accept && s_job_t > 16'd2 && s_job_k0 + 16'd2 >= s_job_t);
   c_e_much_larger :
-  cover property (accept && {3'd0, job_e} >= {job_t, 3'd0});
+  cover property (accept && {3'd0, s_job_e} >= {s_job_t, 3'd0});
   c_t_1 :
-  cover property (accept && job_t == 16'd1);
+  cover property (accept && s_job_t == 16'd1);
   c_t_3_e_12 :
-  cover property (accept && job_t == 16'd3 && job_e == 16'd12);
+  cover property (accept && s_job_t == 16'd3 && s_job_e == 16'd12);
   c_parity_column_masked :
   cover property (accept && (punct & parity_columns) != '0);
   c_parity_column_tail :
-  cover property (accept && job_p >= {8'd0, z});
+  cover property (accept && s_job_p >= {8'd0, z});
 
   // A decode that combines with a buffer written by a job that had combined
   // itself, which is the third transmission of one codeword.
@@ -97,15 +97,15 @@ module kl_frontend_cov #(
   always_ff @(posedge clk) begin
     if (!checked_rst_n) begin
       combined_valid_reg <= 1'b0;
-    end else if (accept && job_harq_out) begin
-      combined_valid_reg <= job_harq_in;
-      combined_addr_reg  <= job_harq_addr;
+    end else if (accept && s_job_harq_out) begin
+      combined_valid_reg <= s_job_harq_in;
+      combined_addr_reg  <= s_job_harq_addr;
     end
   end
   c_harq_third :
-  cover property (accept && job_harq_in && combined_valid_reg && job_harq_addr == combined_addr_reg);
+  cover property (accept && s_job_harq_in && combined_valid_reg && s_job_harq_addr == combined_addr_reg);
   c_harq_out_only :
-  cover property (accept && job_harq_out && !job_harq_in);
+  cover property (accept && s_job_harq_out && !s_job_harq_in);
 
   // read and write errors, aborts
   c_sample_read_error :

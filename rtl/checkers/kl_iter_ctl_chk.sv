@@ -10,13 +10,13 @@ module kl_iter_ctl_chk #(
     input wire rst_n,
 
     // frontend job and channel half
-    input wire                    fe_job_valid,
-    input wire                    fe_job_ready,
-    input wire [   `KL_TAG_W-1:0] fe_job_tag,
-    input wire [  `KL_SLOT_W-1:0] fe_job_slot,
-    input wire [  `KL_ITER_W-1:0] fe_job_max_iter,
-    input wire                    fe_job_half,
-    input wire [`KL_STATUS_W-1:0] fe_job_status,
+    input wire                    s_fe_job_valid,
+    input wire                    s_fe_job_ready,
+    input wire [   `KL_TAG_W-1:0] s_fe_job_tag,
+    input wire [  `KL_SLOT_W-1:0] s_fe_job_slot,
+    input wire [  `KL_ITER_W-1:0] s_fe_job_max_iter,
+    input wire                    s_fe_job_half,
+    input wire [`KL_STATUS_W-1:0] s_fe_job_status,
     input wire                    ch_release_valid,
 
     // profiles and lane tables
@@ -25,41 +25,41 @@ module kl_iter_ctl_chk #(
     input wire [ `KL_SLOTS*`KL_Z_W-1:0] prof_z,
     input wire [`KL_SLOTS*`KL_MB_W-1:0] prof_mb,
     input wire                          tbl_sel_bank,
-    input wire                          tbl_load_valid,
-    input wire                          tbl_load_ready,
-    input wire                          tbl_load_bank,
-    input wire [        `KL_SLOT_W-1:0] tbl_load_slot,
-    input wire [         `KL_GEN_W-1:0] tbl_load_gen,
-    input wire [       `KL_PHASE_W-1:0] tbl_load_phase,
-    input wire                          tbl_load_cancel,
+    input wire                          m_tbl_load_valid,
+    input wire                          m_tbl_load_ready,
+    input wire                          m_tbl_load_bank,
+    input wire [        `KL_SLOT_W-1:0] m_tbl_load_slot,
+    input wire [         `KL_GEN_W-1:0] m_tbl_load_gen,
+    input wire [       `KL_PHASE_W-1:0] m_tbl_load_phase,
+    input wire                          m_tbl_load_cancel,
     input wire [                   1:0] tbl_loading,
 
     // steps
-    input wire                   step_valid,
-    input wire                   step_ready,
-    input wire [            1:0] step_kind,
-    input wire                   step_first_pass,
-    input wire                   step_syn,
-    input wire                   step_half,
-    input wire [    EDGE_AW-1:0] step_base,
-    input wire [  `KL_COL_W-1:0] step_col,
-    input wire [`KL_SHIFT_W-1:0] step_shift,
-    input wire [`KL_LABEL_W-1:0] step_label,
-    input wire [    `KL_Z_W-1:0] step_z0,
-    input wire                   step_node_start,
-    input wire                   step_node_end,
-    input wire [  `KL_DEG_W-1:0] step_edge,
-    input wire [  `KL_DEG_W-1:0] step_degree,
+    input wire                   m_step_valid,
+    input wire                   m_step_ready,
+    input wire [            1:0] m_step_kind,
+    input wire                   m_step_first_pass,
+    input wire                   m_step_syn,
+    input wire                   m_step_half,
+    input wire [    EDGE_AW-1:0] m_step_base,
+    input wire [  `KL_COL_W-1:0] m_step_col,
+    input wire [`KL_SHIFT_W-1:0] m_step_shift,
+    input wire [`KL_LABEL_W-1:0] m_step_label,
+    input wire [    `KL_Z_W-1:0] m_step_z0,
+    input wire                   m_step_node_start,
+    input wire                   m_step_node_end,
+    input wire [  `KL_DEG_W-1:0] m_step_edge,
+    input wire [  `KL_DEG_W-1:0] m_step_degree,
     input wire                   cn_syn_valid,
     input wire [      LANES-1:0] cn_syn_nonzero,
 
     // decoded job
-    input wire                    out_job_valid,
-    input wire                    out_job_ready,
-    input wire [   `KL_TAG_W-1:0] out_job_tag,
-    input wire [`KL_STATUS_W-1:0] out_job_status,
-    input wire [  `KL_ITER_W-1:0] out_job_iterations,
-    input wire [`KL_WEIGHT_W-1:0] out_job_weight,
+    input wire                    m_out_job_valid,
+    input wire                    m_out_job_ready,
+    input wire [   `KL_TAG_W-1:0] m_out_job_tag,
+    input wire [`KL_STATUS_W-1:0] m_out_job_status,
+    input wire [  `KL_ITER_W-1:0] m_out_job_iterations,
+    input wire [`KL_WEIGHT_W-1:0] m_out_job_weight,
 
     // internal
     input wire                  pass_start,
@@ -89,64 +89,64 @@ module kl_iter_ctl_chk #(
   // handshakes
   a_fe_job_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (fe_job_valid && !fe_job_ready) |=> fe_job_valid &&
+      (s_fe_job_valid && !s_fe_job_ready) |=> s_fe_job_valid &&
       $stable(
-      {fe_job_tag, fe_job_slot, fe_job_max_iter, fe_job_half, fe_job_status}
+      {s_fe_job_tag, s_fe_job_slot, s_fe_job_max_iter, s_fe_job_half, s_fe_job_status}
   ))
   else $error("kl_iter_ctl: frontend job changed while waiting");
 
   a_out_job_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (out_job_valid && !out_job_ready) |=> out_job_valid &&
+      (m_out_job_valid && !m_out_job_ready) |=> m_out_job_valid &&
       $stable(
-      {out_job_tag, out_job_status, out_job_iterations, out_job_weight}
+      {m_out_job_tag, m_out_job_status, m_out_job_iterations, m_out_job_weight}
   ))
   else $error("kl_iter_ctl: out_job changed while waiting");
 
   a_load_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (tbl_load_valid && !tbl_load_ready) |=> tbl_load_valid &&
+      (m_tbl_load_valid && !m_tbl_load_ready) |=> m_tbl_load_valid &&
       $stable(
-      {tbl_load_bank, tbl_load_slot, tbl_load_gen, tbl_load_phase}
+      {m_tbl_load_bank, m_tbl_load_slot, m_tbl_load_gen, m_tbl_load_phase}
   ))
   else $error("kl_iter_ctl: load request changed while waiting");
 
   a_step_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (step_valid && !step_ready) |=> step_valid && $stable(
+      (m_step_valid && !m_step_ready) |=> m_step_valid && $stable(
       {
-    step_kind,
-    step_first_pass,
-    step_syn,
-    step_half,
-    step_base,
-    step_col,
-    step_shift,
-    step_label,
-    step_z0,
-    step_node_start,
-    step_node_end,
-    step_edge,
-    step_degree
+    m_step_kind,
+    m_step_first_pass,
+    m_step_syn,
+    m_step_half,
+    m_step_base,
+    m_step_col,
+    m_step_shift,
+    m_step_label,
+    m_step_z0,
+    m_step_node_start,
+    m_step_node_end,
+    m_step_edge,
+    m_step_degree
   }
   ))
   else $error("kl_iter_ctl: step changed while stalled");
 
   // lane tables
   a_load_not_selected :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) tbl_load_valid |-> tbl_load_bank != tbl_sel_bank)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tbl_load_valid |-> m_tbl_load_bank != tbl_sel_bank)
   else $error("kl_iter_ctl: load aimed at the selected bank");
 
   a_read_not_loading :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (step_valid && step_kind != STEP_CHECK) |-> !tbl_loading[tbl_sel_bank])
+      (m_step_valid && m_step_kind != STEP_CHECK) |-> !tbl_loading[tbl_sel_bank])
   else $error("kl_iter_ctl: steps issued while the selected bank loads");
 
   a_load_slot_usable :
   assert property (@(posedge clk) disable iff (!checked_rst_n) $rose(
-      tbl_load_valid
-  ) |-> prof_valid[tbl_load_slot] && !prof_busy[tbl_load_slot])
-  else $error("kl_iter_ctl: load requested from slot %0d while invalid or busy", tbl_load_slot);
+      m_tbl_load_valid
+  ) |-> prof_valid[m_tbl_load_slot] && !prof_busy[m_tbl_load_slot])
+  else $error("kl_iter_ctl: load requested from slot %0d while invalid or busy", m_tbl_load_slot);
 
   // the list copy does not outlive a load of its slot
   a_list_copy_dropped :
@@ -155,11 +155,11 @@ module kl_iter_ctl_chk #(
   else $error("kl_iter_ctl: list copy of slot %0d kept across a load", list_slot_reg);
 
   a_one_load :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) !(tbl_load_valid && load_busy_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !(m_tbl_load_valid && load_busy_reg))
   else $error("kl_iter_ctl: second load while one runs");
 
   a_cancel_running :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) tbl_load_cancel |-> $past(load_busy_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tbl_load_cancel |-> $past(load_busy_reg))
   else $error("kl_iter_ctl: cancel with no load running");
 
   a_bank_stable_in_pass :
@@ -171,37 +171,37 @@ module kl_iter_ctl_chk #(
   // steps
   a_steps_in_pass :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      step_valid |-> state_reg == ST_RUN || state_reg == ST_ABORT)
+      m_step_valid |-> state_reg == ST_RUN || state_reg == ST_ABORT)
   else $error("kl_iter_ctl: step outside a pass");
 
   a_step_edge :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) step_valid |-> step_edge < step_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) m_step_valid |-> m_step_edge < m_step_degree)
   else $error("kl_iter_ctl: step edge outside its degree");
 
   a_decisions_owned :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (step_valid && step_kind == STEP_VN && iter_reg == ITER_ONE) |-> dec_owned_reg)
+      (m_step_valid && m_step_kind == STEP_VN && iter_reg == ITER_ONE) |-> dec_owned_reg)
   else $error("kl_iter_ctl: first variable-node pass before dec_release");
 
   a_syn_expected :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      cn_syn_valid |-> syn_outstanding_reg != '0 || (step_valid && step_ready && step_node_end && step_syn))
+      cn_syn_valid |-> syn_outstanding_reg != '0 || (m_step_valid && m_step_ready && m_step_node_end && m_step_syn))
   else $error("kl_iter_ctl: syndrome result with no row group outstanding");
 
   // success only with a zero syndrome
   a_ok_zero_weight :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (out_job_valid && out_job_status == STATUS_OK) |-> out_job_weight == '0)
-  else $error("kl_iter_ctl: OK with syndrome weight %0d", out_job_weight);
+      (m_out_job_valid && m_out_job_status == STATUS_OK) |-> m_out_job_weight == '0)
+  else $error("kl_iter_ctl: OK with syndrome weight %0d", m_out_job_weight);
 
   // syndrome passes as the lanes return them
   localparam integer LANE_W = $clog2(LANES);
   localparam integer GROUPS_W = 12;
 
-  wire fe_take = fe_job_valid && fe_job_ready;
-  wire syn_issue = step_valid && step_ready && step_node_end && step_syn;
-  wire [`KL_Z_W-1:0] fe_z = prof_z[fe_job_slot*`KL_Z_W+:`KL_Z_W];
-  wire [`KL_MB_W-1:0] fe_mb = prof_mb[fe_job_slot*`KL_MB_W+:`KL_MB_W];
+  wire fe_take = s_fe_job_valid && s_fe_job_ready;
+  wire syn_issue = m_step_valid && m_step_ready && m_step_node_end && m_step_syn;
+  wire [`KL_Z_W-1:0] fe_z = prof_z[s_fe_job_slot*`KL_Z_W+:`KL_Z_W];
+  wire [`KL_MB_W-1:0] fe_mb = prof_mb[s_fe_job_slot*`KL_MB_W+:`KL_MB_W];
 
   logic [SYN_W-1:0] syn_pending_reg;
   logic [GROUPS_W-1:0] pass_results_reg;
@@ -227,41 +227,41 @@ module kl_iter_ctl_chk #(
         pass_results_reg <= pass_results_reg + 1'b1;
         pass_weight_reg  <= pass_weight_reg + `KL_WEIGHT_W'(unsigned'($countones(cn_syn_nonzero)));
       end
-      if (fe_take) job_decoding_reg <= (fe_job_status == STATUS_OK);
+      if (fe_take) job_decoding_reg <= (s_fe_job_status == STATUS_OK);
     end
   end
 
   always @(posedge clk) begin
     if (fe_take) begin
       job_groups_reg <= GROUPS_W'(fe_mb) * GROUPS_W'(fe_z >> LANE_W);
-      job_status_reg <= fe_job_status;
+      job_status_reg <= s_fe_job_status;
     end
   end
 
-  wire decoded = out_job_valid && job_decoding_reg &&
-      (out_job_status == STATUS_OK || out_job_status == STATUS_NOT_CONVERGED);
+  wire decoded = m_out_job_valid && job_decoding_reg &&
+      (m_out_job_status == STATUS_OK || m_out_job_status == STATUS_NOT_CONVERGED);
 
   a_ok_whole_pass :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (out_job_valid && out_job_status == STATUS_OK) |->
+      (m_out_job_valid && m_out_job_status == STATUS_OK) |->
       job_decoding_reg && pass_weight_reg == '0 && syn_pending_reg == '0 &&
       pass_results_reg == job_groups_reg)
   else $error("kl_iter_ctl: OK before a whole pass with a zero syndrome");
 
   a_weight_of_pass :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) decoded |-> out_job_weight == pass_weight_reg)
-  else $error("kl_iter_ctl: weight %0d, last pass summed to %0d", out_job_weight, pass_weight_reg);
+  assert property (@(posedge clk) disable iff (!checked_rst_n) decoded |-> m_out_job_weight == pass_weight_reg)
+  else $error("kl_iter_ctl: weight %0d, last pass summed to %0d", m_out_job_weight, pass_weight_reg);
 
   a_not_converged_nonzero :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (decoded && out_job_status == STATUS_NOT_CONVERGED) |->
+      (decoded && m_out_job_status == STATUS_NOT_CONVERGED) |->
       pass_weight_reg != '0 && pass_results_reg == job_groups_reg)
   else $error("kl_iter_ctl: NOT_CONVERGED without a whole pass of nonzero weight");
 
   a_error_kept :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (out_job_valid && !job_decoding_reg) |-> out_job_status == job_status_reg)
-  else $error("kl_iter_ctl: frontend status %0d left as %0d", job_status_reg, out_job_status);
+      (m_out_job_valid && !job_decoding_reg) |-> m_out_job_status == job_status_reg)
+  else $error("kl_iter_ctl: frontend status %0d left as %0d", job_status_reg, m_out_job_status);
 
   // one channel release per job, before the job leaves
   bit released;
@@ -271,9 +271,9 @@ module kl_iter_ctl_chk #(
       released <= 1'b0;
     end else begin
       if (ch_release_valid && released) $error("kl_iter_ctl: channel half released twice");
-      if (out_job_valid && out_job_ready && !released && !ch_release_valid)
+      if (m_out_job_valid && m_out_job_ready && !released && !ch_release_valid)
         $error("kl_iter_ctl: job left without releasing its channel half");
-      if (fe_job_valid && fe_job_ready) released <= 1'b0;
+      if (s_fe_job_valid && s_fe_job_ready) released <= 1'b0;
       else if (ch_release_valid) released <= 1'b1;
     end
   end
@@ -285,59 +285,59 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .EDGE_AW(EDGE_AW),
     .SYN_W  (SYN_W)
 ) u_kl_iter_ctl_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .fe_job_valid       (fe_job_valid),
-    .fe_job_ready       (fe_job_ready),
-    .fe_job_tag         (fe_job_tag),
-    .fe_job_slot        (fe_job_slot),
-    .fe_job_max_iter    (fe_job_max_iter),
-    .fe_job_half        (fe_job_half),
-    .fe_job_status      (fe_job_status),
-    .ch_release_valid   (ch_release_valid),
-    .prof_valid         (prof_valid),
-    .prof_busy          (prof_busy),
-    .prof_z             (prof_z),
-    .prof_mb            (prof_mb),
-    .tbl_sel_bank       (tbl_sel_bank),
-    .tbl_load_valid     (tbl_load_valid),
-    .tbl_load_ready     (tbl_load_ready),
-    .tbl_load_bank      (tbl_load_bank),
-    .tbl_load_slot      (tbl_load_slot),
-    .tbl_load_gen       (tbl_load_gen),
-    .tbl_load_phase     (tbl_load_phase),
-    .tbl_load_cancel    (tbl_load_cancel),
-    .tbl_loading        (tbl_loading),
-    .step_valid         (step_valid),
-    .step_ready         (step_ready),
-    .step_kind          (step_kind),
-    .step_first_pass    (step_first_pass),
-    .step_syn           (step_syn),
-    .step_half          (step_half),
-    .step_base          (step_base),
-    .step_col           (step_col),
-    .step_shift         (step_shift),
-    .step_label         (step_label),
-    .step_z0            (step_z0),
-    .step_node_start    (step_node_start),
-    .step_node_end      (step_node_end),
-    .step_edge          (step_edge),
-    .step_degree        (step_degree),
-    .cn_syn_valid       (cn_syn_valid),
-    .cn_syn_nonzero     (cn_syn_nonzero),
-    .out_job_valid      (out_job_valid),
-    .out_job_ready      (out_job_ready),
-    .out_job_tag        (out_job_tag),
-    .out_job_status     (out_job_status),
-    .out_job_iterations (out_job_iterations),
-    .out_job_weight     (out_job_weight),
-    .pass_start         (pass_start),
-    .state_reg          (state_reg),
-    .iter_reg           (iter_reg),
-    .dec_owned_reg      (dec_owned_reg),
-    .load_busy_reg      (load_busy_reg),
-    .syn_outstanding_reg(syn_outstanding_reg),
-    .list_valid_reg     (list_valid_reg),
-    .list_slot_reg      (list_slot_reg),
-    .build_done         (build_done)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_fe_job_valid      (s_fe_job_valid),
+    .s_fe_job_ready      (s_fe_job_ready),
+    .s_fe_job_tag        (s_fe_job_tag),
+    .s_fe_job_slot       (s_fe_job_slot),
+    .s_fe_job_max_iter   (s_fe_job_max_iter),
+    .s_fe_job_half       (s_fe_job_half),
+    .s_fe_job_status     (s_fe_job_status),
+    .ch_release_valid    (ch_release_valid),
+    .prof_valid          (prof_valid),
+    .prof_busy           (prof_busy),
+    .prof_z              (prof_z),
+    .prof_mb             (prof_mb),
+    .tbl_sel_bank        (tbl_sel_bank),
+    .m_tbl_load_valid    (m_tbl_load_valid),
+    .m_tbl_load_ready    (m_tbl_load_ready),
+    .m_tbl_load_bank     (m_tbl_load_bank),
+    .m_tbl_load_slot     (m_tbl_load_slot),
+    .m_tbl_load_gen      (m_tbl_load_gen),
+    .m_tbl_load_phase    (m_tbl_load_phase),
+    .m_tbl_load_cancel   (m_tbl_load_cancel),
+    .tbl_loading         (tbl_loading),
+    .m_step_valid        (m_step_valid),
+    .m_step_ready        (m_step_ready),
+    .m_step_kind         (m_step_kind),
+    .m_step_first_pass   (m_step_first_pass),
+    .m_step_syn          (m_step_syn),
+    .m_step_half         (m_step_half),
+    .m_step_base         (m_step_base),
+    .m_step_col          (m_step_col),
+    .m_step_shift        (m_step_shift),
+    .m_step_label        (m_step_label),
+    .m_step_z0           (m_step_z0),
+    .m_step_node_start   (m_step_node_start),
+    .m_step_node_end     (m_step_node_end),
+    .m_step_edge         (m_step_edge),
+    .m_step_degree       (m_step_degree),
+    .cn_syn_valid        (cn_syn_valid),
+    .cn_syn_nonzero      (cn_syn_nonzero),
+    .m_out_job_valid     (m_out_job_valid),
+    .m_out_job_ready     (m_out_job_ready),
+    .m_out_job_tag       (m_out_job_tag),
+    .m_out_job_status    (m_out_job_status),
+    .m_out_job_iterations(m_out_job_iterations),
+    .m_out_job_weight    (m_out_job_weight),
+    .pass_start          (pass_start),
+    .state_reg           (state_reg),
+    .iter_reg            (iter_reg),
+    .dec_owned_reg       (dec_owned_reg),
+    .load_busy_reg       (load_busy_reg),
+    .syn_outstanding_reg (syn_outstanding_reg),
+    .list_valid_reg      (list_valid_reg),
+    .list_slot_reg       (list_slot_reg),
+    .build_done          (build_done)
 );

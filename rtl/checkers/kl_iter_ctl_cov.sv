@@ -5,10 +5,10 @@ module kl_iter_ctl_cov (
     input logic clk,
     input logic rst_n,
 
-    input logic                    fe_job_valid,
-    input logic                    fe_job_ready,
-    input logic [  `KL_ITER_W-1:0] fe_job_max_iter,
-    input logic [`KL_STATUS_W-1:0] fe_job_status,
+    input logic                    s_fe_job_valid,
+    input logic                    s_fe_job_ready,
+    input logic [  `KL_ITER_W-1:0] s_fe_job_max_iter,
+    input logic [`KL_STATUS_W-1:0] s_fe_job_status,
     input logic [   `KL_SLOTS-1:0] prof_busy,
 
     // internal state
@@ -54,13 +54,13 @@ module kl_iter_ctl_cov (
   c_final_check_not_converged :
   cover property (state_reg == ST_RUN && pass_done && kind_reg == STEP_CHECK && !converged);
   c_limit_1 :
-  cover property (fe_job_valid && fe_job_ready && fe_job_status == `KL_ST_OK &&
-      fe_job_max_iter == 6'd1);
+  cover property (s_fe_job_valid && s_fe_job_ready && s_fe_job_status == `KL_ST_OK &&
+      s_fe_job_max_iter == 6'd1);
   c_limit_32 :
-  cover property (fe_job_valid && fe_job_ready && fe_job_status == `KL_ST_OK &&
-      fe_job_max_iter == 6'd32);
+  cover property (s_fe_job_valid && s_fe_job_ready && s_fe_job_status == `KL_ST_OK &&
+      s_fe_job_max_iter == 6'd32);
   c_error_pass_through :
-  cover property (fe_job_valid && fe_job_ready && fe_job_status != `KL_ST_OK);
+  cover property (s_fe_job_valid && s_fe_job_ready && s_fe_job_status != `KL_ST_OK);
   c_abort_in_decoder :
   cover property (state_reg == ST_ABORT && abort_release);
 

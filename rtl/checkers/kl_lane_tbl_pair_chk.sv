@@ -38,6 +38,6 @@ bind kl_lane_tbl_pair kl_lane_tbl_pair_chk u_kl_lane_tbl_pair_chk (
     .write_valid (stage_valid_reg),
     .write_bank  (stage_bank_reg),
     .loading     (kl_lane_tbl.loading),
-    .load_done   (kl_lane_tbl.load_done),
+    .load_done   (kl_lane_tbl.s_load_done),
     .word_pending(word_load)
 );

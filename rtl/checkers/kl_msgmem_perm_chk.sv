@@ -11,22 +11,22 @@ module kl_msgmem_perm_chk #(
     input wire rst_n,
 
     // step stream
-    input wire                   step_valid,
-    input wire                   step_ready,
-    input wire [            1:0] step_kind,
-    input wire                   step_first_pass,
-    input wire                   step_syn,
-    input wire                   step_half,
-    input wire [    EDGE_AW-1:0] step_base,
-    input wire [  `KL_COL_W-1:0] step_col,
-    input wire [`KL_SHIFT_W-1:0] step_shift,
-    input wire [`KL_LABEL_W-1:0] step_label,
-    input wire [    `KL_Z_W-1:0] step_z,
-    input wire [    `KL_Z_W-1:0] step_z0,
-    input wire                   step_node_start,
-    input wire                   step_node_end,
-    input wire [  `KL_DEG_W-1:0] step_edge,
-    input wire [  `KL_DEG_W-1:0] step_degree,
+    input wire                   s_step_valid,
+    input wire                   s_step_ready,
+    input wire [            1:0] s_step_kind,
+    input wire                   s_step_first_pass,
+    input wire                   s_step_syn,
+    input wire                   s_step_half,
+    input wire [    EDGE_AW-1:0] s_step_base,
+    input wire [  `KL_COL_W-1:0] s_step_col,
+    input wire [`KL_SHIFT_W-1:0] s_step_shift,
+    input wire [`KL_LABEL_W-1:0] s_step_label,
+    input wire [    `KL_Z_W-1:0] s_step_z,
+    input wire [    `KL_Z_W-1:0] s_step_z0,
+    input wire                   s_step_node_start,
+    input wire                   s_step_node_end,
+    input wire [  `KL_DEG_W-1:0] s_step_edge,
+    input wire [  `KL_DEG_W-1:0] s_step_degree,
     input wire                   mm_idle,
 
     // lanes
@@ -71,33 +71,33 @@ module kl_msgmem_perm_chk #(
   // step handshake
   a_step_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (step_valid && !step_ready) |=> step_valid && $stable(
+      (s_step_valid && !s_step_ready) |=> s_step_valid && $stable(
       {
-    step_kind,
-    step_first_pass,
-    step_syn,
-    step_half,
-    step_base,
-    step_col,
-    step_shift,
-    step_label,
-    step_z,
-    step_z0,
-    step_node_start,
-    step_node_end,
-    step_edge,
-    step_degree
+    s_step_kind,
+    s_step_first_pass,
+    s_step_syn,
+    s_step_half,
+    s_step_base,
+    s_step_col,
+    s_step_shift,
+    s_step_label,
+    s_step_z,
+    s_step_z0,
+    s_step_node_start,
+    s_step_node_end,
+    s_step_edge,
+    s_step_degree
   }
   ))
   else $error("kl_msgmem_perm: step changed while stalled");
 
   a_step_edge_range :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) step_valid |-> step_edge < step_degree)
-  else $error("kl_msgmem_perm: step edge %0d not below degree %0d", step_edge, step_degree);
+  assert property (@(posedge clk) disable iff (!checked_rst_n) s_step_valid |-> s_step_edge < s_step_degree)
+  else $error("kl_msgmem_perm: step edge %0d not below degree %0d", s_step_edge, s_step_degree);
 
   a_step_shift_range :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      step_valid |-> {1'b0, step_shift} < step_z && step_z0 < step_z)
+      s_step_valid |-> {1'b0, s_step_shift} < s_step_z && s_step_z0 < s_step_z)
   else $error("kl_msgmem_perm: shift or z0 outside Z");
 
   // lane buses
@@ -165,10 +165,10 @@ module kl_msgmem_perm_chk #(
         else if (vn_dec_group != dec_groups.pop_front())
           $error("kl_msgmem_perm: decision group does not match its node");
       end
-      if (step_take && step_node_start && step_kind != STEP_CHECK) begin
+      if (step_take && s_step_node_start && s_step_kind != STEP_CHECK) begin
         node_groups.push_back(step_group);
-        node_degrees.push_back(int'(step_degree));
-        if (step_kind == STEP_VN) dec_groups.push_back(step_group);
+        node_degrees.push_back(int'(s_step_degree));
+        if (s_step_kind == STEP_VN) dec_groups.push_back(step_group);
       end
     end
   end
@@ -221,47 +221,47 @@ bind kl_msgmem_perm kl_msgmem_perm_chk #(
     .EDGE_AW(EDGE_AW),
     .NODE_W (NODE_W)
 ) u_kl_msgmem_perm_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .step_valid     (step_valid),
-    .step_ready     (step_ready),
-    .step_kind      (step_kind),
-    .step_first_pass(step_first_pass),
-    .step_syn       (step_syn),
-    .step_half      (step_half),
-    .step_base      (step_base),
-    .step_col       (step_col),
-    .step_shift     (step_shift),
-    .step_label     (step_label),
-    .step_z         (step_z),
-    .step_z0        (step_z0),
-    .step_node_start(step_node_start),
-    .step_node_end  (step_node_end),
-    .step_edge      (step_edge),
-    .step_degree    (step_degree),
-    .mm_idle        (mm_idle),
-    .cn_in_valid    (cn_in_valid),
-    .cn_in_edge     (cn_in_edge),
-    .cn_in_degree   (cn_in_degree),
-    .cn_out_valid   (cn_out_valid),
-    .cn_out_edge    (cn_out_edge),
-    .cn_out_group   (cn_out_group),
-    .vn_in_valid    (vn_in_valid),
-    .vn_in_edge     (vn_in_edge),
-    .vn_in_degree   (vn_in_degree),
-    .vn_out_valid   (vn_out_valid),
-    .vn_out_edge    (vn_out_edge),
-    .vn_out_group   (vn_out_group),
-    .vn_dec_valid   (vn_dec_valid),
-    .vn_dec_group   (vn_dec_group),
-    .dec_rd_en      (dec_rd_en),
-    .step_take      (step_take),
-    .step_group     (step_group),
-    .node_count     (node_count),
-    .dec_count      (dec_count),
-    .p2_edge_claim  (p2_valid_reg && !p2_is_check),
-    .p2_dec_read    (p2_dec_read),
-    .edge_rd_addr   (edge_rd_addr),
-    .edge_wr_en     (edge_wr_en),
-    .edge_wr_addr   (edge_wr_addr)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_step_valid     (s_step_valid),
+    .s_step_ready     (s_step_ready),
+    .s_step_kind      (s_step_kind),
+    .s_step_first_pass(s_step_first_pass),
+    .s_step_syn       (s_step_syn),
+    .s_step_half      (s_step_half),
+    .s_step_base      (s_step_base),
+    .s_step_col       (s_step_col),
+    .s_step_shift     (s_step_shift),
+    .s_step_label     (s_step_label),
+    .s_step_z         (s_step_z),
+    .s_step_z0        (s_step_z0),
+    .s_step_node_start(s_step_node_start),
+    .s_step_node_end  (s_step_node_end),
+    .s_step_edge      (s_step_edge),
+    .s_step_degree    (s_step_degree),
+    .mm_idle          (mm_idle),
+    .cn_in_valid      (cn_in_valid),
+    .cn_in_edge       (cn_in_edge),
+    .cn_in_degree     (cn_in_degree),
+    .cn_out_valid     (cn_out_valid),
+    .cn_out_edge      (cn_out_edge),
+    .cn_out_group     (cn_out_group),
+    .vn_in_valid      (vn_in_valid),
+    .vn_in_edge       (vn_in_edge),
+    .vn_in_degree     (vn_in_degree),
+    .vn_out_valid     (vn_out_valid),
+    .vn_out_edge      (vn_out_edge),
+    .vn_out_group     (vn_out_group),
+    .vn_dec_valid     (vn_dec_valid),
+    .vn_dec_group     (vn_dec_group),
+    .dec_rd_en        (dec_rd_en),
+    .step_take        (step_take),
+    .step_group       (step_group),
+    .node_count       (node_count),
+    .dec_count        (dec_count),
+    .p2_edge_claim    (p2_valid_reg && !p2_is_check),
+    .p2_dec_read      (p2_dec_read),
+    .edge_rd_addr     (edge_rd_addr),
+    .edge_wr_en       (edge_wr_en),
+    .edge_wr_addr     (edge_wr_addr)
 );

@@ -5,10 +5,10 @@ module kl_msgmem_perm_cov (
     input logic clk,
     input logic rst_n,
 
-    input logic                   step_valid,
-    input logic                   step_ready,
-    input logic [`KL_SHIFT_W-1:0] step_shift,
-    input logic [    `KL_Z_W-1:0] step_z
+    input logic                   s_step_valid,
+    input logic                   s_step_ready,
+    input logic [`KL_SHIFT_W-1:0] s_step_shift,
+    input logic [    `KL_Z_W-1:0] s_step_z
 );
 
   // checks begin at the first reset edge
@@ -20,14 +20,14 @@ module kl_msgmem_perm_cov (
   endclocking
   default disable iff (!checked_rst_n);
 
-  wire step_take = step_valid && step_ready;
+  wire step_take = s_step_valid && s_step_ready;
 
   c_z16_shift15 :
-  cover property (step_take && step_z == 8'd16 && step_shift == 7'd15);
+  cover property (step_take && s_step_z == 8'd16 && s_step_shift == 7'd15);
   c_z128 :
-  cover property (step_take && step_z == 8'd128);
+  cover property (step_take && s_step_z == 8'd128);
   c_z128_shift127 :
-  cover property (step_take && step_z == 8'd128 && step_shift == 7'd127);
+  cover property (step_take && s_step_z == 8'd128 && s_step_shift == 7'd127);
 
 endmodule
 

@@ -4,13 +4,13 @@
 module kl_output_chk (
     input clk,
     input rst_n,
-    input out_job_valid,
-    input out_job_ready,
-    input [`KL_TAG_W-1:0] out_job_tag,
-    input [`KL_RING_W-1:0] out_job_ring,
-    input [`KL_STATUS_W-1:0] out_job_status,
-    input [`KL_ITER_W-1:0] out_job_iterations,
-    input [`KL_WEIGHT_W-1:0] out_job_weight,
+    input s_out_job_valid,
+    input s_out_job_ready,
+    input [`KL_TAG_W-1:0] s_out_job_tag,
+    input [`KL_RING_W-1:0] s_out_job_ring,
+    input [`KL_STATUS_W-1:0] s_out_job_status,
+    input [`KL_ITER_W-1:0] s_out_job_iterations,
+    input [`KL_WEIGHT_W-1:0] s_out_job_weight,
     input [`KL_RINGS-1:0] abort_ring,
     input dec_rd_en,
     input dec_release_valid,
@@ -22,15 +22,15 @@ module kl_output_chk (
     input m_res_wdata_ready,
     input [`KL_AXI_DW-1:0] m_res_wdata,
     input [`KL_AXI_SW-1:0] m_res_wstrb,
-    input done_valid,
-    input done_ready,
-    input [`KL_TAG_W-1:0] done_tag,
-    input [`KL_STATUS_W-1:0] done_status,
-    input [`KL_ITER_W-1:0] done_iterations,
-    input [`KL_WEIGHT_W-1:0] done_weight,
-    input [`KL_CRC_W-1:0] done_crc,
-    input done_crc_checked,
-    input done_crc_ok,
+    input m_done_valid,
+    input m_done_ready,
+    input [`KL_TAG_W-1:0] m_done_tag,
+    input [`KL_STATUS_W-1:0] m_done_status,
+    input [`KL_ITER_W-1:0] m_done_iterations,
+    input [`KL_WEIGHT_W-1:0] m_done_weight,
+    input [`KL_CRC_W-1:0] m_done_crc,
+    input m_done_crc_checked,
+    input m_done_crc_ok,
     input [2:0] state_reg,
     input push_beat,
     input beat_fifo_ready,
@@ -56,10 +56,10 @@ module kl_output_chk (
   // handshakes
   a_job_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (out_job_valid && !out_job_ready) |=> (out_job_valid && $stable(
-      out_job_tag
+      (s_out_job_valid && !s_out_job_ready) |=> (s_out_job_valid && $stable(
+      s_out_job_tag
   ) && $stable(
-      out_job_status
+      s_out_job_status
   )))
   else $error("kl_output: job changed while stalled");
 
@@ -83,10 +83,10 @@ module kl_output_chk (
 
   a_done_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (done_valid && !done_ready) |=> (done_valid && $stable(
-      done_tag
+      (m_done_valid && !m_done_ready) |=> (m_done_valid && $stable(
+      m_done_tag
   ) && $stable(
-      done_status
+      m_done_status
   )))
   else $error("kl_output: completion changed while stalled");
 
@@ -117,12 +117,12 @@ module kl_output_chk (
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (state_reg == ST_IDLE) |-> (!m_res_wreq_valid && !m_res_wdata_valid && !done_valid))
+      (state_reg == ST_IDLE) |-> (!m_res_wreq_valid && !m_res_wdata_valid && !m_done_valid))
   else $error("kl_output: activity while idle");
 
   // the job in the unit, as taken
-  wire job_take = out_job_valid && out_job_ready;
-  wire done_take = done_valid && done_ready;
+  wire job_take = s_out_job_valid && s_out_job_ready;
+  wire done_take = m_done_valid && m_done_ready;
 
   logic held_reg;
   logic [`KL_TAG_W-1:0] held_tag_reg;
@@ -139,11 +139,11 @@ module kl_output_chk (
 
   always @(posedge clk) begin
     if (job_take) begin
-      held_tag_reg        <= out_job_tag;
-      held_status_reg     <= out_job_status;
-      held_aborted_reg    <= abort_ring[out_job_ring];
-      held_iterations_reg <= out_job_iterations;
-      held_weight_reg     <= out_job_weight;
+      held_tag_reg        <= s_out_job_tag;
+      held_status_reg     <= s_out_job_status;
+      held_aborted_reg    <= abort_ring[s_out_job_ring];
+      held_iterations_reg <= s_out_job_iterations;
+      held_weight_reg     <= s_out_job_weight;
     end
   end
 
@@ -152,86 +152,86 @@ module kl_output_chk (
 
   // one completion a job
   a_done_held :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) done_valid |-> held_reg)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) m_done_valid |-> held_reg)
   else $error("kl_output: completion with no job taken");
 
   a_ready_empty :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) out_job_ready |-> !held_reg)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) s_out_job_ready |-> !held_reg)
   else $error("kl_output: new job taken before the last one completed");
 
   // status follows the decoder
   a_ok_from_ok :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (done_valid && done_status == STATUS_OK) |-> held_decoded && held_status_reg == STATUS_OK)
+      (m_done_valid && m_done_status == STATUS_OK) |-> held_decoded && held_status_reg == STATUS_OK)
   else $error("kl_output: OK for a job that arrived with status %0d", held_status_reg);
 
   a_not_converged_kept :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (done_valid && held_decoded && held_status_reg == STATUS_NOT_CONVERGED) |->
-      done_status == STATUS_NOT_CONVERGED || done_status == STATUS_DMA_WRITE_ERR)
-  else $error("kl_output: NOT_CONVERGED job completed with status %0d", done_status);
+      (m_done_valid && held_decoded && held_status_reg == STATUS_NOT_CONVERGED) |->
+      m_done_status == STATUS_NOT_CONVERGED || m_done_status == STATUS_DMA_WRITE_ERR)
+  else $error("kl_output: NOT_CONVERGED job completed with status %0d", m_done_status);
 
   a_error_kept :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (done_valid && !held_aborted_reg && !held_decoded) |-> done_status == held_status_reg)
-  else $error("kl_output: error status %0d completed as %0d", held_status_reg, done_status);
+      (m_done_valid && !held_aborted_reg && !held_decoded) |-> m_done_status == held_status_reg)
+  else $error("kl_output: error status %0d completed as %0d", held_status_reg, m_done_status);
 
   a_aborted :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (done_valid && held_aborted_reg) |-> done_status == STATUS_ABORTED)
-  else $error("kl_output: job of an aborted ring completed with status %0d", done_status);
+      (m_done_valid && held_aborted_reg) |-> m_done_status == STATUS_ABORTED)
+  else $error("kl_output: job of an aborted ring completed with status %0d", m_done_status);
 
   a_fields_kept :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      done_valid |-> done_tag == held_tag_reg && done_iterations == held_iterations_reg &&
-      done_weight == held_weight_reg)
+      m_done_valid |-> m_done_tag == held_tag_reg && m_done_iterations == held_iterations_reg &&
+      m_done_weight == held_weight_reg)
   else $error("kl_output: completion tag, iterations or weight differ from the job");
 
   // the three CRC fields are filled together, and never beside a write error
   a_crc_fields_agree :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      done_valid |-> (done_crc_checked ? done_status != STATUS_DMA_WRITE_ERR :
-                      (done_crc == '0 && !done_crc_ok)))
-  else $error("kl_output: CRC fields disagree beside status %0d", done_status);
+      m_done_valid |-> (m_done_crc_checked ? m_done_status != STATUS_DMA_WRITE_ERR :
+                      (m_done_crc == '0 && !m_done_crc_ok)))
+  else $error("kl_output: CRC fields disagree beside status %0d", m_done_status);
 
 endmodule
 
 bind kl_output kl_output_chk u_kl_output_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .out_job_valid     (out_job_valid),
-    .out_job_ready     (out_job_ready),
-    .out_job_tag       (out_job_tag),
-    .out_job_ring      (out_job_ring),
-    .out_job_status    (out_job_status),
-    .out_job_iterations(out_job_iterations),
-    .out_job_weight    (out_job_weight),
-    .abort_ring        (abort_ring),
-    .dec_rd_en         (dec_rd_en),
-    .dec_release_valid (dec_release_valid),
-    .m_res_wreq_valid  (m_res_wreq_valid),
-    .m_res_wreq_ready  (m_res_wreq_ready),
-    .m_res_wreq_addr   (m_res_wreq_addr),
-    .m_res_wreq_beats  (m_res_wreq_beats),
-    .m_res_wdata_valid (m_res_wdata_valid),
-    .m_res_wdata_ready (m_res_wdata_ready),
-    .m_res_wdata       (m_res_wdata),
-    .m_res_wstrb       (m_res_wstrb),
-    .done_valid        (done_valid),
-    .done_ready        (done_ready),
-    .done_tag          (done_tag),
-    .done_status       (done_status),
-    .done_iterations   (done_iterations),
-    .done_weight       (done_weight),
-    .done_crc          (done_crc),
-    .done_crc_checked  (done_crc_checked),
-    .done_crc_ok       (done_crc_ok),
-    .state_reg         (state_reg),
-    .push_beat         (push_beat),
-    .beat_fifo_ready   (beat_fifo_ready),
-    .crc_on            (crc_on),
-    .crc_fifo_ready    (crc_fifo_ready),
-    .beats_reg         (beats_reg),
-    .beats_sent_reg    (beats_sent_reg),
-    .beats_out_reg     (beats_out_reg)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_out_job_valid     (s_out_job_valid),
+    .s_out_job_ready     (s_out_job_ready),
+    .s_out_job_tag       (s_out_job_tag),
+    .s_out_job_ring      (s_out_job_ring),
+    .s_out_job_status    (s_out_job_status),
+    .s_out_job_iterations(s_out_job_iterations),
+    .s_out_job_weight    (s_out_job_weight),
+    .abort_ring          (abort_ring),
+    .dec_rd_en           (dec_rd_en),
+    .dec_release_valid   (dec_release_valid),
+    .m_res_wreq_valid    (m_res_wreq_valid),
+    .m_res_wreq_ready    (m_res_wreq_ready),
+    .m_res_wreq_addr     (m_res_wreq_addr),
+    .m_res_wreq_beats    (m_res_wreq_beats),
+    .m_res_wdata_valid   (m_res_wdata_valid),
+    .m_res_wdata_ready   (m_res_wdata_ready),
+    .m_res_wdata         (m_res_wdata),
+    .m_res_wstrb         (m_res_wstrb),
+    .m_done_valid        (m_done_valid),
+    .m_done_ready        (m_done_ready),
+    .m_done_tag          (m_done_tag),
+    .m_done_status       (m_done_status),
+    .m_done_iterations   (m_done_iterations),
+    .m_done_weight       (m_done_weight),
+    .m_done_crc          (m_done_crc),
+    .m_done_crc_checked  (m_done_crc_checked),
+    .m_done_crc_ok       (m_done_crc_ok),
+    .state_reg           (state_reg),
+    .push_beat           (push_beat),
+    .beat_fifo_ready     (beat_fifo_ready),
+    .crc_on              (crc_on),
+    .crc_fifo_ready      (crc_fifo_ready),
+    .beats_reg           (beats_reg),
+    .beats_sent_reg      (beats_sent_reg),
+    .beats_out_reg       (beats_out_reg)
 );

@@ -10,10 +10,10 @@ module kl_output_cov (
     input logic m_res_wdone_valid,
     input logic m_res_wdone_err,
 
-    input logic done_valid,
-    input logic done_ready,
-    input logic done_crc_checked,
-    input logic done_crc_ok,
+    input logic m_done_valid,
+    input logic m_done_ready,
+    input logic m_done_crc_checked,
+    input logic m_done_crc_ok,
 
     // internal state
     input logic [`KL_GF_M_W-1:0] gf_m_reg,
@@ -31,7 +31,7 @@ module kl_output_cov (
   default disable iff (!checked_rst_n);
 
   wire result_request = m_res_wreq_valid && m_res_wreq_ready;
-  wire crc_done = done_valid && done_ready && done_crc_checked;
+  wire crc_done = m_done_valid && m_done_ready && m_done_crc_checked;
 
   // field sizes of written results, and CRC outcomes per CRC length
   covergroup cg_result @(posedge clk);
@@ -44,7 +44,7 @@ module kl_output_cov (
       bins crc16 = {1};
       bins crc24 = {2};
     }
-    cp_crc_ok: coverpoint done_crc_ok iff (checked_rst_n && crc_done) {
+    cp_crc_ok: coverpoint m_done_crc_ok iff (checked_rst_n && crc_done) {
       bins fail = {0};
       bins pass = {1};
     }

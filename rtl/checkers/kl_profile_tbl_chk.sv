@@ -11,16 +11,16 @@ module kl_profile_tbl_chk #(
     input wire clk,
     input wire rst_n,
 
-    input wire                    job_valid,
-    input wire                    job_ready,
-    input wire [   `KL_TAG_W-1:0] job_tag,
-    input wire [  `KL_RING_W-1:0] job_ring,
-    input wire [  `KL_SLOT_W-1:0] job_slot,
-    input wire [  `KL_ADDR_W-1:0] job_src,
-    input wire                    done_valid,
-    input wire                    done_ready,
-    input wire [   `KL_TAG_W-1:0] done_tag,
-    input wire [`KL_STATUS_W-1:0] done_status,
+    input wire                    s_job_valid,
+    input wire                    s_job_ready,
+    input wire [   `KL_TAG_W-1:0] s_job_tag,
+    input wire [  `KL_RING_W-1:0] s_job_ring,
+    input wire [  `KL_SLOT_W-1:0] s_job_slot,
+    input wire [  `KL_ADDR_W-1:0] s_job_src,
+    input wire                    m_done_valid,
+    input wire                    m_done_ready,
+    input wire [   `KL_TAG_W-1:0] m_done_tag,
+    input wire [`KL_STATUS_W-1:0] m_done_status,
 
     input wire                  m_prof_rreq_valid,
     input wire                  m_prof_rreq_ready,
@@ -35,20 +35,20 @@ module kl_profile_tbl_chk #(
     input wire [`KL_SLOTS-1:0] prof_valid,
     input wire [`KL_SLOTS-1:0] prof_busy,
 
-    input wire                    tl_req_valid,
-    input wire                    tl_req_ready,
-    input wire [  `KL_SLOT_W-1:0] tl_req_slot,
-    input wire [ `KL_PHASE_W-1:0] tl_req_phase,
-    input wire                    tl_cancel,
-    input wire                    tl_word_valid,
-    input wire [`KL_PH_IDX_W-1:0] tl_word_index,
-    input wire                    tl_done,
-    input wire                    ft_req_valid,
-    input wire                    ft_req_ready,
-    input wire [  `KL_SLOT_W-1:0] ft_req_slot,
-    input wire                    ft_word_valid,
-    input wire [`KL_FE_IDX_W-1:0] ft_word_index,
-    input wire                    ft_done,
+    input wire                    s_tl_req_valid,
+    input wire                    s_tl_req_ready,
+    input wire [  `KL_SLOT_W-1:0] s_tl_req_slot,
+    input wire [ `KL_PHASE_W-1:0] s_tl_req_phase,
+    input wire                    s_tl_cancel,
+    input wire                    s_tl_word_valid,
+    input wire [`KL_PH_IDX_W-1:0] s_tl_word_index,
+    input wire                    s_tl_done,
+    input wire                    s_ft_req_valid,
+    input wire                    s_ft_req_ready,
+    input wire [  `KL_SLOT_W-1:0] s_ft_req_slot,
+    input wire                    s_ft_word_valid,
+    input wire [`KL_FE_IDX_W-1:0] s_ft_word_index,
+    input wire                    s_ft_done,
     input wire                    busy,
 
     // internal
@@ -80,11 +80,13 @@ module kl_profile_tbl_chk #(
 
   // handshakes hold until taken
   assert_job_hold :
-  assert property (job_valid && !job_ready |=> job_valid && $stable(
-      {job_tag, job_ring, job_slot, job_src}
+  assert property (s_job_valid && !s_job_ready |=> s_job_valid && $stable(
+      {s_job_tag, s_job_ring, s_job_slot, s_job_src}
   ));
   assert_done_hold :
-  assert property (done_valid && !done_ready |=> done_valid && $stable({done_tag, done_status}));
+  assert property (m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+      {m_done_tag, m_done_status}
+  ));
   assert_rreq_hold :
   assert property (m_prof_rreq_valid && !m_prof_rreq_ready |=> m_prof_rreq_valid && $stable(
       {m_prof_rreq_addr, m_prof_rreq_beats}
@@ -94,11 +96,11 @@ module kl_profile_tbl_chk #(
       {m_prof_rdata, m_prof_rdata_last, m_prof_rdata_err}
   ));
   assert_tl_req_hold :
-  assert property (tl_req_valid && !tl_req_ready && !tl_cancel |=> tl_req_valid && $stable(
-      {tl_req_slot, tl_req_phase}
+  assert property (s_tl_req_valid && !s_tl_req_ready && !s_tl_cancel |=> s_tl_req_valid && $stable(
+      {s_tl_req_slot, s_tl_req_phase}
   ));
   assert_ft_req_hold :
-  assert property (ft_req_valid && !ft_req_ready |=> ft_req_valid && $stable(ft_req_slot));
+  assert property (s_ft_req_valid && !s_ft_req_ready |=> s_ft_req_valid && $stable(s_ft_req_slot));
 
   // a whole image in one request
   assert_rreq_beats :
@@ -106,9 +108,9 @@ module kl_profile_tbl_chk #(
 
   // no broadcast starts from a slot being loaded
   assert_tl_not_busy :
-  assert property (tl_req_valid && tl_req_ready |-> !prof_busy[tl_req_slot]);
+  assert property (s_tl_req_valid && s_tl_req_ready |-> !prof_busy[s_tl_req_slot]);
   assert_ft_not_busy :
-  assert property (ft_req_valid && ft_req_ready |-> !prof_busy[ft_req_slot]);
+  assert property (s_ft_req_valid && s_ft_req_ready |-> !prof_busy[s_ft_req_slot]);
 
   // slot state
   assert_valid_or_busy :
@@ -118,7 +120,7 @@ module kl_profile_tbl_chk #(
   assert_busy_while_loading :
   assert property (state_reg != ST_IDLE |-> prof_busy[slot_reg]);
   assert_job_only_idle :
-  assert property (job_ready |-> state_reg == ST_IDLE);
+  assert property (s_job_ready |-> state_reg == ST_IDLE);
   assert_rdata_only_loading :
   assert property (m_prof_rdata_ready |-> state_reg == ST_DATA);
 
@@ -141,28 +143,28 @@ module kl_profile_tbl_chk #(
   reg [`KL_FE_IDX_W:0] ft_count;
 
   always @(posedge clk) begin
-    if (!checked_rst_n || tl_cancel || (tl_req_valid && tl_req_ready)) tl_count <= '0;
-    else if (tl_word_valid) tl_count <= tl_count + 1'b1;
-    if (!checked_rst_n || (ft_req_valid && ft_req_ready)) ft_count <= '0;
-    else if (ft_word_valid) ft_count <= ft_count + 1'b1;
+    if (!checked_rst_n || s_tl_cancel || (s_tl_req_valid && s_tl_req_ready)) tl_count <= '0;
+    else if (s_tl_word_valid) tl_count <= tl_count + 1'b1;
+    if (!checked_rst_n || (s_ft_req_valid && s_ft_req_ready)) ft_count <= '0;
+    else if (s_ft_word_valid) ft_count <= ft_count + 1'b1;
   end
 
   assert_tl_index :
-  assert property (tl_word_valid |-> tl_word_index == tl_count[`KL_PH_IDX_W-1:0]);
+  assert property (s_tl_word_valid |-> s_tl_word_index == tl_count[`KL_PH_IDX_W-1:0]);
   assert_tl_done_count :
-  assert property (tl_done |-> tl_count == PH_WORDS[`KL_PH_IDX_W:0]);
+  assert property (s_tl_done |-> tl_count == PH_WORDS[`KL_PH_IDX_W:0]);
   assert_tl_done_alone :
-  assert property (tl_done |-> !tl_word_valid);
+  assert property (s_tl_done |-> !s_tl_word_valid);
   assert_ft_index :
-  assert property (ft_word_valid |-> ft_word_index == ft_count[`KL_FE_IDX_W-1:0]);
+  assert property (s_ft_word_valid |-> s_ft_word_index == ft_count[`KL_FE_IDX_W-1:0]);
   assert_ft_done_count :
-  assert property (ft_done |-> ft_count == FE_WORDS[`KL_FE_IDX_W:0]);
+  assert property (s_ft_done |-> ft_count == FE_WORDS[`KL_FE_IDX_W:0]);
   assert_tl_words_active :
-  assert property (tl_word_valid |-> tl_active);
+  assert property (s_tl_word_valid |-> tl_active);
   assert_ft_words_active :
-  assert property (ft_word_valid |-> ft_active);
+  assert property (s_ft_word_valid |-> ft_active);
   assert_tl_after_cancel :
-  assert property (tl_cancel |=> !tl_word_valid && !tl_done && !tl_active);
+  assert property (s_tl_cancel |=> !s_tl_word_valid && !s_tl_done && !tl_active);
 
   // single-expression forms for the formal flow
   formal_valid_or_busy :

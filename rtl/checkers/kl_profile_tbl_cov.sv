@@ -5,9 +5,9 @@ module kl_profile_tbl_cov (
     input logic clk,
     input logic rst_n,
 
-    input logic                  job_valid,
-    input logic                  job_ready,
-    input logic [`KL_SLOT_W-1:0] job_slot,
+    input logic                  s_job_valid,
+    input logic                  s_job_ready,
+    input logic [`KL_SLOT_W-1:0] s_job_slot,
     input logic [ `KL_RINGS-1:0] abort_ring,
     input logic                  m_prof_rdata_valid,
     input logic                  m_prof_rdata_ready,
@@ -46,7 +46,7 @@ module kl_profile_tbl_cov (
   // an abort while a valid slot is being overwritten
   reg reload_reg;
   always_ff @(posedge clk) begin
-    if (job_valid && job_ready) reload_reg <= prof_valid[job_slot];
+    if (s_job_valid && s_job_ready) reload_reg <= prof_valid[s_job_slot];
   end
   c_abort_during_reload :
   cover property (state_reg != ST_IDLE && abort_ring[ring_reg] && !abort_reg && reload_reg);

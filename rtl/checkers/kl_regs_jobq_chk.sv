@@ -38,26 +38,26 @@ module kl_regs_jobq_chk (
     input logic [`KL_AXI_DW-1:0] m_cpl_wdata,
     input logic                  m_cpl_wdone_valid,
 
-    input logic                  job_load_valid,
-    input logic                  job_load_ready,
-    input logic                  job_enc_valid,
-    input logic                  job_enc_ready,
-    input logic                  job_dec_valid,
-    input logic                  job_dec_ready,
-    input logic [ `KL_TAG_W-1:0] job_tag,
-    input logic [`KL_RING_W-1:0] job_ring,
-    input logic [`KL_SLOT_W-1:0] job_slot,
-    input logic [ `KL_LEN_W-1:0] job_e,
-    input logic [ `KL_LEN_W-1:0] job_t,
-    input logic [`KL_ADDR_W-1:0] job_src,
-    input logic [`KL_ADDR_W-1:0] job_dst,
+    input logic                  m_job_load_valid,
+    input logic                  m_job_load_ready,
+    input logic                  m_job_enc_valid,
+    input logic                  m_job_enc_ready,
+    input logic                  m_job_dec_valid,
+    input logic                  m_job_dec_ready,
+    input logic [ `KL_TAG_W-1:0] m_job_tag,
+    input logic [`KL_RING_W-1:0] m_job_ring,
+    input logic [`KL_SLOT_W-1:0] m_job_slot,
+    input logic [ `KL_LEN_W-1:0] m_job_e,
+    input logic [ `KL_LEN_W-1:0] m_job_t,
+    input logic [`KL_ADDR_W-1:0] m_job_src,
+    input logic [`KL_ADDR_W-1:0] m_job_dst,
 
-    input logic                 load_done_valid,
-    input logic [`KL_TAG_W-1:0] load_done_tag,
-    input logic                 enc_done_valid,
-    input logic [`KL_TAG_W-1:0] enc_done_tag,
-    input logic                 dec_done_valid,
-    input logic [`KL_TAG_W-1:0] dec_done_tag,
+    input logic                 s_load_done_valid,
+    input logic [`KL_TAG_W-1:0] s_load_done_tag,
+    input logic                 s_enc_done_valid,
+    input logic [`KL_TAG_W-1:0] s_enc_done_tag,
+    input logic                 s_dec_done_valid,
+    input logic [`KL_TAG_W-1:0] s_dec_done_tag,
 
     input logic [`KL_RINGS-1:0] abort_ring,
     input logic                 halt,
@@ -208,35 +208,35 @@ module kl_regs_jobq_chk (
   // dispatch: one unit at a time, held until taken
   a_job_one :
   assert property (@(posedge clk) !checked_rst_n || $onehot0(
-      {job_load_valid, job_enc_valid, job_dec_valid}
+      {m_job_load_valid, m_job_enc_valid, m_job_dec_valid}
   ));
   a_job_hold :
   assert property (
-      (job_load_valid && !job_load_ready) || (job_enc_valid && !job_enc_ready) ||
-      (job_dec_valid && !job_dec_ready) |=>
+      (m_job_load_valid && !m_job_load_ready) || (m_job_enc_valid && !m_job_enc_ready) ||
+      (m_job_dec_valid && !m_job_dec_ready) |=>
       $stable(
       {
-        job_load_valid,
-        job_enc_valid,
-        job_dec_valid,
-        job_tag,
-        job_ring,
-        job_slot,
-        job_e,
-        job_t,
-        job_src,
-        job_dst
+        m_job_load_valid,
+        m_job_enc_valid,
+        m_job_dec_valid,
+        m_job_tag,
+        m_job_ring,
+        m_job_slot,
+        m_job_e,
+        m_job_t,
+        m_job_src,
+        m_job_dst
       }
   ));
   a_job_halt :
-  assert property ($rose(job_load_valid || job_enc_valid || job_dec_valid) |-> !$past(halt));
+  assert property ($rose(m_job_load_valid || m_job_enc_valid || m_job_dec_valid) |-> !$past(halt));
   a_launch_ready :
   assert property (@(posedge clk) !checked_rst_n || !disp_launch || ((launch_entry & in_ready) != '0));
 
   // A unit keeps ready until it takes a job, and a job goes only to a unit
   // that is ready, so the unit takes it in the cycle it is offered.
-  wire [2:0] job_valid = {job_dec_valid, job_enc_valid, job_load_valid};
-  wire [2:0] job_ready = {job_dec_ready, job_enc_ready, job_load_ready};
+  wire [2:0] job_valid = {m_job_dec_valid, m_job_enc_valid, m_job_load_valid};
+  wire [2:0] job_ready = {m_job_dec_ready, m_job_enc_ready, m_job_load_ready};
   generate
     for (genvar u = 0; u < 3; u++) begin : g_unit
       a_unit_ready_hold :
@@ -255,11 +255,11 @@ module kl_regs_jobq_chk (
 
   // completions name a dispatched job
   a_load_done_tag :
-  assert property (load_done_valid |-> in_run[load_done_tag]);
+  assert property (s_load_done_valid |-> in_run[s_load_done_tag]);
   a_enc_done_tag :
-  assert property (enc_done_valid |-> in_run[enc_done_tag]);
+  assert property (s_enc_done_valid |-> in_run[s_enc_done_tag]);
   a_dec_done_tag :
-  assert property (dec_done_valid |-> in_run[dec_done_tag]);
+  assert property (s_dec_done_valid |-> in_run[s_dec_done_tag]);
 
   // the age matrix is a strict order over busy entries
   generate
@@ -433,8 +433,8 @@ module kl_regs_jobq_chk (
       wire [SLOT_W-1:0] slot = e_store_slot[tag*SLOT_W+:SLOT_W];
       wire [`KL_RING_W-1:0] ring = e_ring[tag];
       wire [SEQ_W-1:0] entry_place = place(slot, recorded_reg[ring][SLOT_W-1:0]);
-      wire unit_done = (load_done && load_done_tag == tag) || (enc_done && enc_done_tag == tag) ||
-          (dec_done && dec_done_tag == tag);
+      wire unit_done = (load_done && s_load_done_tag == tag) || (enc_done && s_enc_done_tag == tag) ||
+          (dec_done && s_dec_done_tag == tag);
 
       a_entry_fields :
       assert property (busy[tag] |->

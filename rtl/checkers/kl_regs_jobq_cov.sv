@@ -20,26 +20,26 @@ module kl_regs_jobq_cov (
     input logic                  m_cpl_wdone_valid,
     input logic                  m_cpl_wdone_err,
 
-    input logic                  job_load_valid,
-    input logic                  job_load_ready,
-    input logic                  job_enc_valid,
-    input logic                  job_enc_ready,
-    input logic                  job_dec_valid,
-    input logic                  job_dec_ready,
-    input logic [ `KL_TAG_W-1:0] job_tag,
-    input logic [`KL_RING_W-1:0] job_ring,
-    input logic [`KL_ITER_W-1:0] job_max_iter,
+    input logic                  m_job_load_valid,
+    input logic                  m_job_load_ready,
+    input logic                  m_job_enc_valid,
+    input logic                  m_job_enc_ready,
+    input logic                  m_job_dec_valid,
+    input logic                  m_job_dec_ready,
+    input logic [ `KL_TAG_W-1:0] m_job_tag,
+    input logic [`KL_RING_W-1:0] m_job_ring,
+    input logic [`KL_ITER_W-1:0] m_job_max_iter,
 
-    input logic                    load_done_valid,
-    input logic                    load_done_ready,
-    input logic [   `KL_TAG_W-1:0] load_done_tag,
-    input logic [`KL_STATUS_W-1:0] load_done_status,
-    input logic                    enc_done_valid,
-    input logic                    enc_done_ready,
-    input logic [   `KL_TAG_W-1:0] enc_done_tag,
-    input logic                    dec_done_valid,
-    input logic                    dec_done_ready,
-    input logic [   `KL_TAG_W-1:0] dec_done_tag,
+    input logic                    s_load_done_valid,
+    input logic                    s_load_done_ready,
+    input logic [   `KL_TAG_W-1:0] s_load_done_tag,
+    input logic [`KL_STATUS_W-1:0] s_load_done_status,
+    input logic                    s_enc_done_valid,
+    input logic                    s_enc_done_ready,
+    input logic [   `KL_TAG_W-1:0] s_enc_done_tag,
+    input logic                    s_dec_done_valid,
+    input logic                    s_dec_done_ready,
+    input logic [   `KL_TAG_W-1:0] s_dec_done_tag,
 
     input logic [`KL_SLOTS-1:0] prof_valid,
     input logic                 halt,
@@ -193,11 +193,11 @@ module kl_regs_jobq_cov (
   cover property ($rose(irq_status_reg[IRQ_IDLE]));
 
   // iteration limits at dispatch
-  wire dec_dispatch = job_dec_valid && job_dec_ready;
+  wire dec_dispatch = m_job_dec_valid && m_job_dec_ready;
   c_max_iter_1 :
-  cover property (dec_dispatch && job_max_iter == 6'd1);
+  cover property (dec_dispatch && m_job_max_iter == 6'd1);
   c_max_iter_32 :
-  cover property (dec_dispatch && job_max_iter == 6'd32);
+  cover property (dec_dispatch && m_job_max_iter == 6'd32);
 
   // held jobs: a decode waits on a load, then runs on the new profile or is
   // released by a refused load
@@ -206,8 +206,8 @@ module kl_regs_jobq_cov (
   c_held_released_valid :
   cover property ((($past(held_job) & ~held_job) & prof_valid) != '0);
   c_held_after_refused :
-  cover property (load_done_valid && load_done_ready && held_job != '0 &&
-      load_done_status == `KL_ST_PROFILE_REFUSED);
+  cover property (s_load_done_valid && s_load_done_ready && held_job != '0 &&
+      s_load_done_status == `KL_ST_PROFILE_REFUSED);
 
   // Units finishing a job of a ring before an older job of the same ring.
   // Dispatch follows acceptance within a ring, so dispatch order stands in
@@ -216,14 +216,14 @@ module kl_regs_jobq_cov (
   reg [`KL_RING_W-1:0] ring_reg[JOBS];
   reg [7:0] order_reg[JOBS];
   reg [7:0] order_count_reg;
-  wire dispatch = (job_load_valid && job_load_ready) || (job_enc_valid && job_enc_ready) ||
+  wire dispatch = (m_job_load_valid && m_job_load_ready) || (m_job_enc_valid && m_job_enc_ready) ||
       dec_dispatch;
   logic [JOBS-1:0] done_now;
   always_comb begin
     done_now = '0;
-    if (load_done_valid && load_done_ready) done_now[load_done_tag] = 1'b1;
-    if (enc_done_valid && enc_done_ready) done_now[enc_done_tag] = 1'b1;
-    if (dec_done_valid && dec_done_ready) done_now[dec_done_tag] = 1'b1;
+    if (s_load_done_valid && s_load_done_ready) done_now[s_load_done_tag] = 1'b1;
+    if (s_enc_done_valid && s_enc_done_ready) done_now[s_enc_done_tag] = 1'b1;
+    if (s_dec_done_valid && s_dec_done_ready) done_now[s_dec_done_tag] = 1'b1;
   end
   logic passed_older;
   always_comb begin
@@ -243,9 +243,9 @@ module kl_regs_jobq_cov (
     end else begin
       open_reg <= open_reg & ~done_now;
       if (dispatch) begin
-        open_reg[job_tag] <= 1'b1;
-        ring_reg[job_tag] <= job_ring;
-        order_reg[job_tag] <= order_count_reg;
+        open_reg[m_job_tag] <= 1'b1;
+        ring_reg[m_job_tag] <= m_job_ring;
+        order_reg[m_job_tag] <= order_count_reg;
         order_count_reg <= order_count_reg + 8'd1;
       end
     end

@@ -222,9 +222,6 @@ Each line is a known weakness, with its reason. None of them fails CI.
 - `rtl/kl_regs_jobq.v` holds about 690 lines of logic, above the house limit
   of about 600. Its descriptor fetch and completion records are not split into
   files of their own, because planted-fault rows name lines in both.
-- Handshake ports between units (job, done, step and table load requests) carry
-  no `s_`/`m_` prefix. The prefixes are used on the AXI ports and the DMA client
-  ports only.
 - The elaboration checks search for races unit by unit, because the search
   over the whole block exceeds the checker's limit. Every clock gate sits
   inside one unit.
