@@ -88,7 +88,7 @@ async def abort_during_field_check(dut):
             holding = []
             for number in range(3):
                 holding.append(await kltb.post_encode(
-                    env, holders, 1, long_code, kltraffic.information(env, long_code), e=1024,
+                    env, holders, 1, long_code, kltraffic.information(env, long_code), e=4096,
                     label=f"{name} holder {number}", doorbell=False))
             await holders.doorbell()
             await kltraffic.wait_consumed(env, holders, holders.prod)
