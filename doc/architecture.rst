@@ -605,6 +605,8 @@ build.
 Budgets as measured
 -------------------
 
+Every figure was measured on the RTL of commit af7e837.
+
 .. list-table::
    :header-rows: 1
 
@@ -613,7 +615,7 @@ Budgets as measured
      - target or plan
      - measured by
    * - latency, descriptor fetch to completion, 20 iterations
-     - 14,843 cycles
+     - 14,844 cycles
      - at most 18,500
      - ``make test`` (``top_targets``)
    * - throughput, back-to-back decodes, default profile at 5.75 dB
@@ -629,15 +631,15 @@ Budgets as measured
      - 0
      - ``make test`` (``top_targets``)
    * - cells at the default build
-     - 1,018,143, with 16,604 clock gates (commit 36c6254)
-     - about 1.3 M
+     - 1,666,549, with 18,501 clock gates and 482,689 lane table flops
+     - about 1.3 M (over, because of the lane table copies)
      - ``make synth``
    * - worst setup slack at the slow corner, default build
-     - +40 ps by the layout estimate, -83.0 ps with ideal clocks and unbuffered
-       wires on the encoder buffer's write data (commit 36c6254)
+     - +225 ps by the layout estimate, +48.1 ps with ideal clocks and
+       unbuffered wires
      - 0 or more
      - ``make synth``
-   * - worst setup slack of the reduced build's layout at WC, extracted
-     - -63.8 ps on four paths from input ports (commit 9fc95b0, before 264f14b)
+   * - worst slack of the reduced build's layout, extracted
+     - setup +492.9 ps at WC, hold -3.95 ps at BC on four SRAM data pins
      - 0 or more
      - ``make pnr``

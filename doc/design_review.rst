@@ -80,7 +80,19 @@ only. Its rows are C1 to C11, and it also closes G4 and G7.
      - high
      - A flop-table wrapper exempt from macro mapping, with the bank select
        at the stored bits. Full-size synthesis, layout at a reduced build.
-     - ``make synth`` at full size on commit 9fc95b0: 1,014,919 cells, 210,722 of them registers, with 16,604 clock gates (ICGx1). The lane tables stay flops and the stores map to 28 SRAM macros. The layout estimate meets 2.60 ns at the slow corner by 71 ps, but ideal clocks leave -71.5 ps on the output CRC (``crc_type_reg`` to ``crc_reg`` in ``kl_output``, eight endpoints), where the CRC type select sat inside every bit step of the update. The CRC update now steps each polynomial at a constant width and selects afterwards (commit 441b9a4). ``make synth`` again on commit 36c6254, with that change and the AXI input registers below: 1,018,143 cells, no CRC path among the worst, the layout estimate meets 2.60 ns by 40 ps, and ideal clocks with wires by fan-out alone leave -83.0 ps on the encoder buffer's write data, a net of fan-out 128 that is buffered only in layout (the 9fc95b0 run had the encoder buffer writes at +108 ps). ``make netlist`` on 9fc95b0 replays a profile load and a decode, checked against the model on the RTL, on the reduced build's synthesized netlist (8 lanes, 2,048 edges, 4-bit messages), with every known output equal over 2,594 clocks, and starts that netlist from x with every control output known for 4,000 clocks after reset. ``make pnr`` on 9fc95b0 places and routes the reduced build (612,813 cells, 44.6% of a 499 um square die) with every net routed, 0 router violations and 83,247 hold buffers inserted. Hold is met at both corners (+39.8 ps at WC, +2.2 ps at BC) and setup at BC (+536.9 ps), but setup at WC misses by 63.8 ps on four paths from input ports (``m_axi_bvalid`` and ``m_axi_rvalid`` into the DMA's response counters, ``rst_n`` into the register port's read address), each delayed by 59 to 69 hold buffers. Register-to-register paths meet setup at WC with 345 ps to spare. The equivalence check proves the routed netlist equivalent to the RTL, with the macros compared at their pins. The write responses and read burst ends are now registered at the AXI port and ``rst_n`` is kept off the register port's data enables (commit 264f14b), which has not been laid out (known issue).
+     - ``make synth`` at full size on the release RTL (commit af7e837):
+       1,666,549 cells, 659,843 of them flops, 482,689 of those in the lane
+       table copies (60,299 in each of the eight), 18,501 clock gates and 28
+       SRAM macros. The layout estimate meets 2.60 ns at the slow corner by
+       225 ps, and ideal clocks with wires by fan-out alone by 48.1 ps.
+       ``make netlist`` replays a profile load and a decode on the reduced
+       build's synthesized netlist with every known output equal over 2,594
+       clocks, and starts it from x with every control output known for
+       4,000 clocks. ``make pnr`` routes the reduced build (714,962 cells,
+       56,774 hold buffers) with no router violation and setup met at both
+       corners, and misses hold at BC by 3.95 ps on four SRAM data pins
+       (README known issues). The layout of commit d51f242, before the job
+       queue's record store, met every figure.
    * - R8
      - Counting both lane kinds together, or counting the detection pass and
        the final check, breaks the 5% activity limit.
