@@ -65,7 +65,7 @@ This is version 1.0, the first release. The `BUILD` register reads version 1.
   valid and ready output straight from a flop.
 - Every register bank that keeps its contents over many cycles is clocked
   through an integrated clock gate whose enable is the write enable it
-  replaces (16,621 gates at the default build). A scan test enable
+  replaces (18,502 gates at the default build). A scan test enable
   (`test_en`) opens every gate. Lanes, memories and table banks are quiet
   within 16 cycles of the queue going empty, and a bound checker holds every
   top-level test to that.
@@ -112,22 +112,28 @@ The phase table store and the table load time follow the message width:
 
 ## Measured results
 
+Every figure below was measured on the RTL of commit af7e837, the RTL of
+this release, except the accuracy figures, which come from the reference
+model and the table images (commit 32bcbad, whose model and images this
+release ships unchanged).
+
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, descriptor fetch to completion, 20 iterations, default profile | 14,843 cycles | at most 18,500 | `make test` (`top_targets`) |
+| latency, descriptor fetch to completion, 20 iterations, default profile | 14,844 cycles | at most 18,500 | `make test` (`top_targets`) |
 | throughput, back-to-back decodes at 5.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer | 339.9 Mb/s at 384 MHz (3.83 iterations a job) | at least 150 Mb/s | `make test` (`top_targets`), point from `make accuracy` |
 | check-node lane activity | 1.031 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | variable-node lane activity | 1.009 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | table loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
-| clock gates at the default build | 16,621 (57 of them in the job queue), and no other latch | | `make elab` |
-| cells at the default build, RTL of 36c6254 | 1,018,143, with 16,604 clock gates and 28 SRAM macros | | `make synth` |
-| worst setup slack at the slow corner, 2.60 ns, same run | +40 ps by the layout estimate; -83.0 ps with ideal clocks and wires by fan-out alone, on the encoder buffer's write data (a net of fan-out 128 before buffering) | 0 or more | `make synth` |
-| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), RTL of 9fc95b0 | 612,813 cells, every net routed, 0 router violations, 83,247 hold buffers inserted; setup -63.8 ps at WC (four input-port paths) and +536.9 ps at BC; hold +39.8 ps at WC and +2.2 ps at BC | routed and clean, no negative slack at WC and BC (missed at WC setup) | `make pnr` |
-| routed netlist of that layout against its RTL | equivalent | equivalent | `make pnr` |
-| synthesized netlist of the reduced build, RTL of 9fc95b0: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
+| clock gates at the default build | 18,502 (57 of them in the job queue, 2,008 in the lane table copies), and no other latch | | `make elab` |
+| cells at the default build | 1,666,549, with 659,843 flops (482,689 of them in the lane tables: 60,299 in each of the 8 pair copies and 297 outside them), 18,501 clock gates and 28 SRAM macros | | `make synth` |
+| worst setup slack at the slow corner, 2.60 ns, same run | +225 ps by the layout estimate; +48.1 ps with ideal clocks and wires by fan-out alone | 0 or more | `make synth` |
+| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages) | 714,962 cells, every net routed, 0 router violations, 56,774 hold buffers inserted; setup +492.9 ps at WC and +1,191.0 ps at BC; hold +40.4 ps at WC and -3.95 ps at BC (four endpoints, missed), and one pin 5.7 ps over its slew limit | routed and clean, no negative slack at WC and BC | `make pnr` |
+| routed netlist of that layout against its RTL | equivalent, in 721 s (the first run of the check, beside `.ci/run`, ran out of its share of time and memory and ended inconclusive; the same job run again alone proved it) | equivalent | `make pnr` |
+| synthesized netlist of the reduced build: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
-| planted faults | 27 killed, 2 proved equivalent, 1 waived, of 30 | all killed, proved or waived (at most 2) | `make mutants` |
-| line and branch coverage of the unit tests (24 tests under Verilator) | every RTL file and header at 100% of lines and branches, 169 of 169 cover points hit, 274 s as a stage of `.ci/run` on 8 cores | 90% of lines and branches in every file, every cover point hit | `make coverage` |
+| planted faults | 26 killed, 2 proved equivalent, 2 waived, of 30 | all killed, proved or waived (at most 2) | `make mutants` |
+| line and branch coverage of the unit tests (24 tests under Verilator) | every RTL file and header at 100% of lines and branches, 176 of 176 cover points hit | 90% of lines and branches in every file, every cover point hit | `make coverage` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit be76d6b | passed in 24 min 41 s (test 704 s with 151 tests, lint 253 s, elab 3 s, mutants 46 s, formal 170 s, coverage 284 s), beside the layout's equivalence check | about 30 minutes | `.ci/run` |
 
 Accuracy of the table decoder (reference model with the designed tables, 20
 iterations, at least 50 frame errors a point) against double-precision
@@ -155,7 +161,8 @@ the split of the loss and what was tried.
 
 ## Known issues
 
-Each line is a known weakness, with its reason. None of them fails CI.
+Each line is a known weakness, with its reason. None of them fails CI, and
+none corrupts data or hangs the block.
 
 - Accuracy targets missed: the default profile is 1.10 dB from sum-product
   at FER 1e-2 (target 0.4 dB) and the GF(16) rate-2/3 profile 3.28 dB
@@ -168,42 +175,46 @@ Each line is a known weakness, with its reason. None of them fails CI.
   within the image layout came near the targets, and meeting them would need
   wider messages and larger tables, a change of the image layout that was
   not made.
-- The lane tables keep one copy of each table with a read port per lane, and
-  the frontend keeps one copy of each working table with a read port per
-  symbol. The requirements ask for dual-port banks per lane pair and two
-  dual-port copies of the combine table. The stored bits are those that
-  synthesis kept before, when it merged the identical copies, and each copy
-  would need its own clock gates. This departure is for the customer to
-  accept (`doc/design_review.rst`, G7).
-- The layout of the reduced build (`make pnr`, RTL of commit 9fc95b0) misses
-  setup at WC by 63.8 ps on four endpoints, all paths from input ports
-  (`m_axi_bvalid`, `m_axi_rvalid`, `rst_n`) through chains of 59 to 69 hold
-  buffers into logic. Every net is routed, the router reports no violation,
-  hold is met at both corners and the routed netlist is equivalent to its RTL.
-  The RTL since registers the write responses and read burst ends at the AXI
-  port and keeps `rst_n` off the register port's address enables, but that
-  RTL has not been laid out again: this was the second layout of the gated
-  design, and a run takes about 110 minutes.
-- Full-size synthesis (`make synth`, RTL of 36c6254) meets 2.60 ns by its
-  layout estimate (+40 ps), but with ideal clocks and wires by fan-out alone
-  it leaves -83.0 ps (total -22.7 ns) on the encoder buffer's write data: a
-  solve address, an add and a net of fan-out 128 that only layout buffers.
-  The run on 9fc95b0 had these paths at +108 ps, so the figure moves from run
-  to run. The write data is not registered nearer the banks.
-- The netlist checks (`make netlist`) and the layout ran on the RTL of commit
-  9fc95b0, before the fixes of the RTL review (job queue, write channel,
-  decoder list copy, CRC fields) and the AXI input registers.
+- The layout of the reduced build (`make pnr`, RTL of af7e837) misses hold
+  at BC by 3.95 ps on four endpoints, all write data pins of one phase table
+  SRAM macro fed from the profile unit's load FIFO, and one hold buffer's
+  input is 5.7 ps over its slew limit (325.7 ps against 320 ps). Setup at
+  both corners and hold at WC are met, every net is routed and the router
+  reports no violation. The layout of the RTL of d51f242 (before the job
+  queue's record store and the port renames) met every figure, with hold
+  +0.3 ps at BC. BC hold lands near zero in both layouts while WC hold keeps
+  more than the 20 ps margin given to the repair, which suggests that the
+  repair works at WC only. That reading of the flow was not checked. These
+  were the two layout attempts of this release, and no third was made.
+- The synthesis estimate with ideal clocks moves from run to run by more
+  than 100 ps on paths that the RTL did not change: the frontend's group
+  symbol sums were at -124.9 ps before their rewrite and are the worst path
+  at +48.1 ps now, and a one-line change elsewhere once moved the encoder's
+  pack strobe path from +155 ps to -99.9 ps (`make synth`). The layout
+  estimate also splits its budget at the boundary of each kept lane table
+  copy, and there the check-node lanes' CN_CONV addresses miss the share
+  given to them by up to 18 ps, although the whole path meets the clock.
+- The default build comes to 1.67 million cells against the plan's 1.3
+  million, because each lane pair now holds its own copy of the tables
+  (480,000 table flops in all).
 - The netlist decode check replays the ports of the RTL run, which the model
   checks, rather than running the cocotb test on the netlist, because the
   testbench's simulator interface is too slow on a netlist of this size. The
   full-size netlist is not simulated.
-- The ready outputs of the register port depend on `rst_n` through logic
-  only, with no register.
+- The bound checkers check nothing before the logic's first reset edge. The
+  reset register can power up high, so from a random start state the logic
+  may run one edge from random state before its reset, as the interface
+  specification allows.
+- Planted fault M31 (the reset value of a job entry's abort flag) is waived,
+  the second of the two waivers allowed: the value is never seen at the job
+  queue's ports. A trial proof of equivalence at the entry's own ports
+  reported it equivalent although the entry's output differs after reset,
+  so the equivalence proofs of reset values are not trusted.
+- The job queue sees the completion ring's room from indices two cycles
+  old, so strict priority reacts to a `CPL_CONS` write two cycles late.
 - The encoder sends fewer than four symbols a cycle when the circular buffer
   is shorter than about ten symbols, and the frontend of the 32-lane build
   initialises a channel half 16 symbols a cycle.
-- The list copies in `kl_iter_ctl_steps` (208 bits) stay on a plain enable,
-  because the formal harnesses that read that file have no clock gate model.
 - The quiescing checker leaves out the job queue's own clock gates, found by
   instance path, because register writes and descriptor fetches open them
   while `STATUS.QUIET` reads 1.
@@ -219,9 +230,13 @@ Each line is a known weakness, with its reason. None of them fails CI.
 - The RAM chip select checkers watch the select of each macro row in the
   wrapper, not each macro's own pin, so a wrong port connection on one macro
   is not seen by them. The RAM unit tests' data checks caught such a fault.
-- `rtl/kl_regs_jobq.v` holds about 690 lines of logic, above the house limit
-  of about 600. Its descriptor fetch and completion records are not split into
-  files of their own, because planted-fault rows name lines in both.
+- The top-level starvation watch of `top_ring_priority` fails only on a stall
+  of more than 1,500 cycles, and the testbench's record collector
+  (`Ring.collect` with a count) can clear a ring's completion bit for a
+  record it leaves unread, which the random ring test avoids with its own
+  collector.
+- The table designer's self-check (`dv/tabdesign/check_ib.py`) is not run in
+  CI.
 - The elaboration checks search for races unit by unit, because the search
   over the whole block exceeds the checker's limit. Every clock gate sits
-  inside one unit.
+  inside one unit, and the lane table copies are searched one copy alone.
