@@ -37,8 +37,8 @@ Shared definitions
 
 ``rtl/kl_defs.vh`` holds the fixed widths, limits, opcodes, status codes and
 DMA client numbers as macros, and ``rtl/kl_params.vh`` the localparams that
-follow from ``LANES``, ``EDGES`` and ``MSG_W`` (table sizes and offsets,
-memory depths). Every unit includes both.
+follow from ``LANES``, ``EDGES``, ``MSG_W`` and ``GF_M_MAX`` (symbol and
+label widths, table sizes and offsets, memory depths). Every unit includes both.
 
 Reset
 -----
@@ -601,6 +601,159 @@ under ``u_regs_jobq`` are exempt, since register writes and descriptor
 fetches open them while the block is quiet. The checkers read the flag of
 ``kl_top_chk`` by an upward name, so the binds only apply to the top-level
 build.
+
+Wide fields and table sets
+--------------------------
+
+The wide-field build decodes and encodes GF(32) and GF(64) codes with 6-bit
+messages. The method, the passes, the lane array and the job flow are those
+of the other builds. What changes is the width of a symbol and a label, the
+size of the tables, the depth of the channel table chain and when the lane
+tables are loaded.
+
+Field limit
+~~~~~~~~~~~
+
+``GF_M_MAX`` is a build parameter of ``kl_top`` and of every unit that
+carries a symbol or a label. It is 4 in the default, 8-lane, 32-lane and
+4-bit builds, whose logic is then what it was, and 6 in the 6-bit build,
+which is the wide-field build (16 lanes, 6,144 edges, ``MSG_W`` = 6).
+``kl_top`` stops elaboration when ``GF_M_MAX`` is above 4 and ``MSG_W`` is
+not 6. ``SYM_W`` and ``LABEL_W`` in ``kl_params.vh`` both equal
+``GF_M_MAX``, and every width that carries a symbol or a label uses them:
+the decision memory, the syndrome accumulators, the encoder buffers, the
+output packer, the ``VN_DEC`` entries, the label field of the list entries
+and the label row index of ``CN_MUL`` and ``CN_INV``. The field degree of a
+profile stays a 3-bit field.
+
+The GF arithmetic is one header, ``kl_gf.vh``. ``kl_gf_mul`` is a
+carry-less product of two ``GF_M_MAX``-bit operands followed by the
+reduction of the profile's m, chosen by a mux after five fixed reductions
+(x^2 + x + 1, x^3 + x + 1, x^4 + x + 1, x^5 + x^2 + 1, x^6 + x + 1), and
+``kl_gf_inv`` is a constant table per field. The check-node syndrome, the
+encoder's partial syndromes and staircase solve and the loader's label ratio
+check use them, and each call site instantiates them at ``GF_M_MAX`` bits so
+that a build with ``GF_M_MAX`` = 4 keeps its 4-bit logic.
+
+Tables index a label's row as label - 1 (2^``GF_M_MAX`` - 1 rows), which
+gives the 576-word GF(64) image of 288 check-node and 288 variable-node
+words. The lane tables store only the rows that exist, and the check-node
+lane forms label - 1 from the step's label before the message arrives, so
+the decrement is not on a lookup path.
+
+Profile store
+~~~~~~~~~~~~~
+
+The profile header grows to 288 bytes with the message width and field limit
+of its tables at bytes 256 and 257, and the loader refuses an image whose m is
+above ``GF_M_MAX`` or whose two layout bytes differ from the build's, like any
+other failed header rule. At ``GF_M_MAX`` = 6 the phase slots are packed at
+their own size, 576 words (16 x 576 words, 288 KB in one-port macros), and
+the slot base is phase slot number times 576, a shift and an add. The other
+builds keep the power-of-two slot.
+
+Table sets
+~~~~~~~~~~
+
+A whole GF(64) image takes 576 cycles to broadcast, longer than a pass at
+most code sizes, and a load started a pass earlier would fill a bank with a
+phase that a converging job never reaches. So the phase image is split into
+a check-node set (``CN_MUL``, ``CN_CONV``, ``CN_INV``, ``CH2MSG``, the
+first W_CN words) and a variable-node set (``VN_A``, ``VN_B``, ``VN_DEC``),
+in every build. Each lane pair copy holds two banks of each set, and
+``kl_lane_tbl`` keeps a tag (slot, generation, phase) per bank of each set
+and a bank select per set. One broadcast serves both sets, one set load at a
+time, and a load request names the set. The profile store broadcasts only
+that set's words, with their word indices in the phase image.
+
+``kl_iter_ctl`` decides the loads. Let the current job be in iteration k of
+phase p, and let p' be the phase of iteration k + 1.
+
+* A check-node pass of phase p needs the check-node set of p in a bank, and
+  a variable-node pass needs the variable-node set of p. A pass whose set is
+  not in a bank, or is still loading, waits before its first step. A job's
+  first check-node pass therefore waits for the check-node set of its first
+  phase unless a bank holds it.
+* When p' differs from p and k + 1 is within the job's iteration limit, the
+  check-node set of p' is loaded into the idle check-node bank during the
+  variable-node pass of iteration k. That pass runs only after the check-node
+  pass of iteration k has found a nonzero syndrome, so the job will enter
+  p'.
+* The variable-node set of a phase is loaded into the idle variable-node
+  bank during the first check-node pass of that phase, once the check-node
+  set has finished loading.
+* Once the current job needs no other set of a kind for the rest of its
+  iteration limit, the idle bank of that kind is kept for, or loaded with,
+  that set of the next job's first phase. The two kinds are handled apart.
+* No load starts from a slot that is invalid or has a load pending.
+
+A set load that no job in the decoder needs any longer is cancelled within a
+few cycles, and its bank's tag is cleared. This happens when a job ends while
+the variable-node set of its new phase loads (a zero syndrome in the first
+check-node pass of that phase) and the next job does not need the same slot,
+generation, phase and set. An abort cancels a load only when the job that the
+load serves belongs to the aborted ring, so a load for the next job of
+another ring goes on. A bank whose tag is not valid is never selected, and
+a lane never reads a bank of either set while it is being loaded.
+
+Back-to-back decodes of one profile still load nothing in steady state: at a
+phase switch the banks freed still hold the first phase's sets, and the
+next job selects them. ``TABLE_LOADS`` counts set loads.
+
+At the default build the sets are 42 and 76 words, so a phase's check-node
+set loads within the variable-node pass before the switch as before. At
+GF(64) each set is 288 words, which fits in a pass of a code with 4,608
+edges or more on 16 lanes. A smaller code waits, and a Z = 16 GF(64) code
+waits in every new phase.
+
+Frontend, encoder and output at wide fields
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The frontend chains m - 1 channel tables, ``T1`` (sample, sample) and ``T2``
+to ``T5`` (index, sample), one lookup a stage, so a build with ``GF_M_MAX``
+= 6 has five table stages and the frontend image 198 words. At m = 6 four
+symbols take 24 samples (96 bits), so a symbol's samples straddle two
+128-bit beats, as they already do at m = 3. The unpacker keeps the unused
+part of a beat and takes four symbols a cycle while the read channel
+delivers enough bits, and fewer when it does not. With HARQ input at m = 5
+and 6 the fill runs at the rate the read channel leaves, about three symbols
+a cycle at m = 6, and still overlaps the previous decode.
+
+The encoder reads m-bit information symbols and writes m-bit codeword
+symbols as contiguous bit fields, least significant first, so 5-bit and
+6-bit symbols straddle bytes, as 3-bit ones do. Its buffers, the output
+packer and the CRC input follow ``SYM_W``. The packer's accumulator takes
+``LANES`` symbols of up to 6 bits a cycle (96 bits at 16 lanes), so it
+stays within its 256 bits.
+
+Sizes at the wide-field build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - ``GF_M_MAX`` = 4, ``MSG_W`` = 5
+     - ``GF_M_MAX`` = 6, ``MSG_W`` = 6
+   * - phase image, check-node and variable-node set
+     - 118 words, 42 and 76
+     - 576 words, 288 and 288
+   * - phase table store
+     - 16 x 128 words, 64 KB
+     - 16 x 576 words, 288 KB
+   * - frontend image
+     - 150 words
+     - 198 words
+   * - lane table bits per pair copy, both banks of both sets
+     - about 60,000
+     - about 294,000
+   * - decision memory
+     - 2,048 x 4 bits
+     - 2,048 x 6 bits
+
+The lane tables of the wide-field build come to about 2.35 Mb of flops, more
+than any reduced layout of that build can take, so it is synthesized and
+timed but not laid out.
 
 Budgets as measured
 -------------------

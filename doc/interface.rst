@@ -2,7 +2,8 @@ Kladno-LDPC interface specification
 ===================================
 
 Kladno-LDPC decodes and encodes quasi-cyclic non-binary LDPC codes over
-GF(4), GF(8) and GF(16). Software places 32-byte descriptors on four rings in
+GF(4), GF(8) and GF(16), and on the wide-field build also over GF(32) and
+GF(64). Software places 32-byte descriptors on four rings in
 memory and the block fetches them, reads samples, profile images and HARQ
 buffers over its AXI4 master, and writes results, HARQ buffers and 16-byte
 completion records back over the same port. Every node operation of the
@@ -40,6 +41,15 @@ One clock and one synchronous active-low reset drive the whole block.
      - 5
      - 4, 5, 6
      - decoder message width in bits
+   * - ``GF_M_MAX``
+     - 4
+     - 4, or 6 with ``MSG_W`` = 6
+     - largest field degree m that the build decodes and encodes
+
+A build with ``GF_M_MAX`` above 4 and ``MSG_W`` other than 6 stops at
+elaboration. The shipped wide-field build has 16 lanes, 6,144 edges,
+``MSG_W`` = 6 and ``GF_M_MAX`` = 6. Every other shipped build has
+``GF_M_MAX`` = 4.
 
 .. list-table:: Ports of ``kl_top``
    :header-rows: 1
@@ -160,6 +170,13 @@ clear, W1S write one to set (reads return the current state), WO write-only
      - RO
      - 0
      - profile slot state
+   * - 0x01C
+     - ``BUILD_GF``
+     - 3:0 ``GF_M_MAX``
+     - RO
+     - build
+     - largest field degree of the build (``BUILD`` has no free field, so it
+       sits beside it)
    * - 0x020
      - ``CN_ACTIVE``
      - 31:0
@@ -183,7 +200,7 @@ clear, W1S write one to set (reads return the current state), WO write-only
      - 31:0
      - RO
      - 0
-     - phase images loaded into lane table banks
+     - table sets loaded into lane table banks (see Activity counters)
    * - 0x030
      - ``COUNTER_CLEAR``
      - 0
@@ -540,9 +557,32 @@ z lies in base column j. A circulant (r, j, s, h) connects check r Z + z to
 symbol j Z + ((z + s) mod Z) with label h, for z = 0 to Z - 1. A codeword c
 satisfies, for every check, the sum of h times c over its edges equal to 0.
 
-GF(2^m) elements are m-bit integers in the polynomial basis with the
-primitive polynomials x^2 + x + 1, x^3 + x + 1 and x^4 + x + 1. Bit b of a
-symbol is the coefficient of x^b.
+GF(2^m) elements are m-bit integers in the polynomial basis with these
+primitive polynomials. Bit b of a symbol is the coefficient of x^b.
+
+.. list-table::
+   :header-rows: 1
+
+   * - m
+     - field
+     - polynomial
+   * - 2
+     - GF(4)
+     - x^2 + x + 1
+   * - 3
+     - GF(8)
+     - x^3 + x + 1
+   * - 4
+     - GF(16)
+     - x^4 + x + 1
+   * - 5
+     - GF(32)
+     - x^5 + x^2 + 1
+   * - 6
+     - GF(64)
+     - x^6 + x + 1
+
+A build decodes and encodes m from 2 to ``GF_M_MAX``.
 
 Parity column Nb - Mb + j (j = 0 to Mb - 1) has exactly two circulants, both
 with shift 0: one in row j (label d_j) and one in row (j + 1) mod Mb (label
@@ -552,11 +592,14 @@ so the parity part is solvable.
 Profile image
 ~~~~~~~~~~~~~
 
-LOAD_PROFILE reads a profile image of 256 + 32 (4 W_PH + W_FE) bytes from
+LOAD_PROFILE reads a profile image of 288 + 32 (4 W_PH + W_FE) bytes from
 ``SRC``, where W_PH and W_FE are the phase image and frontend image sizes in
-256-bit words (below). Multi-byte fields are little-endian.
+256-bit words (below). The format is the same on every build. The header
+names the message width and field limit that the tables were made for, and
+these fix the image's layout, so an image made for another build is refused
+rather than read with the wrong layout. Multi-byte fields are little-endian.
 
-.. list-table:: Profile image header (first 256 bytes)
+.. list-table:: Profile image header (288 bytes)
    :header-rows: 1
 
    * - bytes
@@ -566,11 +609,11 @@ LOAD_PROFILE reads a profile image of 256 + 32 (4 W_PH + W_FE) bytes from
      - magic 0x4B
      - must match
    * - 1
-     - version 1
+     - version 2
      - must match
    * - 2
      - m
-     - 2, 3 or 4
+     - 2 to ``GF_M_MAX``
    * - 3
      - Z
      - 16 to 128, a multiple of 16 and of ``LANES``
@@ -604,6 +647,15 @@ LOAD_PROFILE reads a profile image of 256 + 32 (4 W_PH + W_FE) bytes from
    * - 208 to 255
      - column-order list, 48 entries of 1 byte: index into the row-order list
      - first C entries used, the rest ignored
+   * - 256
+     - table message width W
+     - equal to ``MSG_W``
+   * - 257
+     - table field limit
+     - equal to ``GF_M_MAX``
+   * - 258 to 287
+     - reserved
+     - ignored
 
 The row-order list gives every circulant once, with the circulants of a row
 contiguous. Rows may come in any order. The column-order list is a
@@ -626,6 +678,9 @@ table above fails, or when:
   has none;
 * a parity column breaks the rule above (rows, shifts or label ratio).
 
+A refused load leaves its slot invalid, so jobs on the slot complete with
+``PROFILE_INVALID`` until a later load of it succeeds.
+
 After the header come the four phase images, phase 0 first, and then the
 frontend image, each a whole number of 256-bit words. A 256-bit word is two
 16-byte beats, low beat first, and bit b of a word is bit b mod 8 of byte
@@ -635,59 +690,93 @@ Phase table image
 ~~~~~~~~~~~~~~~~~
 
 A phase image holds seven tables, each starting on a word boundary and padded
-to a whole word, in the order below. With W = ``MSG_W``, entry i of a table of
-width w occupies bits i w to i w + w - 1 of the table's bit string.
+to a whole word, in the order below. With W = ``MSG_W`` and L = 2^``GF_M_MAX``
+- 1 label rows, entry i of a table of width w occupies bits i w to i w + w - 1
+of the table's bit string. A label h indexes its row as h - 1, so labels 1 to
+2^m - 1 of a smaller field use the first rows and the rest are padding.
 
 .. list-table:: Phase image tables
    :header-rows: 1
 
    * - table
+     - set
      - index
      - entry width
-     - words at W = 4 / 5 / 6
+     - words at W = 4 / 5 / 6, ``GF_M_MAX`` = 4
+     - words at W = 6, ``GF_M_MAX`` = 6
    * - ``CN_MUL``
-     - label × 2^W + message
+     - check node
+     - (label - 1) × 2^W + message
      - W
-     - 4 / 10 / 24
+     - 4 / 10 / 23
+     - 95
    * - ``CN_CONV``
+     - check node
      - a × 2^W + b
      - W
      - 4 / 20 / 96
+     - 96
    * - ``CN_INV``
-     - label × 2^W + product
+     - check node
+     - (label - 1) × 2^W + product
      - W
-     - 4 / 10 / 24
+     - 4 / 10 / 23
+     - 95
    * - ``CH2MSG``
+     - check node
      - channel index
      - W
      - 1 / 2 / 2
+     - 2
    * - ``VN_A``
+     - variable node
      - channel index × 2^W + message
      - W
      - 16 / 40 / 96
+     - 96
    * - ``VN_B``
+     - variable node
      - a × 2^W + message
      - W
      - 4 / 20 / 96
+     - 96
    * - ``VN_DEC``
+     - variable node
      - a × 2^W + message
-     - 4
+     - ``GF_M_MAX``
      - 4 / 16 / 64
+     - 96
+   * - check-node set W_CN
+     -
+     -
+     -
+     - 13 / 42 / 144
+     - 288
+   * - variable-node set
+     -
+     -
+     -
+     - 24 / 76 / 256
+     - 288
    * - total W_PH
      -
      -
-     - 37 / 118 / 402
+     -
+     - 37 / 118 / 400
+     - 576
 
-Labels index the tables by their value (1 to 2^m - 1), so a table has 16 label
-rows whatever m is.
+The first W_CN words of a phase image are its check-node set and the rest its
+variable-node set. The decoder loads the two sets into its lane tables at
+different times (see Activity counters and Quiescing).
 
 Frontend table image
 ~~~~~~~~~~~~~~~~~~~~
 
-The frontend image (W_FE = 150 words) holds four tables of 6-bit entries, in
-this order: ``T1`` indexed by s0 × 16 + s1 (6 words), ``T2`` indexed by
-index × 16 + sample (24 words), ``T3`` with the same index (24 words), and
-``COMB`` indexed by a × 64 + b (96 words).
+The frontend image holds ``GF_M_MAX`` tables of 6-bit entries, in this order:
+``T1`` indexed by s0 × 16 + s1 (6 words), then ``T2`` to ``T(GF_M_MAX - 1)``
+each indexed by index × 16 + sample (24 words each), and ``COMB`` indexed by
+a × 64 + b (96 words). W_FE is 150 words when ``GF_M_MAX`` is 4 and 198 when
+it is 6.
 
 Decoding
 --------
@@ -696,9 +785,10 @@ Channel indices
 ~~~~~~~~~~~~~~~
 
 Samples are 4-bit codes. Symbol i of a transmission has m samples, s_b for
-symbol bit b. The channel index of a received symbol is ``T1[s0, s1]`` for
-m = 2, ``T2[T1[s0, s1], s2]`` for m = 3 and ``T3[T2[T1[s0, s1], s2], s3]``
-for m = 4.
+symbol bit b. The channel index of a received symbol is x_1 = ``T1[s0, s1]``
+for m = 2, and otherwise x_(m-1), where x_k = ``Tk[x_(k-1), s_k]`` for k = 2
+to m - 1. So m = 4 gives ``T3[T2[T1[s0, s1], s2], s3]`` and m = 6 chains
+``T1`` to ``T5``.
 
 Rate matching
 ~~~~~~~~~~~~~
@@ -755,8 +845,8 @@ messages y_0, y_1 and, for degree 3, y_2::
                out_0 = VN_B[a_1, y_2] out_1 = VN_B[a_0, y_2] out_2 = VN_B[a_0, y_1]
     decision  = VN_DEC[out_0, y_0]
 
-and out_k is the variable-to-check message on edge k. For m below 4 only the
-low m bits of a ``VN_DEC`` entry form the decision, in the syndrome and in
+and out_k is the variable-to-check message on edge k. For m below
+``GF_M_MAX`` only the low m bits of a ``VN_DEC`` entry form the decision, in the syndrome and in
 the result. Shortened symbols are decoded like every other symbol, from
 their known-zero channel index, and their decisions count in the syndrome.
 
@@ -809,8 +899,17 @@ Activity counters
 datapath enable is high, and ``VN_ACTIVE`` the same for variable-node lanes.
 A lane's datapath enable is the OR of the enables of its message and chain
 registers. ``SYN_ACTIVE`` counts the syndrome accumulators' enabled
-lane-cycles. ``TABLE_LOADS`` counts phase images written into a lane table
-bank. The counters wrap at 2^32.
+lane-cycles. ``TABLE_LOADS`` counts table set loads that complete into a lane
+table bank, a check-node set and a variable-node set counting one each, so
+the first load of a phase counts two. The counters wrap at 2^32.
+
+The lane tables hold two banks of each set. The check-node set of a job's
+next phase is loaded during the variable-node pass before the phase changes,
+and its variable-node set during the first check-node pass of the new phase,
+so no set is loaded for a phase that the job does not enter. A pass whose set
+has not finished loading waits for it, and the wait counts in the job's
+latency. Back-to-back decodes of one profile whose jobs end in the first
+phase load no set after the first job (``TABLE_LOADS`` stays constant).
 
 For a run of decodes of the default profile, ``CN_ACTIVE`` must stay within
 1.05 × (edges of the code) × (iterations run), and ``VN_ACTIVE`` the same.
@@ -825,7 +924,10 @@ outstanding. Within 16 cycles of it, every lane's datapath and syndrome
 enable, every memory enable (SRAM chip select and flop RAM read and write
 enables) and every clock gate enable of the decoder, encoder, frontend and
 profile units is low, and ``STATUS.QUIET`` reads 1. They stay so until a
-descriptor is fetched again.
+descriptor is fetched again. This holds also when the last job ends while a
+table set of its next phase is loading (a decode that converges in the first
+check-node pass of a new phase): a set load that no job in the decoder needs
+any longer stops within a few cycles of the job's end.
 
 ``STATUS.QUIET`` reads 1 only while no job is in flight and every unit is
 idle, and all the enables named above are then low. It drops as soon as a
@@ -884,7 +986,8 @@ Writing 1 to ``RING_CTRL.ABORT`` stops the ring's fetching and clears
 ``ENABLE``. Every job of the ring in flight completes once with ``ABORTED``,
 whatever its unit reports. The units stop such jobs early where they can,
 letting issued bursts finish. ``ABORT`` reads 1 until the last of them has
-completed. Jobs of other rings are not affected. An abort of a LOAD_PROFILE
+completed. Jobs of other rings are not affected, and a lane table load made
+for a job of another ring goes on. An abort of a LOAD_PROFILE
 that has started leaves its slot invalid and its held jobs complete with
 ``PROFILE_INVALID``. A LOAD_PROFILE aborted before it has started leaves the
 slot as it was, and its held jobs then run on the slot's current profile, or
