@@ -619,8 +619,7 @@ carries a symbol or a label. It is 4 in the default, 8-lane, 32-lane and
 4-bit builds, whose logic is then what it was, and 6 in the 6-bit build,
 which is the wide-field build (16 lanes, 6,144 edges, ``MSG_W`` = 6).
 ``kl_top`` stops elaboration when ``GF_M_MAX`` is above 4 and ``MSG_W`` is
-not 6. ``SYM_W`` and ``LABEL_W`` in ``kl_params.vh`` both equal
-``GF_M_MAX``, and every width that carries a symbol or a label uses them:
+not 6. Every width that carries a symbol or a label is ``GF_M_MAX`` bits:
 the decision memory, the syndrome accumulators, the encoder buffers, the
 output packer, the ``VN_DEC`` entries, the label field of the list entries
 and the label row index of ``CN_MUL`` and ``CN_INV``. The field degree of a

@@ -5,7 +5,8 @@ module kl_iter_ctl_fv #(
     parameter integer LANES   = 8,
     parameter integer EDGES   = 2048,
     parameter integer MSG_W   = 4,
-    parameter integer EDGE_AW = $clog2(EDGES / LANES)
+    parameter integer EDGE_AW = $clog2(EDGES / LANES),
+    parameter integer GF_M_MAX = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,7 +86,7 @@ module kl_iter_ctl_fv #(
   logic [     EDGE_AW-1:0] step_base;
   logic [   `KL_COL_W-1:0] step_col;
   logic [ `KL_SHIFT_W-1:0] step_shift;
-  logic [ `KL_LABEL_W-1:0] step_label;
+  logic [ GF_M_MAX-1:0] step_label;
   logic [     `KL_Z_W-1:0] step_z;
   logic [     `KL_Z_W-1:0] step_z0;
   logic                    step_node_start;

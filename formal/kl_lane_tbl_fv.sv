@@ -6,7 +6,8 @@ module kl_lane_tbl_fv #(
     parameter integer LANES   = 8,
     parameter integer EDGES   = 2048,
     parameter integer MSG_W   = 4,
-    parameter integer EDGE_AW = $clog2(EDGES / LANES)
+    parameter integer EDGE_AW = $clog2(EDGES / LANES),
+    parameter integer GF_M_MAX = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,9 +49,9 @@ module kl_lane_tbl_fv #(
     input logic             out_job_ready,
     input logic             dec_release_valid,
 
-    input logic [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_mul_addr,
+    input logic [LANES*(GF_M_MAX+MSG_W)-1:0] cn_mul_addr,
     input logic [            LANES*6*MSG_W-1:0] cn_conv_addr,
-    input logic [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_inv_addr,
+    input logic [LANES*(GF_M_MAX+MSG_W)-1:0] cn_inv_addr,
     input logic [           LANES*`KL_CH_W-1:0] cn_ch2msg_addr,
     input logic [   LANES*(`KL_CH_W+MSG_W)-1:0] vn_a_addr,
     input logic [            LANES*2*MSG_W-1:0] vn_b_addr,
@@ -87,7 +88,7 @@ module kl_lane_tbl_fv #(
   logic [        EDGE_AW-1:0] step_base;
   logic [      `KL_COL_W-1:0] step_col;
   logic [    `KL_SHIFT_W-1:0] step_shift;
-  logic [    `KL_LABEL_W-1:0] step_label;
+  logic [    GF_M_MAX-1:0] step_label;
   logic [        `KL_Z_W-1:0] step_z;
   logic [        `KL_Z_W-1:0] step_z0;
   logic                       step_node_start;
@@ -116,7 +117,7 @@ module kl_lane_tbl_fv #(
   logic [    LANES*MSG_W-1:0] cn_ch2msg_data;
   logic [    LANES*MSG_W-1:0] vn_a_data;
   logic [    LANES*MSG_W-1:0] vn_b_data;
-  logic [LANES*`KL_SYM_W-1:0] vn_dec_data;
+  logic [LANES*GF_M_MAX-1:0] vn_dec_data;
 
   kl_iter_ctl #(
       .LANES  (LANES),
@@ -204,7 +205,8 @@ module kl_lane_tbl_fv #(
   kl_lane_tbl #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_lane_tbl (
       .clk            (clk),
       .test_en        (1'b0),

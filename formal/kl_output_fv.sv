@@ -5,7 +5,8 @@ module kl_output_fv #(
     parameter integer LANES  = 8,
     parameter integer EDGES  = 2048,
     parameter integer MSG_W  = 4,
-    parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES)
+    parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES),
+    parameter integer GF_M_MAX = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,7 @@ module kl_output_fv #(
     input logic [  `KL_ADDR_W-1:0] out_job_dst,
     input logic [   `KL_RINGS-1:0] abort_ring,
 
-    input logic [LANES*`KL_SYM_W-1:0] dec_rd_data,
+    input logic [LANES*GF_M_MAX-1:0] dec_rd_data,
 
     input logic [    `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
     input logic [       `KL_SLOTS*`KL_Z_W-1:0] prof_z,

@@ -2,3 +2,4 @@
 -GLANES=16
 -GEDGES=6144
 -GMSG_W=6
+-GGF_M_MAX=6

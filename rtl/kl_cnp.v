@@ -10,7 +10,8 @@ module kl_cnp #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
     parameter integer MSG_W = 5,
-    parameter integer LANE_CNT_W = $clog2(LANES + 1)
+    parameter integer LANE_CNT_W = $clog2(LANES + 1),
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,9 +28,9 @@ module kl_cnp #(
     input wire [      `KL_DEG_W-1:0] cn_in_edge,
     input wire [      `KL_DEG_W-1:0] cn_in_degree,
     input wire                       cn_in_group,
-    input wire [    `KL_LABEL_W-1:0] cn_in_label,
+    input wire [    GF_M_MAX-1:0] cn_in_label,
     input wire [ LANES*`KL_CH_W-1:0] cn_in_msg,
-    input wire [LANES*`KL_SYM_W-1:0] cn_in_dec,
+    input wire [LANES*GF_M_MAX-1:0] cn_in_dec,
 
     // check-to-variable messages out, forward edge order
     output wire                   cn_out_valid,
@@ -42,11 +43,11 @@ module kl_cnp #(
     output wire [LANES-1:0] cn_syn_nonzero,
 
     // table lookups
-    output wire [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_mul_addr,
+    output wire [LANES*(GF_M_MAX+MSG_W)-1:0] cn_mul_addr,
     input  wire [              LANES*MSG_W-1:0] cn_mul_data,
     output wire [            LANES*6*MSG_W-1:0] cn_conv_addr,
     input  wire [            LANES*3*MSG_W-1:0] cn_conv_data,
-    output wire [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_inv_addr,
+    output wire [LANES*(GF_M_MAX+MSG_W)-1:0] cn_inv_addr,
     input  wire [              LANES*MSG_W-1:0] cn_inv_data,
     output wire [           LANES*`KL_CH_W-1:0] cn_ch2msg_addr,
     input  wire [              LANES*MSG_W-1:0] cn_ch2msg_data,
@@ -59,7 +60,7 @@ module kl_cnp #(
 
   `include "kl_params.vh"
 
-  localparam integer LABEL_MSG_W = `KL_LABEL_W + MSG_W;
+  localparam integer LABEL_MSG_W = GF_M_MAX + MSG_W;
   localparam integer STORE_DEPTH = 2 * `KL_DEG_MAX;
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANES[LANE_CNT_W-1:0];
 
@@ -76,7 +77,7 @@ module kl_cnp #(
   reg [`KL_DEG_W-1:0] in_edge_reg;
   reg [`KL_DEG_W-1:0] in_degree_reg;
   reg in_group_reg;
-  reg [`KL_LABEL_W-1:0] in_label_reg;
+  reg [GF_M_MAX-1:0] in_label_reg;
   reg group_open_reg;
 
   always @(posedge clk) begin
@@ -111,7 +112,7 @@ module kl_cnp #(
   reg [`KL_DEG_W-1:0] y_edge_reg;
   reg [`KL_DEG_W-1:0] y_degree_reg;
   reg y_group_reg;
-  reg [`KL_LABEL_W-1:0] y_label_reg;
+  reg [GF_M_MAX-1:0] y_label_reg;
 
   always @(posedge clk) begin
     if (!rst_n) y_valid_reg <= 1'b0;
@@ -135,7 +136,7 @@ module kl_cnp #(
   reg t_end_reg;
   reg [`KL_DEG_W-1:0] t_degree_reg;
   reg t_group_reg;
-  reg [`KL_LABEL_W-1:0] t_label_reg;
+  reg [GF_M_MAX-1:0] t_label_reg;
   reg [STORE_DEPTH:0] t_entry_reg;
 
   // The store entry of the edge is decoded one stage early, so that the store
@@ -166,7 +167,7 @@ module kl_cnp #(
   // and b_k goes to entry k - 1 of the b store because b_0 is never used.
   wire [STORE_DEPTH-1:0] t_store_clk;
   wire [STORE_DEPTH-1:0] b_store_clk;
-  wire [`KL_LABEL_W-1:0] label_view[0:31];
+  wire [GF_M_MAX-1:0] label_view[0:31];
   wire t_clk;
   wire b_clk;
 
@@ -188,7 +189,7 @@ module kl_cnp #(
   generate
     for (entry = 0; entry < 32; entry = entry + 1) begin : g_store
       if (entry < STORE_DEPTH) begin : g_used
-        reg [`KL_LABEL_W-1:0] label_reg;
+        reg [GF_M_MAX-1:0] label_reg;
         wire t_entry_clk;
         wire b_entry_clk;
 
@@ -214,7 +215,7 @@ module kl_cnp #(
         assign b_store_clk[entry] = b_entry_clk;
         assign label_view[entry]  = label_reg;
       end else begin : g_pad
-        assign label_view[entry] = {`KL_LABEL_W{1'b0}};
+        assign label_view[entry] = {GF_M_MAX{1'b0}};
       end
     end
   endgenerate
@@ -277,7 +278,7 @@ module kl_cnp #(
   reg read_last_reg;
   reg [`KL_DEG_W-1:0] read_edge_reg;
   reg read_group_reg;
-  reg [`KL_LABEL_W-1:0] read_label_reg;
+  reg [GF_M_MAX-1:0] read_label_reg;
   wire [4:0] label_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
 
   always @(posedge clk) begin
@@ -299,7 +300,7 @@ module kl_cnp #(
   reg combine_valid_reg;
   reg [`KL_DEG_W-1:0] combine_edge_reg;
   reg combine_group_reg;
-  reg [`KL_LABEL_W-1:0] combine_label_reg;
+  reg [GF_M_MAX-1:0] combine_label_reg;
 
   always @(posedge clk) begin
     if (!rst_n) combine_valid_reg <= 1'b0;
@@ -350,7 +351,7 @@ module kl_cnp #(
           .clk         (clk),
           .rst_n       (rst_n),
           .in_msg      (cn_in_msg[lane*`KL_CH_W+:`KL_CH_W]),
-          .in_dec      (cn_in_dec[lane*`KL_SYM_W+:`KL_SYM_W]),
+          .in_dec      (cn_in_dec[lane*GF_M_MAX+:GF_M_MAX]),
           .in_msg_en   (in_table),
           .in_dec_en   (in_syn),
           .first_pass  (in_first_pass_reg),

@@ -6,7 +6,8 @@
 // chain and the combine from those stores, then CN_INV. The GF syndrome of the
 // decisions is accumulated beside it with its own enable.
 module kl_cnp_lane #(
-    parameter integer MSG_W = 5
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     // only the bound checker reads the reset, since the datapath has none
@@ -14,14 +15,14 @@ module kl_cnp_lane #(
 
     // lane inputs
     input wire [ `KL_CH_W-1:0] in_msg,
-    input wire [`KL_SYM_W-1:0] in_dec,
+    input wire [GF_M_MAX-1:0] in_dec,
     input wire                 in_msg_en,
     input wire                 in_dec_en,
 
     // arrival
     input wire                     first_pass,
     input wire                     y_en,
-    input wire [  `KL_LABEL_W-1:0] mul_label,
+    input wire [  GF_M_MAX-1:0] mul_label,
     input wire                     t_en,
     input wire                     chain_en,
     input wire                     chain_start,
@@ -37,11 +38,11 @@ module kl_cnp_lane #(
     input wire                   depart_first,
     input wire                   depart_last,
     input wire                   out_en,
-    input wire [`KL_LABEL_W-1:0] inv_label,
+    input wire [GF_M_MAX-1:0] inv_label,
 
     // syndrome
     input  wire [ `KL_GF_M_W-1:0] field_m,
-    input  wire [`KL_LABEL_W-1:0] syn_label,
+    input  wire [GF_M_MAX-1:0] syn_label,
     input  wire                   syn_en,
     input  wire                   syn_start,
     input  wire                   syn_report,
@@ -50,11 +51,11 @@ module kl_cnp_lane #(
     output wire [MSG_W-1:0] out_msg,
 
     // table ports
-    output wire [`KL_LABEL_W+MSG_W-1:0] mul_addr,
+    output wire [GF_M_MAX+MSG_W-1:0] mul_addr,
     input  wire [            MSG_W-1:0] mul_data,
     output wire [          6*MSG_W-1:0] conv_addr,
     input  wire [          3*MSG_W-1:0] conv_data,
-    output wire [`KL_LABEL_W+MSG_W-1:0] inv_addr,
+    output wire [GF_M_MAX+MSG_W-1:0] inv_addr,
     input  wire [            MSG_W-1:0] inv_data,
     output wire [         `KL_CH_W-1:0] ch2msg_addr,
     input  wire [            MSG_W-1:0] ch2msg_data
@@ -66,7 +67,7 @@ module kl_cnp_lane #(
   localparam integer STORE_DEPTH = 2 * EDGE_SLOTS;
 
   reg [`KL_CH_W-1:0] in_msg_reg;
-  reg [`KL_SYM_W-1:0] in_dec_reg;
+  reg [GF_M_MAX-1:0] in_dec_reg;
   reg [MSG_W-1:0] y_reg;
   reg [MSG_W-1:0] t_reg;
   reg [MSG_W-1:0] backward_reg;
@@ -75,7 +76,7 @@ module kl_cnp_lane #(
   reg [MSG_W-1:0] forward_reg;
   reg [MSG_W-1:0] combine_reg;
   reg [MSG_W-1:0] out_reg;
-  reg [`KL_SYM_W-1:0] syn_reg;
+  reg [GF_M_MAX-1:0] syn_reg;
   reg syn_nonzero_reg;
 
   wire [MSG_W-1:0] backward_data = conv_data[0*MSG_W+:MSG_W];
@@ -174,8 +175,8 @@ module kl_cnp_lane #(
   end
 
   // syndrome
-  wire [`KL_SYM_W-1:0] syn_term = kl_gf_mul(field_m, syn_label, in_dec_reg);
-  wire [`KL_SYM_W-1:0] syn_next = (syn_start ? {`KL_SYM_W{1'b0}} : syn_reg) ^ syn_term;
+  wire [GF_M_MAX-1:0] syn_term = kl_gf_mul(field_m, syn_label, in_dec_reg);
+  wire [GF_M_MAX-1:0] syn_next = (syn_start ? {GF_M_MAX{1'b0}} : syn_reg) ^ syn_term;
 
   always @(posedge clk) begin
     if (syn_en) syn_reg <= syn_next;

@@ -3,7 +3,6 @@
 `define KL_DEFS_VH
 
 // Code limits
-`define KL_SYM_W 4
 `define KL_CH_W 6
 `define KL_SAMPLE_W 4
 `define KL_Z_MAX 128
@@ -17,7 +16,6 @@
 `define KL_MB_W 4
 `define KL_NB_W 5
 `define KL_SHIFT_W 7
-`define KL_LABEL_W 4
 `define KL_GF_M_W 3
 `define KL_CIRC_MAX 48
 `define KL_CIRC_W 6
@@ -86,21 +84,22 @@
 `define KL_BURST_MAX 16
 
 // Table load ports
-`define KL_PH_IDX_W 9
+`define KL_PH_IDX_W 10
 `define KL_FE_IDX_W 8
 
 // Profile image
 `define KL_PROF_MAGIC 8'h4B
-`define KL_PROF_VERSION 8'd1
-`define KL_PROF_HDR_BEATS 16
+`define KL_PROF_VERSION 8'd2
+`define KL_PROF_HDR_BEATS 18
 
-// Profile list entries read through kl_profile_tbl's list ports
+// Profile list entries read through kl_profile_tbl's list ports. The label
+// field is GF_M_MAX bits, so these expand only where that parameter is in scope.
 //   row-order entry: {degree, last, first, label, shift, col, row}
 `define KL_RE_ROW_LSB 0
 `define KL_RE_COL_LSB (`KL_RE_ROW_LSB + `KL_ROW_W)
 `define KL_RE_SHIFT_LSB (`KL_RE_COL_LSB + `KL_COL_W)
 `define KL_RE_LABEL_LSB (`KL_RE_SHIFT_LSB + `KL_SHIFT_W)
-`define KL_RE_FIRST_BIT (`KL_RE_LABEL_LSB + `KL_LABEL_W)
+`define KL_RE_FIRST_BIT (`KL_RE_LABEL_LSB + GF_M_MAX)
 `define KL_RE_LAST_BIT (`KL_RE_FIRST_BIT + 1)
 `define KL_RE_DEG_LSB (`KL_RE_LAST_BIT + 1)
 `define KL_ROW_ENTRY_W (`KL_RE_DEG_LSB + `KL_DEG_W)
@@ -109,7 +108,7 @@
 `define KL_CE_COL_LSB (`KL_CE_ROW_LSB + `KL_ROW_W)
 `define KL_CE_SHIFT_LSB (`KL_CE_COL_LSB + `KL_COL_W)
 `define KL_CE_LABEL_LSB (`KL_CE_SHIFT_LSB + `KL_SHIFT_W)
-`define KL_CE_CIRC_LSB (`KL_CE_LABEL_LSB + `KL_LABEL_W)
+`define KL_CE_CIRC_LSB (`KL_CE_LABEL_LSB + GF_M_MAX)
 `define KL_CE_FIRST_BIT (`KL_CE_CIRC_LSB + `KL_CIRC_W)
 `define KL_CE_LAST_BIT (`KL_CE_FIRST_BIT + 1)
 `define KL_CE_DEG_LSB (`KL_CE_LAST_BIT + 1)

@@ -8,7 +8,8 @@
 module kl_encoder #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -72,7 +73,7 @@ module kl_encoder #(
 
   `include "kl_params.vh"
 
-  localparam integer SYM_W = `KL_SYM_W;
+  localparam integer SYM_W = GF_M_MAX;
   localparam integer GROUP_BITS = LANES * SYM_W;
   localparam integer ZW_MAX = `KL_Z_MAX / LANES;
   localparam integer ZW_AW = $clog2(ZW_MAX);
@@ -351,7 +352,7 @@ module kl_encoder #(
   wire group_write = group_valid && unpack_active;
 
   kl_encoder_unpack #(
-      .LANES(LANES)
+      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
   ) u_unpack (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -393,11 +394,11 @@ module kl_encoder #(
   wire ps_rd_en;
   wire [PS_AW-1:0] ps_rd_addr;
   wire [GROUP_BITS-1:0] ps_rd_data;
-  wire [`KL_MB_MAX*`KL_LABEL_W-1:0] diag_labels;
-  wire [`KL_MB_MAX*`KL_LABEL_W-1:0] lower_labels;
+  wire [`KL_MB_MAX*GF_M_MAX-1:0] diag_labels;
+  wire [`KL_MB_MAX*GF_M_MAX-1:0] lower_labels;
 
   kl_encoder_synd #(
-      .LANES(LANES)
+      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
   ) u_synd (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -413,7 +414,7 @@ module kl_encoder #(
       .entry_row   (list_b_row_entry[`KL_RE_ROW_LSB+:`KL_ROW_W]),
       .entry_col   (list_b_row_entry[`KL_RE_COL_LSB+:`KL_COL_W]),
       .entry_shift (list_b_row_entry[`KL_RE_SHIFT_LSB+:`KL_SHIFT_W]),
-      .entry_label (list_b_row_entry[`KL_RE_LABEL_LSB+:`KL_LABEL_W]),
+      .entry_label (list_b_row_entry[`KL_RE_LABEL_LSB+:GF_M_MAX]),
       .entry_last  (list_b_row_entry[`KL_RE_LAST_BIT]),
       .rd_valid    (synd_read),
       .rd_col      (synd_col),
@@ -438,7 +439,7 @@ module kl_encoder #(
   wire [GROUP_BITS-1:0] parity_data;
 
   kl_encoder_solve #(
-      .LANES(LANES)
+      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
   ) u_solve (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -573,7 +574,7 @@ module kl_encoder #(
   wire [OUT_W-1:0] out_m_data;
 
   kl_encoder_pack #(
-      .LANES(LANES)
+      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
   ) u_pack (
       .clk          (clk),
       .rst_n        (rst_n),

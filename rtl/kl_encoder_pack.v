@@ -10,7 +10,8 @@
 // short beat of a flush waits for out_ready, every other beat relies on the
 // caller's credit check, so segments must stop while the sink is short of room.
 module kl_encoder_pack #(
-    parameter integer LANES = 16
+    parameter integer LANES = 16,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,7 +20,7 @@ module kl_encoder_pack #(
     input wire [`KL_GF_M_W-1:0] gf_m,
 
     input wire                         in_valid,
-    input wire [  LANES*`KL_SYM_W-1:0] in_symbols,
+    input wire [  LANES*GF_M_MAX-1:0] in_symbols,
     input wire [$clog2(LANES + 1)-1:0] in_count,
     input wire                         in_last,
 
@@ -30,7 +31,7 @@ module kl_encoder_pack #(
     output wire                  flush_pending
 );
 
-  localparam integer SYM_W = `KL_SYM_W;
+  localparam integer SYM_W = GF_M_MAX;
   localparam integer GROUP_BITS = LANES * SYM_W;
   localparam integer BEAT_W = `KL_AXI_DW;
   localparam integer ACC_W = BEAT_W + GROUP_BITS;

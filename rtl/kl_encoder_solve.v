@@ -10,7 +10,8 @@
 // only on the labels and are computed once. Then the rows of each word of
 // partial syndromes go through the chain with one multiply per stage.
 module kl_encoder_solve #(
-    parameter integer LANES = 16
+    parameter integer LANES = 16,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -21,23 +22,23 @@ module kl_encoder_solve #(
     input wire [             `KL_GF_M_W-1:0] field_m,
     input wire [              `KL_ROW_W-1:0] mb_last,
     input wire [$clog2(`KL_Z_MAX / LANES):0] zw_count,
-    input wire [ `KL_MB_MAX*`KL_LABEL_W-1:0] diag_labels,
-    input wire [ `KL_MB_MAX*`KL_LABEL_W-1:0] lower_labels,
+    input wire [ `KL_MB_MAX*GF_M_MAX-1:0] diag_labels,
+    input wire [ `KL_MB_MAX*GF_M_MAX-1:0] lower_labels,
 
     output wire                                           ps_rd_en,
     output wire [`KL_ROW_W+$clog2(`KL_Z_MAX / LANES)-1:0] ps_rd_addr,
-    input  wire [                    LANES*`KL_SYM_W-1:0] ps_rd_data,
+    input  wire [                    LANES*GF_M_MAX-1:0] ps_rd_data,
 
     output wire                                 write,
     output wire [                `KL_ROW_W-1:0] write_row,
     output wire [$clog2(`KL_Z_MAX / LANES)-1:0] write_word,
-    output wire [          LANES*`KL_SYM_W-1:0] write_data,
+    output wire [          LANES*GF_M_MAX-1:0] write_data,
     output wire                                 done
 );
 
   `include "kl_gf.vh"
 
-  localparam integer SYM_W = `KL_SYM_W;
+  localparam integer SYM_W = GF_M_MAX;
   localparam integer GROUP_BITS = LANES * SYM_W;
   localparam integer ZW_AW = $clog2(`KL_Z_MAX / LANES);
   localparam integer ROWS = `KL_MB_MAX;
@@ -66,14 +67,14 @@ module kl_encoder_solve #(
     end
   endfunction
 
-  wire [`KL_LABEL_W-1:0] diag [0:ROWS-1];
-  wire [`KL_LABEL_W-1:0] lower[0:ROWS-1];
+  wire [GF_M_MAX-1:0] diag [0:ROWS-1];
+  wire [GF_M_MAX-1:0] lower[0:ROWS-1];
 
   genvar row;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      assign diag[row]  = diag_labels[row*`KL_LABEL_W+:`KL_LABEL_W];
-      assign lower[row] = lower_labels[row*`KL_LABEL_W+:`KL_LABEL_W];
+      assign diag[row]  = diag_labels[row*GF_M_MAX+:GF_M_MAX];
+      assign lower[row] = lower_labels[row*GF_M_MAX+:GF_M_MAX];
     end
   endgenerate
 
@@ -83,12 +84,12 @@ module kl_encoder_solve #(
   reg done_reg;
 
   // label scalars: 1 / d_r, c_r, b_r, 1 / den and l_(Mb-1) / den
-  reg [`KL_LABEL_W-1:0] diag_inv_reg[0:ROWS-1];
-  reg [`KL_LABEL_W-1:0] coef_reg[0:ROWS-1];
-  reg [`KL_LABEL_W-1:0] chain_reg[0:ROWS-1];
-  reg [`KL_LABEL_W-1:0] den_reg;
-  reg [`KL_LABEL_W-1:0] den_inv_reg;
-  reg [`KL_LABEL_W-1:0] close_reg;
+  reg [GF_M_MAX-1:0] diag_inv_reg[0:ROWS-1];
+  reg [GF_M_MAX-1:0] coef_reg[0:ROWS-1];
+  reg [GF_M_MAX-1:0] chain_reg[0:ROWS-1];
+  reg [GF_M_MAX-1:0] den_reg;
+  reg [GF_M_MAX-1:0] den_inv_reg;
+  reg [GF_M_MAX-1:0] close_reg;
 
   reg ps_valid_reg;
   reg [`KL_ROW_W-1:0] ps_row_reg;
@@ -157,8 +158,8 @@ module kl_encoder_solve #(
           for (row_index = 1; row_index < ROWS; row_index = row_index + 1) begin
             coef_reg[row_index] <= kl_gf_mul(field_m, diag_inv_reg[row_index], lower[row_index-1]);
           end
-          coef_reg[0]  <= {`KL_LABEL_W{1'b0}};
-          chain_reg[0] <= {{(`KL_LABEL_W - 1) {1'b0}}, 1'b1};
+          coef_reg[0]  <= {GF_M_MAX{1'b0}};
+          chain_reg[0] <= {{(GF_M_MAX - 1) {1'b0}}, 1'b1};
         end
         STEP_CHAIN:
         chain_reg[row_reg] <= kl_gf_mul(field_m, coef_reg[row_reg], chain_reg[row_prev]);

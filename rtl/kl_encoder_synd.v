@@ -10,7 +10,8 @@
 // them by its label. Parity circulants take a cycle too, and leave their
 // labels for the parity solve.
 module kl_encoder_synd #(
-    parameter integer LANES = 16
+    parameter integer LANES = 16,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -29,28 +30,28 @@ module kl_encoder_synd #(
     input  wire [  `KL_ROW_W-1:0] entry_row,
     input  wire [  `KL_COL_W-1:0] entry_col,
     input  wire [`KL_SHIFT_W-1:0] entry_shift,
-    input  wire [`KL_LABEL_W-1:0] entry_label,
+    input  wire [GF_M_MAX-1:0] entry_label,
     input  wire                   entry_last,
 
     // codeword buffer read, data one cycle later in lane order
     output wire                       rd_valid,
     output wire [      `KL_COL_W-1:0] rd_col,
     output wire [    `KL_SHIFT_W-1:0] rd_offset,
-    input  wire [LANES*`KL_SYM_W-1:0] rotated,
+    input  wire [LANES*GF_M_MAX-1:0] rotated,
 
     // partial syndromes to the parity solve
     input  wire                                           ps_rd_en,
     input  wire [`KL_ROW_W+$clog2(`KL_Z_MAX / LANES)-1:0] ps_rd_addr,
-    output wire [                    LANES*`KL_SYM_W-1:0] ps_rd_data,
-    output wire [             `KL_MB_MAX*`KL_LABEL_W-1:0] diag_labels,
-    output wire [             `KL_MB_MAX*`KL_LABEL_W-1:0] lower_labels,
+    output wire [                    LANES*GF_M_MAX-1:0] ps_rd_data,
+    output wire [             `KL_MB_MAX*GF_M_MAX-1:0] diag_labels,
+    output wire [             `KL_MB_MAX*GF_M_MAX-1:0] lower_labels,
 
     output wire busy
 );
 
   `include "kl_gf.vh"
 
-  localparam integer SYM_W = `KL_SYM_W;
+  localparam integer SYM_W = GF_M_MAX;
   localparam integer GROUP_BITS = LANES * SYM_W;
   localparam integer LANE_W = $clog2(LANES);
   localparam integer ZW_AW = $clog2(`KL_Z_MAX / LANES);
@@ -111,7 +112,7 @@ module kl_encoder_synd #(
   reg [`KL_ROW_W-1:0] s1_row_reg;
   reg [`KL_COL_W-1:0] s1_col_reg;
   reg [`KL_SHIFT_W-1:0] s1_shift_reg;
-  reg [`KL_LABEL_W-1:0] s1_label_reg;
+  reg [GF_M_MAX-1:0] s1_label_reg;
   reg s1_last_reg;
   reg [ZW_AW-1:0] s1_word_reg;
 
@@ -121,14 +122,14 @@ module kl_encoder_synd #(
   reg [`KL_ROW_W-1:0] s2_row_reg;
   reg [`KL_COL_W-1:0] s2_col_reg;
   reg [`KL_SHIFT_W-1:0] s2_offset_reg;
-  reg [`KL_LABEL_W-1:0] s2_label_reg;
+  reg [GF_M_MAX-1:0] s2_label_reg;
   reg s2_last_reg;
   reg [ZW_AW-1:0] s2_word_reg;
 
   // stage 3: label multiply
   reg s3_valid_reg;
   reg [`KL_ROW_W-1:0] s3_row_reg;
-  reg [`KL_LABEL_W-1:0] s3_label_reg;
+  reg [GF_M_MAX-1:0] s3_label_reg;
   reg s3_last_reg;
   reg [ZW_AW-1:0] s3_word_reg;
 
@@ -140,8 +141,8 @@ module kl_encoder_synd #(
   reg [GROUP_BITS-1:0] s4_product_reg;
   reg [GROUP_BITS-1:0] ps_acc_reg;
 
-  reg [`KL_LABEL_W-1:0] diag_label_reg[0:`KL_MB_MAX-1];
-  reg [`KL_LABEL_W-1:0] lower_label_reg[0:`KL_MB_MAX-1];
+  reg [GF_M_MAX-1:0] diag_label_reg[0:`KL_MB_MAX-1];
+  reg [GF_M_MAX-1:0] lower_label_reg[0:`KL_MB_MAX-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -181,7 +182,7 @@ module kl_encoder_synd #(
       s2_row_reg <= s1_row_reg;
       s2_col_reg <= s1_col_reg;
       s2_offset_reg <= s1_offset;
-      s2_label_reg <= s1_info ? s1_label_reg : {`KL_LABEL_W{1'b0}};
+      s2_label_reg <= s1_info ? s1_label_reg : {GF_M_MAX{1'b0}};
       s2_last_reg <= s1_last_reg;
       s2_word_reg <= s1_word_reg;
     end
@@ -244,8 +245,8 @@ module kl_encoder_synd #(
   genvar row;
   generate
     for (row = 0; row < `KL_MB_MAX; row = row + 1) begin : g_label
-      assign diag_labels[row*`KL_LABEL_W+:`KL_LABEL_W]  = diag_label_reg[row];
-      assign lower_labels[row*`KL_LABEL_W+:`KL_LABEL_W] = lower_label_reg[row];
+      assign diag_labels[row*GF_M_MAX+:GF_M_MAX]  = diag_label_reg[row];
+      assign lower_labels[row*GF_M_MAX+:GF_M_MAX] = lower_label_reg[row];
     end
   endgenerate
 

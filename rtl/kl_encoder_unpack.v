@@ -7,7 +7,8 @@
 // past the last information symbol are padded with zeros, so the shortened
 // symbols come out as zero groups that need no beat.
 module kl_encoder_unpack #(
-    parameter integer LANES = 16
+    parameter integer LANES = 16,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,10 +24,10 @@ module kl_encoder_unpack #(
     input  wire [`KL_AXI_DW-1:0] s_data,
 
     output wire                       group_valid,
-    output wire [LANES*`KL_SYM_W-1:0] group_data
+    output wire [LANES*GF_M_MAX-1:0] group_data
 );
 
-  localparam integer SYM_W = `KL_SYM_W;
+  localparam integer SYM_W = GF_M_MAX;
   localparam integer GROUP_BITS = LANES * SYM_W;
   localparam integer ACC_W = `KL_AXI_DW + GROUP_BITS;
   localparam integer FILL_W = $clog2(ACC_W + 1);

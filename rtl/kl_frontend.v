@@ -10,7 +10,8 @@ module kl_frontend #(
     parameter integer LANES  = 16,
     parameter integer EDGES  = 6144,
     parameter integer MSG_W  = 5,
-    parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES)
+    parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES),
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -549,7 +550,8 @@ module kl_frontend #(
   kl_frontend_chan #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_chan (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -573,7 +575,8 @@ module kl_frontend #(
   kl_frontend_combine #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_combine (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -7,7 +7,8 @@
 module kl_frontend_chan #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,

@@ -14,7 +14,8 @@ module kl_frontend_combine #(
     parameter integer EDGES  = 6144,
     parameter integer MSG_W  = 5,
     parameter integer SYM_W  = $clog2(`KL_N_MAX),
-    parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES)
+    parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES),
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,

@@ -11,7 +11,8 @@ module kl_frontend_rmatch #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
     parameter integer MSG_W = 5,
-    parameter integer SYM_W = $clog2(`KL_N_MAX)
+    parameter integer SYM_W = $clog2(`KL_N_MAX),
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,

@@ -10,7 +10,8 @@ module kl_iter_ctl #(
     parameter integer LANES   = 16,
     parameter integer EDGES   = 6144,
     parameter integer MSG_W   = 5,
-    parameter integer EDGE_AW = $clog2(EDGES / LANES)
+    parameter integer EDGE_AW = $clog2(EDGES / LANES),
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -72,7 +73,7 @@ module kl_iter_ctl #(
     output wire [    EDGE_AW-1:0] m_step_base,
     output wire [  `KL_COL_W-1:0] m_step_col,
     output wire [`KL_SHIFT_W-1:0] m_step_shift,
-    output wire [`KL_LABEL_W-1:0] m_step_label,
+    output wire [GF_M_MAX-1:0] m_step_label,
     output wire [    `KL_Z_W-1:0] m_step_z,
     output wire [    `KL_Z_W-1:0] m_step_z0,
     output wire                   m_step_node_start,

@@ -8,7 +8,8 @@
 // whose degree d' is below the previous node's d.
 module kl_iter_ctl_steps #(
     parameter integer LANES   = 16,
-    parameter integer EDGE_AW = 9
+    parameter integer EDGE_AW = 9,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -55,7 +56,7 @@ module kl_iter_ctl_steps #(
     output wire [    EDGE_AW-1:0] m_step_base,
     output wire [  `KL_COL_W-1:0] m_step_col,
     output wire [`KL_SHIFT_W-1:0] m_step_shift,
-    output wire [`KL_LABEL_W-1:0] m_step_label,
+    output wire [GF_M_MAX-1:0] m_step_label,
     output wire [    `KL_Z_W-1:0] m_step_z,
     output wire [    `KL_Z_W-1:0] m_step_z0,
     output wire                   m_step_node_start,
@@ -343,7 +344,7 @@ module kl_iter_ctl_steps #(
   reg  [ `KL_CIRC_W-1:0] s2_circ_reg;
   reg  [  `KL_COL_W-1:0] s2_col_reg;
   reg  [`KL_SHIFT_W-1:0] s2_shift_reg;
-  reg  [`KL_LABEL_W-1:0] s2_label_reg;
+  reg  [GF_M_MAX-1:0] s2_label_reg;
   reg  [    `KL_Z_W-1:0] s2_z0_reg;
   reg                    s2_node_start_reg;
   reg                    s2_node_end_reg;
@@ -365,8 +366,8 @@ module kl_iter_ctl_steps #(
           list_a_row_entry[`KL_RE_COL_LSB+:`KL_COL_W];
       s2_shift_reg      <= s1_vn ? list_a_col_entry[`KL_CE_SHIFT_LSB+:`KL_SHIFT_W] :
           list_a_row_entry[`KL_RE_SHIFT_LSB+:`KL_SHIFT_W];
-      s2_label_reg      <= s1_vn ? list_a_col_entry[`KL_CE_LABEL_LSB+:`KL_LABEL_W] :
-          list_a_row_entry[`KL_RE_LABEL_LSB+:`KL_LABEL_W];
+      s2_label_reg      <= s1_vn ? list_a_col_entry[`KL_CE_LABEL_LSB+:GF_M_MAX] :
+          list_a_row_entry[`KL_RE_LABEL_LSB+:GF_M_MAX];
       s2_z0_reg <= s1_z0_reg;
       s2_node_start_reg <= s1_node_start_reg;
       s2_node_end_reg <= s1_node_end_reg;
@@ -385,7 +386,7 @@ module kl_iter_ctl_steps #(
   reg [EDGE_AW-1:0] s3_base_reg;
   reg [`KL_COL_W-1:0] s3_col_reg;
   reg [`KL_SHIFT_W-1:0] s3_shift_reg;
-  reg [`KL_LABEL_W-1:0] s3_label_reg;
+  reg [GF_M_MAX-1:0] s3_label_reg;
   reg [`KL_Z_W-1:0] s3_z0_reg;
   reg s3_node_start_reg;
   reg s3_node_end_reg;

@@ -9,7 +9,8 @@
 module kl_lane_tbl #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -45,11 +46,11 @@ module kl_lane_tbl #(
     input  wire                    m_tl_done,
 
     // check-node lookups, lane i on port i, active bank
-    input  wire [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_mul_addr,
+    input  wire [LANES*(GF_M_MAX+MSG_W)-1:0] cn_mul_addr,
     output wire [              LANES*MSG_W-1:0] cn_mul_data,
     input  wire [            LANES*6*MSG_W-1:0] cn_conv_addr,
     output wire [            LANES*3*MSG_W-1:0] cn_conv_data,
-    input  wire [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_inv_addr,
+    input  wire [LANES*(GF_M_MAX+MSG_W)-1:0] cn_inv_addr,
     output wire [              LANES*MSG_W-1:0] cn_inv_data,
     input  wire [           LANES*`KL_CH_W-1:0] cn_ch2msg_addr,
     output wire [              LANES*MSG_W-1:0] cn_ch2msg_data,
@@ -60,13 +61,13 @@ module kl_lane_tbl #(
     input  wire [         LANES*2*MSG_W-1:0] vn_b_addr,
     output wire [           LANES*MSG_W-1:0] vn_b_data,
     input  wire [         LANES*2*MSG_W-1:0] vn_dec_addr,
-    output wire [       LANES*`KL_SYM_W-1:0] vn_dec_data
+    output wire [       LANES*GF_M_MAX-1:0] vn_dec_data
 );
 
   `include "kl_params.vh"
 
   localparam integer PAIRS = LANES / 2;
-  localparam integer MUL_AW = `KL_LABEL_W + MSG_W;
+  localparam integer MUL_AW = GF_M_MAX + MSG_W;
   localparam integer VNA_AW = `KL_CH_W + MSG_W;
 
   // load states
@@ -219,7 +220,7 @@ module kl_lane_tbl #(
           .vn_b_addr     (vn_b_addr[pair*4*MSG_W+:4*MSG_W]),
           .vn_b_data     (vn_b_data[pair*2*MSG_W+:2*MSG_W]),
           .vn_dec_addr   (vn_dec_addr[pair*4*MSG_W+:4*MSG_W]),
-          .vn_dec_data   (vn_dec_data[pair*2*`KL_SYM_W+:2*`KL_SYM_W])
+          .vn_dec_data   (vn_dec_data[pair*2*GF_M_MAX+:2*GF_M_MAX])
       );
     end
   endgenerate

@@ -8,7 +8,8 @@
 module kl_lane_tbl_pair #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,11 +23,11 @@ module kl_lane_tbl_pair #(
     input wire                    read_bank,
 
     // check-node lookups of the two lanes
-    input  wire [2*(`KL_LABEL_W+MSG_W)-1:0] cn_mul_addr,
+    input  wire [2*(GF_M_MAX+MSG_W)-1:0] cn_mul_addr,
     output wire [              2*MSG_W-1:0] cn_mul_data,
     input  wire [             12*MSG_W-1:0] cn_conv_addr,
     output wire [              6*MSG_W-1:0] cn_conv_data,
-    input  wire [2*(`KL_LABEL_W+MSG_W)-1:0] cn_inv_addr,
+    input  wire [2*(GF_M_MAX+MSG_W)-1:0] cn_inv_addr,
     output wire [              2*MSG_W-1:0] cn_inv_data,
     input  wire [           2*`KL_CH_W-1:0] cn_ch2msg_addr,
     output wire [              2*MSG_W-1:0] cn_ch2msg_data,
@@ -37,7 +38,7 @@ module kl_lane_tbl_pair #(
     input  wire [           4*MSG_W-1:0] vn_b_addr,
     output wire [           2*MSG_W-1:0] vn_b_data,
     input  wire [           4*MSG_W-1:0] vn_dec_addr,
-    output wire [       2*`KL_SYM_W-1:0] vn_dec_data
+    output wire [       2*GF_M_MAX-1:0] vn_dec_data
 );
 
   `include "kl_params.vh"
@@ -209,7 +210,7 @@ module kl_lane_tbl_pair #(
   );
 
   kl_flop_table #(
-      .ENTRY_W   (`KL_SYM_W),
+      .ENTRY_W   (GF_M_MAX),
       .ENTRIES   (MSG_N * MSG_N),
       .READ_PORTS(2)
   ) u_vn_dec (

@@ -11,7 +11,8 @@ module kl_msgmem_perm #(
     parameter integer EDGES   = 6144,
     parameter integer MSG_W   = 5,
     parameter integer EDGE_AW = $clog2(EDGES / LANES),
-    parameter integer SYM_AW  = $clog2(`KL_N_MAX / LANES)
+    parameter integer SYM_AW  = $clog2(`KL_N_MAX / LANES),
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -27,7 +28,7 @@ module kl_msgmem_perm #(
     input  wire [    EDGE_AW-1:0] s_step_base,
     input  wire [  `KL_COL_W-1:0] s_step_col,
     input  wire [`KL_SHIFT_W-1:0] s_step_shift,
-    input  wire [`KL_LABEL_W-1:0] s_step_label,
+    input  wire [GF_M_MAX-1:0] s_step_label,
     // Z and z0 are multiples of LANES
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    `KL_Z_W-1:0] s_step_z,
@@ -57,9 +58,9 @@ module kl_msgmem_perm #(
     output wire [      `KL_DEG_W-1:0] cn_in_edge,
     output wire [      `KL_DEG_W-1:0] cn_in_degree,
     output wire                       cn_in_group,
-    output wire [    `KL_LABEL_W-1:0] cn_in_label,
+    output wire [    GF_M_MAX-1:0] cn_in_label,
     output wire [ LANES*`KL_CH_W-1:0] cn_in_msg,
-    output wire [LANES*`KL_SYM_W-1:0] cn_in_dec,
+    output wire [LANES*GF_M_MAX-1:0] cn_in_dec,
     input  wire                       cn_out_valid,
     input  wire [      `KL_DEG_W-1:0] cn_out_edge,
     // output group bits are checked against the records only
@@ -87,12 +88,12 @@ module kl_msgmem_perm #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       vn_dec_group,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [LANES*`KL_SYM_W-1:0] vn_dec,
+    input  wire [LANES*GF_M_MAX-1:0] vn_dec,
 
     // decision read port of kl_output, aligned words, data one cycle after enable
     input  wire                       dec_rd_en,
     input  wire [         SYM_AW-1:0] dec_rd_addr,
-    output wire [LANES*`KL_SYM_W-1:0] dec_rd_data
+    output wire [LANES*GF_M_MAX-1:0] dec_rd_data
 );
 
   `include "kl_params.vh"
@@ -113,7 +114,7 @@ module kl_msgmem_perm #(
   localparam integer REC_AW = NODE_W + `KL_DEG_W;
   localparam integer REC_ENTRIES = 1 << REC_AW;
   localparam integer REC_W = 2 * EDGE_AW + LANE_W;
-  localparam integer LANE_BUS_W = `KL_CH_W + `KL_SYM_W;
+  localparam integer LANE_BUS_W = `KL_CH_W + GF_M_MAX;
 
   function [REC_AW-1:0] record_index(input [NODE_W-1:0] slot, input [`KL_DEG_W-1:0] edge_number);
     record_index = {slot, edge_number};
@@ -204,7 +205,7 @@ module kl_msgmem_perm #(
   reg [BLK_W-1:0] p1_word_low_reg;
   reg [BLK_W-1:0] p1_word_high_reg;
   reg [LANE_W-1:0] p1_shift_lo_reg;
-  reg [`KL_LABEL_W-1:0] p1_label_reg;
+  reg [GF_M_MAX-1:0] p1_label_reg;
   reg p1_node_start_reg;
   reg p1_node_end_reg;
   reg [`KL_DEG_W-1:0] p1_edge_reg;
@@ -253,7 +254,7 @@ module kl_msgmem_perm #(
   reg [     SYM_AW-1:0] p2_sym_addr_low_reg;
   reg [     SYM_AW-1:0] p2_sym_addr_high_reg;
   reg [     LANE_W-1:0] p2_shift_lo_reg;
-  reg [`KL_LABEL_W-1:0] p2_label_reg;
+  reg [GF_M_MAX-1:0] p2_label_reg;
   reg                   p2_node_start_reg;
   reg                   p2_node_end_reg;
   reg [  `KL_DEG_W-1:0] p2_edge_reg;
@@ -347,10 +348,10 @@ module kl_msgmem_perm #(
   wire                       edge_wr_en;
   wire [          LANES-1:0] dec_mem_rd_en;
   wire [   LANES*SYM_AW-1:0] dec_mem_rd_addr;
-  wire [LANES*`KL_SYM_W-1:0] dec_mem_rd_data;
+  wire [LANES*GF_M_MAX-1:0] dec_mem_rd_data;
   wire                       dec_mem_wr_en;
   wire [         SYM_AW-1:0] dec_mem_wr_addr;
-  wire [LANES*`KL_SYM_W-1:0] dec_mem_wr_data;
+  wire [LANES*GF_M_MAX-1:0] dec_mem_wr_data;
   wire [   LANES*SYM_AW-1:0] sym_rd_addr;
 
   genvar bank;
@@ -379,17 +380,17 @@ module kl_msgmem_perm #(
       );
 
       kl_ram_1r1w #(
-          .WIDTH(`KL_SYM_W),
+          .WIDTH(GF_M_MAX),
           .DEPTH(SYM_DEPTH)
       ) u_dec_ram (
           .clk    (clk),
           .test_en(test_en),
           .rd_en  (dec_mem_rd_en[bank]),
           .rd_addr(dec_mem_rd_addr[bank*SYM_AW+:SYM_AW]),
-          .rd_data(dec_mem_rd_data[bank*`KL_SYM_W+:`KL_SYM_W]),
+          .rd_data(dec_mem_rd_data[bank*GF_M_MAX+:GF_M_MAX]),
           .wr_en  (dec_mem_wr_en),
           .wr_addr(dec_mem_wr_addr),
-          .wr_data(dec_mem_wr_data[bank*`KL_SYM_W+:`KL_SYM_W])
+          .wr_data(dec_mem_wr_data[bank*GF_M_MAX+:GF_M_MAX])
       );
     end
   endgenerate
@@ -407,7 +408,7 @@ module kl_msgmem_perm #(
   reg                   p3_first_pass_reg;
   reg                   p3_syn_reg;
   reg [     LANE_W-1:0] p3_shift_lo_reg;
-  reg [`KL_LABEL_W-1:0] p3_label_reg;
+  reg [GF_M_MAX-1:0] p3_label_reg;
   reg                   p3_node_start_reg;
   reg                   p3_node_end_reg;
   reg [  `KL_DEG_W-1:0] p3_edge_reg;
@@ -444,17 +445,17 @@ module kl_msgmem_perm #(
   wire [LANES*LANE_BUS_W-1:0] bank_words;
   wire [LANES*LANE_BUS_W-1:0] lane_words;
   wire [   LANES*`KL_CH_W-1:0] lane_msg;
-  wire [  LANES*`KL_SYM_W-1:0] lane_dec;
+  wire [  LANES*GF_M_MAX-1:0] lane_dec;
 
   generate
     for (bank = 0; bank < LANES; bank = bank + 1) begin : g_lane_word
       wire [`KL_CH_W-1:0] message = p3_first_pass_reg ? ch_rd_data[bank*`KL_CH_W+:`KL_CH_W] :
           {{(`KL_CH_W - MSG_W) {1'b0}}, edge_rd_data[bank*MSG_W+:MSG_W]};
       assign bank_words[bank*LANE_BUS_W+:LANE_BUS_W] = {
-        message, dec_mem_rd_data[bank*`KL_SYM_W+:`KL_SYM_W]
+        message, dec_mem_rd_data[bank*GF_M_MAX+:GF_M_MAX]
       };
-      assign lane_msg[bank*`KL_CH_W+:`KL_CH_W] = lane_words[bank*LANE_BUS_W+`KL_SYM_W+:`KL_CH_W];
-      assign lane_dec[bank*`KL_SYM_W+:`KL_SYM_W] = lane_words[bank*LANE_BUS_W+:`KL_SYM_W];
+      assign lane_msg[bank*`KL_CH_W+:`KL_CH_W] = lane_words[bank*LANE_BUS_W+GF_M_MAX+:`KL_CH_W];
+      assign lane_dec[bank*GF_M_MAX+:GF_M_MAX] = lane_words[bank*LANE_BUS_W+:GF_M_MAX];
     end
   endgenerate
 
@@ -479,9 +480,9 @@ module kl_msgmem_perm #(
   reg [      `KL_DEG_W-1:0] cn_edge_reg;
   reg [      `KL_DEG_W-1:0] cn_degree_reg;
   reg                       cn_group_reg;
-  reg [    `KL_LABEL_W-1:0] cn_label_reg;
+  reg [    GF_M_MAX-1:0] cn_label_reg;
   reg [ LANES*`KL_CH_W-1:0] cn_msg_reg;
-  reg [LANES*`KL_SYM_W-1:0] cn_dec_reg;
+  reg [LANES*GF_M_MAX-1:0] cn_dec_reg;
   reg                       vn_valid_reg;
   reg                       vn_node_start_reg;
   reg                       vn_node_end_reg;
@@ -573,7 +574,7 @@ module kl_msgmem_perm #(
   reg [LANES*MSG_W-1:0] w1_msg_reg;
   reg [REC_W-1:0] w1_record_reg;
   reg w1_dec_valid_reg;
-  reg [LANES*`KL_SYM_W-1:0] w1_dec_reg;
+  reg [LANES*GF_M_MAX-1:0] w1_dec_reg;
   reg [SYM_AW-1:0] w1_dec_addr_reg;
 
   always @(posedge clk) begin

@@ -11,7 +11,8 @@ module kl_output #(
     parameter integer LANES  = 16,
     parameter integer EDGES  = 6144,
     parameter integer MSG_W  = 5,
-    parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES)
+    parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES),
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,7 +33,7 @@ module kl_output #(
     // decision memory, aligned words, data one cycle after enable
     output wire                       dec_rd_en,
     output wire [         SYM_AW-1:0] dec_rd_addr,
-    input  wire [LANES*`KL_SYM_W-1:0] dec_rd_data,
+    input  wire [LANES*GF_M_MAX-1:0] dec_rd_data,
     output wire                       dec_release_valid,
 
     // profile records
@@ -285,9 +286,9 @@ module kl_output #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (word_first_sym + lane[BITS_W-1:0] < info_syms_reg) begin
         case (gf_m_reg)
-          3'd2: packed_bits[lane*2+:2] = dec_rd_data[lane*`KL_SYM_W+:2];
-          3'd3: packed_bits[lane*3+:3] = dec_rd_data[lane*`KL_SYM_W+:3];
-          default: packed_bits[lane*4+:4] = dec_rd_data[lane*`KL_SYM_W+:4];
+          3'd2: packed_bits[lane*2+:2] = dec_rd_data[lane*GF_M_MAX+:2];
+          3'd3: packed_bits[lane*3+:3] = dec_rd_data[lane*GF_M_MAX+:3];
+          default: packed_bits[lane*4+:4] = dec_rd_data[lane*GF_M_MAX+:4];
         endcase
       end
     end

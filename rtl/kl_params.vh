@@ -1,18 +1,21 @@
-// Derived localparams, included inside a module body after LANES, EDGES and MSG_W
+// Derived localparams, included inside a module body after LANES, EDGES, MSG_W and GF_M_MAX
 
 // Message alphabet
 localparam integer MSG_N = 1 << MSG_W;
 localparam integer CH_N = 1 << `KL_CH_W;
-localparam integer LABEL_N = 1 << `KL_LABEL_W;
+localparam integer LABEL_N = 1 << GF_M_MAX;
+
+// Label rows of CN_MUL and CN_INV, row label - 1
+localparam integer LABEL_ROWS = LABEL_N - 1;
 
 // Phase image tables, each padded to whole 256-bit words
-localparam integer TBL_MUL_WORDS = (LABEL_N * MSG_N * MSG_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
+localparam integer TBL_MUL_WORDS = (LABEL_ROWS * MSG_N * MSG_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
 localparam integer TBL_CONV_WORDS = (MSG_N * MSG_N * MSG_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
 localparam integer TBL_INV_WORDS = TBL_MUL_WORDS;
 localparam integer TBL_CH2MSG_WORDS = (CH_N * MSG_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
 localparam integer TBL_VNA_WORDS = (CH_N * MSG_N * MSG_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
 localparam integer TBL_VNB_WORDS = TBL_CONV_WORDS;
-localparam integer TBL_DEC_WORDS = (MSG_N * MSG_N * `KL_SYM_W + `KL_TBL_DW - 1) / `KL_TBL_DW;
+localparam integer TBL_DEC_WORDS = (MSG_N * MSG_N * GF_M_MAX + `KL_TBL_DW - 1) / `KL_TBL_DW;
 
 localparam integer TBL_MUL_BASE = 0;
 localparam integer TBL_CONV_BASE = TBL_MUL_BASE + TBL_MUL_WORDS;
@@ -23,19 +26,24 @@ localparam integer TBL_VNB_BASE = TBL_VNA_BASE + TBL_VNA_WORDS;
 localparam integer TBL_DEC_BASE = TBL_VNB_BASE + TBL_VNB_WORDS;
 localparam integer PH_WORDS = TBL_DEC_BASE + TBL_DEC_WORDS;
 
-// Phase slot in the table store, the next power of two of words
-localparam integer PH_SLOT_WORDS = (PH_WORDS <= 64) ? 64 : (PH_WORDS <= 128) ? 128 :
-    (PH_WORDS <= 256) ? 256 : 512;
+// Check-node set first, variable-node set from VN_A on
+localparam integer TBL_CN_WORDS = TBL_VNA_BASE;
+localparam integer TBL_VN_WORDS = PH_WORDS - TBL_CN_WORDS;
 
-// Frontend image tables
+// Phase slot in the table store: the next power of two of words, or the
+// image itself in a wide-field build, where a power of two would waste 44%
+localparam integer PH_SLOT_WORDS = (GF_M_MAX > 4) ? PH_WORDS : (PH_WORDS <= 64) ? 64 :
+    (PH_WORDS <= 128) ? 128 : (PH_WORDS <= 256) ? 256 : 512;
+
+// Frontend image tables: T1, then T2 to T(GF_M_MAX - 1) of FE_TK_WORDS each
+localparam integer FE_CHAIN = GF_M_MAX - 1;
 localparam integer FE_T1_WORDS = 6;
-localparam integer FE_T2_WORDS = 24;
-localparam integer FE_T3_WORDS = 24;
+localparam integer FE_TK_WORDS = 24;
 localparam integer FE_COMB_WORDS = 96;
 localparam integer FE_T1_BASE = 0;
 localparam integer FE_T2_BASE = FE_T1_BASE + FE_T1_WORDS;
-localparam integer FE_T3_BASE = FE_T2_BASE + FE_T2_WORDS;
-localparam integer FE_COMB_BASE = FE_T3_BASE + FE_T3_WORDS;
+localparam integer FE_T3_BASE = FE_T2_BASE + FE_TK_WORDS;
+localparam integer FE_COMB_BASE = FE_T2_BASE + (GF_M_MAX - 2) * FE_TK_WORDS;
 localparam integer FE_WORDS = FE_COMB_BASE + FE_COMB_WORDS;
 
 // Profile image, in 16-byte beats

@@ -10,7 +10,8 @@
 module kl_profile_tbl #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -100,7 +101,7 @@ module kl_profile_tbl #(
   localparam integer FE_STORE_AW = $clog2(FE_STORE_DEPTH);
   localparam integer STORE_AW = (PH_STORE_AW > FE_STORE_AW) ? PH_STORE_AW : FE_STORE_AW;
   localparam integer LOAD_W = 1 + STORE_AW + `KL_TBL_DW;
-  localparam integer ROW_FIELD_W = `KL_ROW_W + `KL_COL_W + `KL_SHIFT_W + `KL_LABEL_W;
+  localparam integer ROW_FIELD_W = `KL_ROW_W + `KL_COL_W + `KL_SHIFT_W + GF_M_MAX;
   localparam integer BEAT_BYTES = `KL_AXI_DW / 8;
   localparam integer ORDER_SPAN = 1 << `KL_CIRC_W;
 
@@ -389,7 +390,7 @@ module kl_profile_tbl #(
           || (entry_label == 8'd0) || (entry_label >= label_limit));
 
       assign beat_fields[lane*ROW_FIELD_W+:ROW_FIELD_W] = {
-        entry_label[`KL_LABEL_W-1:0],
+        entry_label[GF_M_MAX-1:0],
         entry_shift[`KL_SHIFT_W-1:0],
         entry_col[`KL_COL_W-1:0],
         entry_row[`KL_ROW_W-1:0]

@@ -9,7 +9,9 @@
 // contiguous columns and writes the column-order entries. The degree pass
 // writes every entry's degree while the parity label products are formed,
 // and a last step checks the degree ranges and the label ratio.
-module kl_profile_tbl_check (
+module kl_profile_tbl_check #(
+    parameter integer GF_M_MAX = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -78,8 +80,8 @@ module kl_profile_tbl_check (
   reg [`KL_MB_MAX*`KL_NB_MAX-1:0] pair_seen_reg;
   reg [5:0] row_count_reg[0:`KL_MB_MAX-1];
   reg [5:0] col_count_reg[0:`KL_NB_MAX-1];
-  reg [`KL_LABEL_W-1:0] diag_label_reg[0:`KL_MB_MAX-1];
-  reg [`KL_LABEL_W-1:0] lower_label_reg[0:`KL_MB_MAX-1];
+  reg [GF_M_MAX-1:0] diag_label_reg[0:`KL_MB_MAX-1];
+  reg [GF_M_MAX-1:0] lower_label_reg[0:`KL_MB_MAX-1];
 
   reg order_valid_reg;
   reg [`KL_CIRC_W-1:0] order_index_reg;
@@ -96,8 +98,8 @@ module kl_profile_tbl_check (
   reg [`KL_CIRC_W-1:0] degree_index_reg;
   reg [`KL_ROW_W-1:0] degree_row_reg;
   reg [`KL_COL_W-1:0] degree_col_reg;
-  reg [`KL_LABEL_W-1:0] lower_product_reg;
-  reg [`KL_LABEL_W-1:0] diag_product_reg;
+  reg [GF_M_MAX-1:0] lower_product_reg;
+  reg [GF_M_MAX-1:0] diag_product_reg;
 
   wire [`KL_CIRC_W-1:0] image_c_last = image_c[`KL_CIRC_W-1:0] - 1'b1;
   wire check_used = {2'b00, check_index_reg} < image_c;
@@ -124,7 +126,7 @@ module kl_profile_tbl_check (
   wire [  `KL_ROW_W-1:0] pass_row = row_field_reg[`KL_RE_ROW_LSB+:`KL_ROW_W];
   wire [  `KL_COL_W-1:0] pass_col = row_field_reg[`KL_RE_COL_LSB+:`KL_COL_W];
   wire [`KL_SHIFT_W-1:0] pass_shift = row_field_reg[`KL_RE_SHIFT_LSB+:`KL_SHIFT_W];
-  wire [`KL_LABEL_W-1:0] pass_label = row_field_reg[`KL_RE_LABEL_LSB+:`KL_LABEL_W];
+  wire [GF_M_MAX-1:0] pass_label = row_field_reg[`KL_RE_LABEL_LSB+:GF_M_MAX];
   assign row_first = (row_index_reg == {`KL_CIRC_W{1'b0}}) || (pass_row != prev_row_reg);
   wire row_split = row_first && (row_index_reg != {`KL_CIRC_W{1'b0}}) && row_seen_reg[pass_row];
   wire row_pair_dup = pair_seen_reg[{pass_row, pass_col}];

@@ -9,7 +9,9 @@
 // under one gate for the slot, and its flags keep plain enables. Three read ports serve the checks, and list ports A
 // and B read any slot combinationally, with entries past the last one read
 // as 0.
-module kl_profile_tbl_lists (
+module kl_profile_tbl_lists #(
+    parameter integer GF_M_MAX = 4
+) (
     input wire clk,
     input wire test_en,
 

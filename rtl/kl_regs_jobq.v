@@ -10,7 +10,8 @@ module kl_regs_jobq #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
     parameter integer MSG_W = 5,
-    parameter integer LANE_CNT_W = $clog2(LANES + 1)
+    parameter integer LANE_CNT_W = $clog2(LANES + 1),
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,

@@ -5,7 +5,8 @@
 module kl_top #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
-    parameter integer MSG_W = 5
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -73,6 +74,13 @@ module kl_top #(
 );
 
   `include "kl_params.vh"
+
+  // A field above GF(16) needs 6-bit messages, so any other build stops here.
+  generate
+    if (GF_M_MAX > 4 && MSG_W != 6) begin : g_gf_m_max_needs_msg_w_6
+      kl_build_gf_m_max_needs_msg_w_6 u_stop ();
+    end
+  endgenerate
 
   localparam integer LANE_CNT_W = $clog2(LANES + 1);
   localparam integer SYM_AW = $clog2(`KL_N_MAX / LANES);
@@ -228,7 +236,7 @@ module kl_top #(
   wire [     EDGE_AW-1:0] step_base;
   wire [   `KL_COL_W-1:0] step_col;
   wire [ `KL_SHIFT_W-1:0] step_shift;
-  wire [ `KL_LABEL_W-1:0] step_label;
+  wire [ GF_M_MAX-1:0] step_label;
   wire [     `KL_Z_W-1:0] step_z;
   wire [     `KL_Z_W-1:0] step_z0;
   wire                    step_node_start;
@@ -248,9 +256,9 @@ module kl_top #(
   wire [        `KL_DEG_W-1:0] cn_in_edge;
   wire [        `KL_DEG_W-1:0] cn_in_degree;
   wire                         cn_in_group;
-  wire [      `KL_LABEL_W-1:0] cn_in_label;
+  wire [      GF_M_MAX-1:0] cn_in_label;
   wire [   LANES*`KL_CH_W-1:0] cn_in_msg;
-  wire [  LANES*`KL_SYM_W-1:0] cn_in_dec;
+  wire [  LANES*GF_M_MAX-1:0] cn_in_dec;
   wire                         cn_out_valid;
   wire [        `KL_DEG_W-1:0] cn_out_edge;
   wire                         cn_out_group;
@@ -271,17 +279,17 @@ module kl_top #(
   wire [      LANES*MSG_W-1:0] vn_out_msg;
   wire                         vn_dec_valid;
   wire                         vn_dec_group;
-  wire [  LANES*`KL_SYM_W-1:0] vn_dec;
+  wire [  LANES*GF_M_MAX-1:0] vn_dec;
   wire [LANE_CNT_W-1:0] cn_active_count;
   wire [LANE_CNT_W-1:0] vn_active_count;
   wire [LANE_CNT_W-1:0] syn_active_count;
 
   // table lookups
-  wire [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_mul_addr;
+  wire [LANES*(GF_M_MAX+MSG_W)-1:0] cn_mul_addr;
   wire [              LANES*MSG_W-1:0] cn_mul_data;
   wire [            LANES*6*MSG_W-1:0] cn_conv_addr;
   wire [            LANES*3*MSG_W-1:0] cn_conv_data;
-  wire [LANES*(`KL_LABEL_W+MSG_W)-1:0] cn_inv_addr;
+  wire [LANES*(GF_M_MAX+MSG_W)-1:0] cn_inv_addr;
   wire [              LANES*MSG_W-1:0] cn_inv_data;
   wire [           LANES*`KL_CH_W-1:0] cn_ch2msg_addr;
   wire [              LANES*MSG_W-1:0] cn_ch2msg_data;
@@ -290,7 +298,7 @@ module kl_top #(
   wire [            LANES*2*MSG_W-1:0] vn_b_addr;
   wire [              LANES*MSG_W-1:0] vn_b_data;
   wire [            LANES*2*MSG_W-1:0] vn_dec_addr;
-  wire [         LANES*`KL_SYM_W-1:0] vn_dec_data;
+  wire [         LANES*GF_M_MAX-1:0] vn_dec_data;
 
   // decoded job and decision memory
   wire                       out_job_valid;
@@ -305,7 +313,7 @@ module kl_top #(
   wire [     `KL_ADDR_W-1:0] out_job_dst;
   wire                       dec_rd_en;
   wire [         SYM_AW-1:0] dec_rd_addr;
-  wire [LANES*`KL_SYM_W-1:0] dec_rd_data;
+  wire [LANES*GF_M_MAX-1:0] dec_rd_data;
   wire                       dec_release_valid;
 
   // unit idle flags
@@ -438,7 +446,8 @@ module kl_top #(
   kl_dma #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_dma (
       .clk          (clk),
       .rst_n        (unit_rst_n),
@@ -504,7 +513,8 @@ module kl_top #(
   kl_profile_tbl #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_profile_tbl (
       .clk               (clk),
       .rst_n             (unit_rst_n),
@@ -571,7 +581,8 @@ module kl_top #(
   kl_frontend #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_frontend (
       .clk              (clk),
       .rst_n            (unit_rst_n),
@@ -660,7 +671,8 @@ module kl_top #(
   kl_encoder #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_encoder (
       .clk               (clk),
       .rst_n             (unit_rst_n),
@@ -716,7 +728,8 @@ module kl_top #(
   kl_iter_ctl #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_iter_ctl (
       .clk                 (clk),
       .rst_n               (unit_rst_n),
@@ -798,7 +811,8 @@ module kl_top #(
   kl_msgmem_perm #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_msgmem_perm (
       .clk              (clk),
       .rst_n            (unit_rst_n),
@@ -863,7 +877,8 @@ module kl_top #(
   kl_lane_tbl #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_lane_tbl (
       .clk            (clk),
       .rst_n          (unit_rst_n),
@@ -912,7 +927,8 @@ module kl_top #(
   kl_cnp #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_cnp (
       .clk             (clk),
       .rst_n           (unit_rst_n),
@@ -952,7 +968,8 @@ module kl_top #(
   kl_vnp #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_vnp (
       .clk             (clk),
       .rst_n           (unit_rst_n),
@@ -984,7 +1001,8 @@ module kl_top #(
   kl_output #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_output (
       .clk                 (clk),
       .rst_n               (unit_rst_n),

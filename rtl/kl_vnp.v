@@ -9,7 +9,8 @@ module kl_vnp #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
     parameter integer MSG_W = 5,
-    parameter integer LANE_CNT_W = $clog2(LANES + 1)
+    parameter integer LANE_CNT_W = $clog2(LANES + 1),
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -31,7 +32,7 @@ module kl_vnp #(
     output wire [    LANES*MSG_W-1:0] vn_out_msg,
     output wire                       vn_dec_valid,
     output wire                       vn_dec_group,
-    output wire [LANES*`KL_SYM_W-1:0] vn_dec,
+    output wire [LANES*GF_M_MAX-1:0] vn_dec,
 
     // table lookups
     output wire [LANES*(`KL_CH_W+MSG_W)-1:0] vn_a_addr,
@@ -39,7 +40,7 @@ module kl_vnp #(
     output wire [         LANES*2*MSG_W-1:0] vn_b_addr,
     input  wire [           LANES*MSG_W-1:0] vn_b_data,
     output wire [         LANES*2*MSG_W-1:0] vn_dec_addr,
-    input  wire [       LANES*`KL_SYM_W-1:0] vn_dec_data,
+    input  wire [       LANES*GF_M_MAX-1:0] vn_dec_data,
 
     // activity
     output wire [LANE_CNT_W-1:0] vn_active_count,
@@ -166,13 +167,13 @@ module kl_vnp #(
           .dec_en     (dec_en),
           .dec_group  (out_group_reg),
           .out_msg    (vn_out_msg[lane*MSG_W+:MSG_W]),
-          .dec        (vn_dec[lane*`KL_SYM_W+:`KL_SYM_W]),
+          .dec        (vn_dec[lane*GF_M_MAX+:GF_M_MAX]),
           .a_addr     (vn_a_addr[lane*CH_MSG_W+:CH_MSG_W]),
           .a_data     (vn_a_data[lane*MSG_W+:MSG_W]),
           .b_addr     (vn_b_addr[lane*2*MSG_W+:2*MSG_W]),
           .b_data     (vn_b_data[lane*MSG_W+:MSG_W]),
           .dec_addr   (vn_dec_addr[lane*2*MSG_W+:2*MSG_W]),
-          .dec_data   (vn_dec_data[lane*`KL_SYM_W+:`KL_SYM_W])
+          .dec_data   (vn_dec_data[lane*GF_M_MAX+:GF_M_MAX])
       );
     end
   endgenerate

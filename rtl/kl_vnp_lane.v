@@ -6,7 +6,8 @@
 // order over the node's cycles, one VN_B lookup a cycle for degree 3, and the
 // decision follows from output 0 through VN_DEC.
 module kl_vnp_lane #(
-    parameter integer MSG_W = 5
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
 
@@ -32,7 +33,7 @@ module kl_vnp_lane #(
     input wire dec_group,
 
     output wire [    MSG_W-1:0] out_msg,
-    output wire [`KL_SYM_W-1:0] dec,
+    output wire [GF_M_MAX-1:0] dec,
 
     // table ports
     output wire [`KL_CH_W+MSG_W-1:0] a_addr,
@@ -40,7 +41,7 @@ module kl_vnp_lane #(
     output wire [       2*MSG_W-1:0] b_addr,
     input  wire [         MSG_W-1:0] b_data,
     output wire [       2*MSG_W-1:0] dec_addr,
-    input  wire [     `KL_SYM_W-1:0] dec_data
+    input  wire [     GF_M_MAX-1:0] dec_data
 );
 
   reg [MSG_W-1:0] in_msg_reg;
@@ -51,7 +52,7 @@ module kl_vnp_lane #(
   reg [MSG_W-1:0] y1_store[0:1];
   reg [MSG_W-1:0] y2_store[0:1];
   reg [MSG_W-1:0] out_reg;
-  reg [`KL_SYM_W-1:0] dec_reg;
+  reg [GF_M_MAX-1:0] dec_reg;
 
   // input registers
   always @(posedge clk) begin

@@ -1,7 +1,9 @@
 // Cover points of the rows that reach the check-node lanes
 `include "kl_defs.vh"
 
-module kl_cnp_cov (
+module kl_cnp_cov #(
+    parameter int GF_M_MAX = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -11,7 +13,7 @@ module kl_cnp_cov (
     input logic                   cn_in_node_start,
     input logic                   cn_in_node_end,
     input logic [  `KL_DEG_W-1:0] cn_in_degree,
-    input logic [`KL_LABEL_W-1:0] cn_in_label
+    input logic [GF_M_MAX-1:0] cn_in_label
 );
 
   // checks begin at the first reset edge
@@ -27,7 +29,7 @@ module kl_cnp_cov (
   wire row_edge = cn_in_valid && cn_in_table_en;
 
   // alpha^(q-2), the inverse of alpha, in the polynomial basis of each field
-  logic [`KL_LABEL_W-1:0] inverse_alpha;
+  logic [GF_M_MAX-1:0] inverse_alpha;
   always_comb begin
     case (gf_m)
       3'd2: inverse_alpha = 4'd3;
@@ -98,4 +100,4 @@ module kl_cnp_cov (
 
 endmodule
 
-bind kl_cnp kl_cnp_cov u_kl_cnp_cov (.*);
+bind kl_cnp kl_cnp_cov #(.GF_M_MAX(GF_M_MAX)) u_kl_cnp_cov (.*);

@@ -3,14 +3,15 @@
 `include "kl_defs.vh"
 
 module kl_cnp_lane_chk #(
-    parameter integer MSG_W = 5
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire                 clk,
     input wire                 rst_n,
     input wire                 in_msg_en,
     input wire [ `KL_CH_W-1:0] in_msg_reg,
     input wire                 in_dec_en,
-    input wire [`KL_SYM_W-1:0] in_dec_reg,
+    input wire [GF_M_MAX-1:0] in_dec_reg,
     input wire                 y_en,
     input wire [    MSG_W-1:0] y_reg,
     input wire                 t_en,
@@ -24,7 +25,7 @@ module kl_cnp_lane_chk #(
     input wire                 out_en,
     input wire [    MSG_W-1:0] out_reg,
     input wire                 syn_en,
-    input wire [`KL_SYM_W-1:0] syn_reg
+    input wire [GF_M_MAX-1:0] syn_reg
 );
 
   // checks begin at the first reset edge
@@ -71,7 +72,8 @@ module kl_cnp_lane_chk #(
 endmodule
 
 bind kl_cnp_lane kl_cnp_lane_chk #(
-    .MSG_W(MSG_W)
+    .MSG_W(MSG_W),
+    .GF_M_MAX(GF_M_MAX)
 ) u_kl_cnp_lane_chk (
     .clk         (clk),
     .rst_n       (rst_n),

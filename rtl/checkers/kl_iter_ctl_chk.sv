@@ -4,7 +4,8 @@
 module kl_iter_ctl_chk #(
     parameter integer LANES   = 16,
     parameter integer EDGE_AW = 9,
-    parameter integer SYN_W   = 10
+    parameter integer SYN_W   = 10,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -44,7 +45,7 @@ module kl_iter_ctl_chk #(
     input wire [    EDGE_AW-1:0] m_step_base,
     input wire [  `KL_COL_W-1:0] m_step_col,
     input wire [`KL_SHIFT_W-1:0] m_step_shift,
-    input wire [`KL_LABEL_W-1:0] m_step_label,
+    input wire [GF_M_MAX-1:0] m_step_label,
     input wire [    `KL_Z_W-1:0] m_step_z0,
     input wire                   m_step_node_start,
     input wire                   m_step_node_end,
@@ -283,7 +284,8 @@ endmodule
 bind kl_iter_ctl kl_iter_ctl_chk #(
     .LANES  (LANES),
     .EDGE_AW(EDGE_AW),
-    .SYN_W  (SYN_W)
+    .SYN_W  (SYN_W),
+    .GF_M_MAX(GF_M_MAX)
 ) u_kl_iter_ctl_chk (
     .clk                 (clk),
     .rst_n               (rst_n),

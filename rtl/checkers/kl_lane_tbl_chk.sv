@@ -1,4 +1,5 @@
 // Assertions for kl_lane_tbl
+`include "kl_defs.vh"
 module kl_lane_tbl_chk (
     input logic       clk,
     input logic       rst_n,
@@ -22,11 +23,11 @@ module kl_lane_tbl_chk (
     input logic [1:0] m_tl_req_phase,
     input logic       m_tl_cancel,
     input logic       m_tl_word_valid,
-    input logic [8:0] m_tl_word_index,
+    input logic [`KL_PH_IDX_W-1:0] m_tl_word_index,
     input logic       m_tl_done,
     input logic       word_valid,
     input logic       word_bank,
-    input logic [8:0] image_words
+    input logic [`KL_PH_IDX_W-1:0] image_words
 );
 
   // checks begin at the first reset edge
@@ -158,5 +159,5 @@ bind kl_lane_tbl kl_lane_tbl_chk u_kl_lane_tbl_chk (
     .m_tl_done      (m_tl_done),
     .word_valid     (word_valid_reg),
     .word_bank      (current_bank_reg),
-    .image_words    (PH_WORDS[8:0])
+    .image_words    (PH_WORDS[`KL_PH_IDX_W-1:0])
 );

@@ -5,7 +5,8 @@ module kl_msgmem_perm_chk #(
     parameter integer LANES   = 16,
     parameter integer EDGES   = 6144,
     parameter integer EDGE_AW = $clog2(EDGES / LANES),
-    parameter integer NODE_W  = 3
+    parameter integer NODE_W  = 3,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -20,7 +21,7 @@ module kl_msgmem_perm_chk #(
     input wire [    EDGE_AW-1:0] s_step_base,
     input wire [  `KL_COL_W-1:0] s_step_col,
     input wire [`KL_SHIFT_W-1:0] s_step_shift,
-    input wire [`KL_LABEL_W-1:0] s_step_label,
+    input wire [GF_M_MAX-1:0] s_step_label,
     input wire [    `KL_Z_W-1:0] s_step_z,
     input wire [    `KL_Z_W-1:0] s_step_z0,
     input wire                   s_step_node_start,
@@ -219,7 +220,8 @@ bind kl_msgmem_perm kl_msgmem_perm_chk #(
     .LANES  (LANES),
     .EDGES  (EDGES),
     .EDGE_AW(EDGE_AW),
-    .NODE_W (NODE_W)
+    .NODE_W (NODE_W),
+    .GF_M_MAX(GF_M_MAX)
 ) u_kl_msgmem_perm_chk (
     .clk              (clk),
     .rst_n            (rst_n),

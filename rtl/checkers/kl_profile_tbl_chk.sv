@@ -6,7 +6,8 @@ module kl_profile_tbl_chk #(
     parameter integer EDGES = 6144,
     parameter integer MSG_W = 5,
     parameter [2:0] ST_IDLE = 3'd0,
-    parameter [2:0] ST_DATA = 3'd2
+    parameter [2:0] ST_DATA = 3'd2,
+    parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -183,5 +184,6 @@ bind kl_profile_tbl kl_profile_tbl_chk #(
     .EDGES  (EDGES),
     .MSG_W  (MSG_W),
     .ST_IDLE(ST_IDLE),
-    .ST_DATA(ST_DATA)
+    .ST_DATA(ST_DATA),
+    .GF_M_MAX(GF_M_MAX)
 ) u_kl_profile_tbl_chk (.*);

@@ -8,6 +8,7 @@ module tb;
 
   parameter int LANES = 16;
   parameter int MSG_W = 5;
+  parameter int GF_M_MAX = 4;
   parameter int GROUPS = 240;
 
   localparam int MSG_N = 1 << MSG_W;
@@ -78,7 +79,8 @@ module tb;
 
   kl_lane_tbl #(
       .LANES(LANES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_lane_tbl (
       .clk            (clk),
       .test_en        (1'b0),
@@ -126,7 +128,8 @@ module tb;
 
   kl_cnp #(
       .LANES(LANES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk             (clk),
       .test_en         (1'b0),

@@ -5,6 +5,7 @@
 `include "kl_defs.vh"
 
 module tb;
+  parameter int GF_M_MAX = 4;
 
   localparam int RD = `KL_RD_CLIENTS;
   localparam int WR = `KL_WR_CLIENTS;
@@ -53,7 +54,7 @@ module tb;
       .rst_n_out(unit_rst_n)
   );
 
-  kl_dma dut (
+  kl_dma #(.GF_M_MAX(GF_M_MAX)) dut (
       .clk          (clk),
       .rst_n        (unit_rst_n),
       .bus_rst_n    (rst_n),

@@ -1,5 +1,6 @@
 // kl_encoder_pack against a bit-stream model, with a sink that stalls
 module tb;
+  parameter int GF_M_MAX = 4;
 
   parameter LANES = 16;
   parameter TRANSMISSIONS = 400;
@@ -26,7 +27,7 @@ module tb;
   wire flush_pending;
 
   kl_encoder_pack #(
-      .LANES(LANES)
+      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),

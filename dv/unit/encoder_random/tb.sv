@@ -4,6 +4,7 @@
 `include "kl_defs.vh"
 
 module tb;
+  parameter int GF_M_MAX = 4;
   parameter integer LANES = 16;
   parameter integer EDGES = 6144;
   parameter integer MSG_W = 5;
@@ -67,7 +68,8 @@ module tb;
   kl_encoder #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk               (clk),
       .test_en           (1'b0),

@@ -4,6 +4,7 @@
 `include "kl_defs.vh"
 
 module tb;
+  parameter int GF_M_MAX = 4;
 
   parameter integer LANES = 16;
   localparam integer EDGES = 6144;
@@ -94,7 +95,8 @@ module tb;
   kl_frontend #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk              (clk),
       .test_en          (1'b0),

@@ -2,6 +2,7 @@
 `include "kl_defs.vh"
 
 module tb;
+  parameter int GF_M_MAX = 4;
 
   parameter integer LANES = 16;
   parameter integer EDGES = 6144;
@@ -72,7 +73,7 @@ module tb;
   wire [               EDGE_AW-1:0] step_base;
   wire [             `KL_COL_W-1:0] step_col;
   wire [           `KL_SHIFT_W-1:0] step_shift;
-  wire [           `KL_LABEL_W-1:0] step_label;
+  wire [           GF_M_MAX-1:0] step_label;
   wire [               `KL_Z_W-1:0] step_z;
   wire [               `KL_Z_W-1:0] step_z0;
   wire                              step_node_start;
@@ -99,7 +100,8 @@ module tb;
   kl_iter_ctl #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -274,7 +276,7 @@ module tb;
     list_a_row_entry[`KL_RE_ROW_LSB+:`KL_ROW_W] = `KL_ROW_W'(re_row[s][i]);
     list_a_row_entry[`KL_RE_COL_LSB+:`KL_COL_W] = `KL_COL_W'(re_col[s][i]);
     list_a_row_entry[`KL_RE_SHIFT_LSB+:`KL_SHIFT_W] = `KL_SHIFT_W'(re_shift[s][i]);
-    list_a_row_entry[`KL_RE_LABEL_LSB+:`KL_LABEL_W] = `KL_LABEL_W'(re_label[s][i]);
+    list_a_row_entry[`KL_RE_LABEL_LSB+:GF_M_MAX] = GF_M_MAX'(re_label[s][i]);
     list_a_row_entry[`KL_RE_FIRST_BIT] = re_first[s][i];
     list_a_row_entry[`KL_RE_LAST_BIT] = re_last[s][i];
     list_a_row_entry[`KL_RE_DEG_LSB+:`KL_DEG_W] = `KL_DEG_W'(re_deg[s][i]);
@@ -282,7 +284,7 @@ module tb;
     list_a_col_entry[`KL_CE_ROW_LSB+:`KL_ROW_W] = `KL_ROW_W'(re_row[s][c]);
     list_a_col_entry[`KL_CE_COL_LSB+:`KL_COL_W] = `KL_COL_W'(re_col[s][c]);
     list_a_col_entry[`KL_CE_SHIFT_LSB+:`KL_SHIFT_W] = `KL_SHIFT_W'(re_shift[s][c]);
-    list_a_col_entry[`KL_CE_LABEL_LSB+:`KL_LABEL_W] = `KL_LABEL_W'(re_label[s][c]);
+    list_a_col_entry[`KL_CE_LABEL_LSB+:GF_M_MAX] = GF_M_MAX'(re_label[s][c]);
     list_a_col_entry[`KL_CE_CIRC_LSB+:`KL_CIRC_W] = `KL_CIRC_W'(c);
     list_a_col_entry[`KL_CE_FIRST_BIT] = ce_first[s][i];
     list_a_col_entry[`KL_CE_LAST_BIT] = ce_last[s][i];

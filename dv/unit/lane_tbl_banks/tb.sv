@@ -6,6 +6,7 @@ module tb;
 
   parameter int LANES = 16;
   parameter int MSG_W = 5;
+  parameter int GF_M_MAX = 4;
 
   localparam int PAIRS = LANES / 2;
   localparam int MSG_N = 1 << MSG_W;
@@ -58,7 +59,8 @@ module tb;
 
   kl_lane_tbl #(
       .LANES(LANES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk            (clk),
       .test_en        (1'b0),

@@ -2,6 +2,7 @@
 `include "kl_defs.vh"
 
 module tb;
+  parameter int GF_M_MAX = 4;
 
   parameter integer LANES = 16;
   parameter integer EDGES = 6144;
@@ -15,7 +16,7 @@ module tb;
   localparam integer EDGE_AW = $clog2(EDGE_DEPTH);
   localparam integer SYM_AW = $clog2(SYM_DEPTH);
   localparam integer CH_W = `KL_CH_W;
-  localparam integer SYM_W = `KL_SYM_W;
+  localparam integer SYM_W = GF_M_MAX;
   localparam integer MSG_MASK = (1 << MSG_W) - 1;
 
   localparam [1:0] STEP_CN = 2'd0;
@@ -36,7 +37,7 @@ module tb;
   reg  [     EDGE_AW-1:0] step_base = 0;
   reg  [   `KL_COL_W-1:0] step_col = 0;
   reg  [ `KL_SHIFT_W-1:0] step_shift = 0;
-  reg  [ `KL_LABEL_W-1:0] step_label = 0;
+  reg  [ GF_M_MAX-1:0] step_label = 0;
   reg  [     `KL_Z_W-1:0] step_z = 0;
   reg  [     `KL_Z_W-1:0] step_z0 = 0;
   reg                     step_node_start = 0;
@@ -61,7 +62,7 @@ module tb;
   wire [   `KL_DEG_W-1:0] cn_in_edge;
   wire [   `KL_DEG_W-1:0] cn_in_degree;
   wire                    cn_in_group;
-  wire [ `KL_LABEL_W-1:0] cn_in_label;
+  wire [ GF_M_MAX-1:0] cn_in_label;
   wire [  LANES*CH_W-1:0] cn_in_msg;
   wire [ LANES*SYM_W-1:0] cn_in_dec;
   reg                     cn_out_valid = 0;
@@ -92,7 +93,8 @@ module tb;
   kl_msgmem_perm #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk              (clk),
       .test_en          (1'b0),
@@ -311,7 +313,7 @@ module tb;
         step_base       <= EDGE_AW'(s.c * block_words);
         step_col        <= `KL_COL_W'(s.col);
         step_shift      <= `KL_SHIFT_W'(s.shift);
-        step_label      <= `KL_LABEL_W'(s.label);
+        step_label      <= GF_M_MAX'(s.label);
         step_z          <= `KL_Z_W'(z_size);
         step_z0         <= `KL_Z_W'(s.z0);
         step_node_start <= s.node_start;

@@ -3,6 +3,7 @@
 `include "kl_defs.vh"
 
 module tb;
+  parameter int GF_M_MAX = 4;
   parameter integer LANES = 16;
   parameter integer EDGES = 6144;
   parameter integer MSG_W = 5;
@@ -26,7 +27,7 @@ module tb;
   reg  [              `KL_ADDR_W-1:0] out_job_dst;
   wire                                dec_rd_en;
   wire [                  SYM_AW-1:0] dec_rd_addr;
-  reg  [         LANES*`KL_SYM_W-1:0] dec_rd_data;
+  reg  [         LANES*GF_M_MAX-1:0] dec_rd_data;
   wire                                dec_release_valid;
   reg  [    `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m;
   reg  [       `KL_SLOTS*`KL_Z_W-1:0] prof_z;
@@ -58,7 +59,8 @@ module tb;
   kl_output #(
       .LANES(LANES),
       .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),

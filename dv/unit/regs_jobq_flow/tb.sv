@@ -5,6 +5,7 @@
 `include "kl_defs.vh"
 
 module tb;
+  parameter int GF_M_MAX = 4;
 
   localparam int WATCHDOG_CYCLES = 600000;
   localparam int LANE_CNT_W = 5;
@@ -118,7 +119,7 @@ module tb;
       .rst_n_out(unit_rst_n)
   );
 
-  kl_regs_jobq dut (
+  kl_regs_jobq #(.GF_M_MAX(GF_M_MAX)) dut (
       .clk                   (clk),
       .rst_n                 (unit_rst_n),
       .bus_rst_n             (rst_n),

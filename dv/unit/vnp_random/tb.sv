@@ -7,6 +7,7 @@ module tb;
 
   parameter int LANES = 16;
   parameter int MSG_W = 5;
+  parameter int GF_M_MAX = 4;
   parameter int NODES = 600;
 
   localparam int MSG_N = 1 << MSG_W;
@@ -71,7 +72,8 @@ module tb;
 
   kl_lane_tbl #(
       .LANES(LANES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_lane_tbl (
       .clk            (clk),
       .test_en        (1'b0),
@@ -119,7 +121,8 @@ module tb;
 
   kl_vnp #(
       .LANES(LANES),
-      .MSG_W(MSG_W)
+      .MSG_W(MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
