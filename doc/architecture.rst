@@ -616,10 +616,11 @@ Field limit
 
 ``GF_M_MAX`` is a build parameter of ``kl_top`` and of every unit that
 carries a symbol or a label. It is 4 in the default, 8-lane, 32-lane and
-4-bit builds, whose logic is then what it was, and 6 in the 6-bit build,
+4-bit builds, whose symbol and label logic is then what it was, and 6 in the 6-bit build,
 which is the wide-field build (16 lanes, 6,144 edges, ``MSG_W`` = 6).
-``kl_top`` stops elaboration when ``GF_M_MAX`` is above 4 and ``MSG_W`` is
-not 6. Every width that carries a symbol or a label is ``GF_M_MAX`` bits:
+``kl_top`` stops elaboration for any other pair than ``GF_M_MAX`` = 4, or
+``GF_M_MAX`` = 6 with ``MSG_W`` = 6, because the arithmetic has the five
+polynomials up to GF(64) and the store layout is set for these two. Every width that carries a symbol or a label is ``GF_M_MAX`` bits:
 the decision memory, the syndrome accumulators, the encoder buffers, the
 output packer, the ``VN_DEC`` entries, the label field of the list entries
 and the label row index of ``CN_MUL`` and ``CN_INV``. The field degree of a
@@ -665,45 +666,61 @@ and a bank select per set. One broadcast serves both sets, one set load at a
 time, and a load request names the set. The profile store broadcasts only
 that set's words, with their word indices in the phase image.
 
-``kl_iter_ctl`` decides the loads. Let the current job be in iteration k of
-phase p, and let p' be the phase of iteration k + 1.
+``kl_iter_ctl`` decides the loads. The current job is the one whose passes
+run, and the next job is the one that the frontend has handed over and that
+waits for the decoder. A set is wanted when it is named by one of the rules
+below, and it is loaded only when no bank of its kind holds it with a valid
+tag or is loading it. Let the current job be in iteration k of phase p, and
+let p' be the phase of iteration k + 1.
 
 * A check-node pass of phase p needs the check-node set of p in a bank, and
   a variable-node pass needs the variable-node set of p. A pass whose set is
-  not in a bank, or is still loading, waits before its first step. A job's
-  first check-node pass therefore waits for the check-node set of its first
-  phase unless a bank holds it.
+  not in a bank waits before its first step and wants that set, so a pass
+  can always get its set loaded, also after a cancel.
 * When p' differs from p and k + 1 is within the job's iteration limit, the
-  check-node set of p' is loaded into the idle check-node bank during the
-  variable-node pass of iteration k. That pass runs only after the check-node
-  pass of iteration k has found a nonzero syndrome, so the job will enter
-  p'.
-* The variable-node set of a phase is loaded into the idle variable-node
-  bank during the first check-node pass of that phase, once the check-node
-  set has finished loading.
+  check-node set of p' is wanted during the variable-node pass of iteration
+  k. That pass runs only after the check-node pass of iteration k has found
+  a nonzero syndrome, so the job will enter p'.
+* The variable-node set of p is wanted during the first check-node pass of
+  p, including the job's first pass.
 * Once the current job needs no other set of a kind for the rest of its
-  iteration limit, the idle bank of that kind is kept for, or loaded with,
-  that set of the next job's first phase. The two kinds are handled apart.
-* No load starts from a slot that is invalid or has a load pending.
+  iteration limit, that kind's set of the next job's first phase is wanted,
+  and the two kinds are handled apart. A next job that already carries an
+  error status, or whose ring is being aborted, wants nothing.
 
-A set load that no job in the decoder needs any longer is cancelled within a
-few cycles, and its bank's tag is cleared. This happens when a job ends while
-the variable-node set of its new phase loads (a zero syndrome in the first
-check-node pass of that phase) and the next job does not need the same slot,
-generation, phase and set. An abort cancels a load only when the job that the
-load serves belongs to the aborted ring, so a load for the next job of
-another ring goes on. A bank whose tag is not valid is never selected, and
-a lane never reads a bank of either set while it is being loaded.
+A load goes into the idle bank of its kind, which is the bank that the
+current job does not need for the rest of its iteration limit. A bank
+holding a set that the current job still needs is never a load target. The
+select of a kind moves to the other bank at the first step of the pass that
+needs the set in it. When several sets are wanted at once, the one for the
+current job's next pass goes first, then the next job's check-node set, and
+then its variable-node set. A request that cannot start because its slot is
+invalid or being rewritten (``prof_busy``) holds nothing, so the broadcast
+stays free for the others. The jobs queue's load-pending flag does not stop
+a set load, because the jobs that the pending load must wait for are the
+jobs that need these sets.
+
+A set load that no job in the decoder needs any longer is cancelled within
+four cycles, and its bank's tag is cleared. This happens when a job ends
+while the variable-node set of its new phase loads (a zero syndrome in the
+first check-node pass of that phase), and on an abort, unless the next job
+needs the same slot, generation, phase and set. An abort ends the aborted
+ring's current job at the end of its running pass, or at once while the job
+waits for a set, and it drops an aborted next job in the same way. A
+cancelled load does not count in ``TABLE_LOADS``, which counts loads that
+complete. A bank whose tag is not valid is never selected, and a lane never
+reads a bank of either set while it is being loaded.
 
 Back-to-back decodes of one profile still load nothing in steady state: at a
 phase switch the banks freed still hold the first phase's sets, and the
-next job selects them. ``TABLE_LOADS`` counts set loads.
+next job selects them.
 
-At the default build the sets are 42 and 76 words, so a phase's check-node
-set loads within the variable-node pass before the switch as before. At
-GF(64) each set is 288 words, which fits in a pass of a code with 4,608
-edges or more on 16 lanes. A smaller code waits, and a Z = 16 GF(64) code
-waits in every new phase.
+A set load takes its word count plus about five cycles (two of store read,
+three to the tag). At the default build the sets are 42 and 76 words, so a
+phase's check-node set loads within the variable-node pass before the switch
+as before. At GF(64) each set is 288 words, about 293 cycles, so it fits in a
+pass of 293 steps or more (4,688 edges or more on 16 lanes). A smaller code
+waits, and a Z = 16 GF(64) code waits in every new phase.
 
 Frontend, encoder and output at wide fields
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -714,9 +731,12 @@ to ``T5`` (index, sample), one lookup a stage, so a build with ``GF_M_MAX``
 symbols take 24 samples (96 bits), so a symbol's samples straddle two
 128-bit beats, as they already do at m = 3. The unpacker keeps the unused
 part of a beat and takes four symbols a cycle while the read channel
-delivers enough bits, and fewer when it does not. With HARQ input at m = 5
-and 6 the fill runs at the rate the read channel leaves, about three symbols
-a cycle at m = 6, and still overlaps the previous decode.
+delivers enough bits, and fewer when it does not. The HARQ bytes are read
+before the samples of a job, so a job's own HARQ read does not compete with
+its samples. The read channel is shared with descriptor, encoder and profile
+reads and with the next job's HARQ read, and at m = 5 and 6 the fill then
+runs at the rate the read channel leaves. It still overlaps the previous
+decode.
 
 The encoder reads m-bit information symbols and writes m-bit codeword
 symbols as contiguous bit fields, least significant first, so 5-bit and
@@ -740,9 +760,9 @@ Sizes at the wide-field build
    * - phase table store
      - 16 x 128 words, 64 KB
      - 16 x 576 words, 288 KB
-   * - frontend image
-     - 150 words
-     - 198 words
+   * - frontend image and store
+     - 150 words, 4 x 150 words
+     - 198 words, 4 x 198 words, slot base slot x 198
    * - lane table bits per pair copy, both banks of both sets
      - about 60,000
      - about 294,000

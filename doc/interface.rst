@@ -46,8 +46,8 @@ One clock and one synchronous active-low reset drive the whole block.
      - 4, or 6 with ``MSG_W`` = 6
      - largest field degree m that the build decodes and encodes
 
-A build with ``GF_M_MAX`` above 4 and ``MSG_W`` other than 6 stops at
-elaboration. The shipped wide-field build has 16 lanes, 6,144 edges,
+A build with ``GF_M_MAX`` other than 4, or other than 6 with ``MSG_W`` = 6,
+stops at elaboration. The shipped wide-field build has 16 lanes, 6,144 edges,
 ``MSG_W`` = 6 and ``GF_M_MAX`` = 6. Every other shipped build has
 ``GF_M_MAX`` = 4.
 
@@ -927,7 +927,7 @@ profile units is low, and ``STATUS.QUIET`` reads 1. They stay so until a
 descriptor is fetched again. This holds also when the last job ends while a
 table set of its next phase is loading (a decode that converges in the first
 check-node pass of a new phase): a set load that no job in the decoder needs
-any longer stops within a few cycles of the job's end.
+any longer stops within four cycles of the job's end.
 
 ``STATUS.QUIET`` reads 1 only while no job is in flight and every unit is
 idle, and all the enables named above are then low. It drops as soon as a

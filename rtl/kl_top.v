@@ -75,10 +75,11 @@ module kl_top #(
 
   `include "kl_params.vh"
 
-  // A field above GF(16) needs 6-bit messages, so any other build stops here.
+  // The arithmetic reduces by the five polynomials up to GF(64), and wide
+  // fields need 6-bit messages, so any other build stops here.
   generate
-    if (GF_M_MAX > 4 && MSG_W != 6) begin : g_gf_m_max_needs_msg_w_6
-      kl_build_gf_m_max_needs_msg_w_6 u_stop ();
+    if (!(GF_M_MAX == 4 || (GF_M_MAX == 6 && MSG_W == 6))) begin : g_gf_m_max_illegal
+      kl_build_gf_m_max_is_4_or_6_with_msg_w_6 u_stop ();
     end
   endgenerate
 
