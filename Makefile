@@ -16,7 +16,7 @@ SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all test lint elab synth pnr netlist versions clean accuracy accuracy-split mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG)
+.PHONY: all test lint lint-stop elab synth pnr netlist versions clean accuracy accuracy-split mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG)
 
 all: test lint elab
 
@@ -24,8 +24,20 @@ all: test lint elab
 test:
 	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
 
-# lint of every shipped build, checkers included
-lint: $(LINT_VERILATOR) $(LINT_SLANG)
+# lint of every shipped build, checkers included, and the stop of an illegal
+# field limit at elaboration
+lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-stop
+
+LINT_STOP_MODULE = kl_build_gf_m_max_is_4_or_6_with_msg_w_6
+
+lint-stop:
+	@out=$$($(VERILATOR_LINT) lint/verilator.vlt -F rtl/models.f -F rtl/build_default.f \
+	  -F rtl/checkers.f -GGF_M_MAX=5 2>&1); \
+	if echo "$$out" | grep -q '$(LINT_STOP_MODULE)'; then \
+	  echo "lint-stop: GF_M_MAX = 5 stops at elaboration"; \
+	else \
+	  echo "$$out" | tail -5; echo "lint-stop: GF_M_MAX = 5 did not stop"; exit 1; \
+	fi
 
 $(LINT_VERILATOR): lint-verilator-%:
 	$(VERILATOR_LINT) lint/verilator.vlt $(LINT_SOURCES)

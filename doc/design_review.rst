@@ -19,6 +19,12 @@ store so that finished jobs no longer hold job entries. It was reviewed the
 same way, by one reviewer with the requirements and the changed architecture
 only. Its rows are C1 to C11, and it also closes G4 and G7.
 
+The wide-field change (GF(32) and GF(64) on a build with 6-bit messages, and
+the split of every phase image into a check-node set and a variable-node set
+with their own banks) was reviewed twice. The plan's review gave rows W1 to
+W8. The changed architecture then had one more reviewer with the
+requirements and the changed architecture only, whose rows are X1 to X16.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 6 30 30
@@ -317,3 +323,202 @@ only. Its rows are C1 to C11, and it also closes G4 and G7.
      - low
      - Document fixed.
      - Reading of ``doc/architecture.rst``.
+   * - W1
+     - A GF(64) image of 576 words loaded a pass ahead starts in the check-node
+       pass before the switch. If that pass finds a zero syndrome the job ends,
+       the loaded phase is never used and the bank that held phase 1 is
+       overwritten, so the next job reloads it. The same holds at Z = 16 at the
+       default build.
+     - high
+     - The image is split into a check-node set and a variable-node set, each
+       with two banks and tags, in every build. The check-node set of the next
+       phase loads in the variable-node pass before the switch and the
+       variable-node set in the new phase's first check-node pass, so no set is
+       loaded for a phase the job does not enter. A pass whose set is not
+       loaded waits.
+     - ``top_targets`` (loads per job in steady state),
+       ``top_wide_fields_phase_switch_m6``, ``top_wide_tables_converge_m6``,
+       ``lane_tbl_banks`` and its proof.
+   * - W2
+     - A Z = 16 GF(64) job converges in the first check-node pass of its new
+       phase while the variable-node set loads. Nothing stops the load, so the
+       table store and lane banks run about 300 cycles after the queue is
+       empty, and the next job's first load queues behind it.
+     - high
+     - A set load that no job in the decoder needs any longer is cancelled and
+       its tag cleared.
+     - ``top_wide_tables_converge_m6`` with the quiescing checker bound, and
+       the next job on another profile checked against the model.
+   * - W3
+     - A GF(64) decode with HARQ input needs 96 bits of samples and 24 of HARQ
+       a cycle beside the other readers, so four symbols a cycle cannot hold.
+     - high
+     - At m = 5 and 6 the frontend runs at the rate the read channel leaves,
+       and the fill still overlaps the previous decode (see X10 for the
+       figure).
+     - ``top_wide_fields_harq_m6`` (third transmission with a busy read
+       channel).
+   * - W4
+     - A GF(64) profile offered to the default build could leave the slot's old
+       contents usable or answer PROFILE_INVALID, depending on DMA timing.
+     - medium
+     - A refused load leaves the slot answering PROFILE_INVALID until a later
+       load of it succeeds.
+     - ``top_wide_refusals`` (GF(32) and GF(64) refused, jobs answered
+       PROFILE_INVALID, then a good load and decode).
+   * - W5
+     - A GF(16) profile made for the default build passes every check on the
+       wide-field build, most of its image is padding there, and the decision
+       table gives zero decisions with a zero syndrome, so the job reports OK
+       with wrong data.
+     - medium
+     - The profile header names the message width and field limit of its
+       tables, and the loader refuses a mismatch.
+     - ``top_wide_refusals`` on every shipped build
+       (``foreign_layout_refused``).
+   * - W6
+     - galois builds GF(64) on its own default polynomial, so a checker built
+       the default way rejects correct codewords.
+     - low
+     - Every model and test passes the polynomial explicitly.
+     - ``model_selftest`` (known answers of GF(32) and GF(64)) and
+       ``common_gf``.
+   * - W7
+     - The wide-field build's lane tables come to several million cells, so no
+       reduced size of it can be laid out.
+     - low
+     - The wide-field build is synthesized and timed, not laid out, and the
+       README says so.
+     - ``make synth`` on the wide-field build.
+   * - W8
+     - Figures elsewhere in the plan were left at 402 words, 256 KB and 4-bit
+       decisions and labels.
+     - low
+     - Updated.
+     - None needed.
+   * - X1
+     - A DECODE and then a LOAD_PROFILE on the same slot: the decode's first
+       pass wants its check-node set, and a rule that no set loads from a slot
+       with a load pending blocks it, while the load waits for the decode.
+     - high
+     - Document fixed: a set load is held back only while its slot is invalid
+       or being rewritten (``prof_busy``), as the RTL already did. The load-
+       pending flag only holds later jobs at dispatch.
+     - ``top_profile_order`` (a load between decodes of one slot).
+   * - X2
+     - An abort of the current job's ring cancels the check-node set load of
+       its next phase. Nothing says what the decoder does with the aborted job,
+       and no rule loads the set again, so a job that ran on would wait
+       forever.
+     - high
+     - Document fixed: an abort ends the aborted ring's job at the end of its
+       running pass, or at once while it waits for a set, and a pass whose set
+       is not in a bank always wants it.
+     - ``top_wide_tables_abort_m6``, ``top_errors`` (``abort_in_flight``).
+   * - X3
+     - A LOAD_PROFILE fails with held decodes behind it, and the decodes would
+       wait forever for sets from an invalid slot.
+     - medium
+     - None needed: held jobs are checked again at dispatch when the load fails
+       and complete with PROFILE_INVALID, so they never reach the decoder.
+     - ``top_profile_order`` (refused image with held jobs).
+   * - X4
+     - The rule that skips a load when a bank already holds the set was given
+       for a job's first pass only, so back-to-back jobs of one profile would
+       reload their variable-node set every job.
+     - medium
+     - Document fixed: every rule only wants a set, and a set is loaded only
+       when no bank of its kind holds it or is loading it.
+     - ``top_targets`` (``steady_state_table_loads``).
+   * - X5
+     - The idle bank, the cycle at which a select moves and the next job were
+       not defined, so a preload for the next job could overwrite the set of
+       the current job's last phase before its first pass.
+     - medium
+     - Document fixed: the idle bank is the one the current job no longer
+       needs, a bank still needed is never a load target, the select moves at
+       the first step of the pass that needs it, and the next job is the one
+       the frontend has handed over.
+     - ``top_wide_fields_phase_switch_m6``, ``lane_tbl_banks``.
+   * - X6
+     - At a switch on the last iteration the variable-node set of the new phase
+       and the next job's check-node set are both wanted, and with no order the
+       next job's 288-word load can delay the current job's pass.
+     - medium
+     - Document fixed: the current job's next pass goes first, then the next
+       job's check-node set and then its variable-node set, and a request
+       blocked on its slot holds nothing.
+     - ``top_wide_fields_phase_switch_m6``.
+   * - X7
+     - A next job whose fill ended in an error would still get its tables
+       preloaded, which loads sets that are never read.
+     - low
+     - Document fixed: a next job with an error status or from an aborting ring
+       wants nothing.
+     - ``top_errors`` (read errors).
+   * - X8
+     - An abort of one ring cancels a load that the next job, of another ring,
+       needs too, so it loads again.
+     - low
+     - Document fixed: an abort cancels a load only when the next job does not
+       need the same set, as at a job's end.
+     - ``top_wide_tables_abort_m6``.
+   * - X9
+     - The fit of a 288-word set in a pass ignored the load's own five cycles,
+       and the text understated how often a GF(64) load is longer than a pass.
+     - low
+     - Document fixed: a set load takes about 293 cycles and fits in a pass of
+       293 steps or more.
+     - None needed.
+   * - X10
+     - The plan's figure of about three symbols a cycle at m = 6 with HARQ
+       input does not follow from its own rules, because a job's HARQ read
+       comes before its samples.
+     - low
+     - Document fixed: the fill runs at the rate the read channel leaves beside
+       the other readers, with no figure claimed.
+     - ``top_wide_fields_harq_m6``; the measured fill is not reported yet.
+   * - X11
+     - Four frontend images of 198 words do not fit the default build's
+       640-word frontend store.
+     - low
+     - Document fixed: the frontend store holds four images of the build's
+       size, 4 x 198 words on the wide-field build.
+     - ``top_wide_fields_two_fields_m6`` (profiles in several slots).
+   * - X12
+     - A build with ``GF_M_MAX`` of 5 or 7 would elaborate, and at 7 the loader
+       would accept m = 7 with no reduction for it.
+     - low
+     - Fixed: ``kl_top`` stops elaboration for any pair but ``GF_M_MAX`` = 4,
+       or 6 with ``MSG_W`` = 6.
+     - ``make lint`` (``lint-stop``, which expects the stop for an illegal
+       pair).
+   * - X13
+     - The cancel had no bound in cycles, and whether a cancelled load counts
+       in ``TABLE_LOADS`` was not said.
+     - low
+     - Document fixed: a cancel takes at most four cycles and ``TABLE_LOADS``
+       counts completed loads only.
+     - ``top_wide_tables_converge_m6``.
+   * - X14
+     - With CRC-24 and 1,536 GF(64) information symbols, the byte-serial CRC
+       takes about 1,152 cycles, so the decision memory is released late and
+       the next job's first variable-node pass waits in every job.
+     - low
+     - Not changed: listed in the README known issues.
+     - None.
+   * - X15
+     - A LOAD_PROFILE during a 288-word set broadcast fills the loader's FIFO
+       and holds the shared read channel, stopping every reader for most of the
+       broadcast.
+     - low
+     - Not changed: listed in the README known issues.
+     - None.
+   * - X16
+     - The document claimed unchanged logic for the builds with ``GF_M_MAX`` =
+       4 although the set split changes every build, and its budgets predate
+       the change.
+     - low
+     - Document fixed: only the symbol and label logic is unchanged there, and
+       the budgets are measured again on the changed RTL.
+     - ``top_targets``.
