@@ -16,7 +16,7 @@ SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all test lint lint-stop elab synth pnr netlist versions clean accuracy accuracy-split mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG)
+.PHONY: all test lint lint-stop elab synth pnr netlist versions clean accuracy accuracy-split mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
 
 all: test lint elab
 
@@ -45,9 +45,13 @@ $(LINT_VERILATOR): lint-verilator-%:
 $(LINT_SLANG): lint-slang-%:
 	$(SLANG_LINT) -F lint/slang.f $(LINT_SOURCES)
 
-# chip rules over the default build
-elab:
-	$(ELAB) --build default --out build/elab
+# chip rules over every shipped build
+ELAB_BUILDS := $(addprefix elab-,$(BUILDS))
+
+elab: $(ELAB_BUILDS)
+
+$(ELAB_BUILDS): elab-%:
+	$(ELAB) --build $* --out build/elab
 
 # full-size synthesis and timing, outside CI
 synth:
