@@ -47,7 +47,7 @@ def mixtures_of(profile, phases, fe_tables, messages, ebn0_db, iterations):
     graph = density.Graph(profile)
     sigma = channel.noise_sigma(ebn0_db, profile.k / profile.n)
     channel_list, _ = channel_joints(profile, fe_tables, sigma)
-    mixtures = density.Mixtures(field.q, messages)
+    mixtures = density.Mixtures(field.q, messages, rows=np.asarray(phases[0].cn_mul).shape[0])
     state = None
     for k in range(1, iterations + 1):
         tables = tables_dict(phases[profile.phase_of(k)])

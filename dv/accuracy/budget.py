@@ -94,7 +94,7 @@ def budget(profile, tables, channel_list, messages, state, exact):
     d = len(row)
     labels = [graph.labels[e] for e in row]
     scaled = [density.scale(field, labels[k], state[e]) for k, e in enumerate(row)]
-    products = [density.push(j, tables["cn_mul"][labels[k]], messages) for k, j in enumerate(scaled)]
+    products = [density.push(j, tables["cn_mul"][labels[k] - 1], messages) for k, j in enumerate(scaled)]
     rows.append(("CN_MUL", np.mean([mi(j) for j in scaled]), np.mean([mi(j) for j in products])))
 
     def conv(first, second, name):
@@ -114,7 +114,7 @@ def budget(profile, tables, channel_list, messages, state, exact):
     for k in range(1, d - 1):
         combined.append(conv(forward[k - 1], backward[k + 1], f"CN_CONV combine {k}"))
     combined.append(forward[d - 2])
-    c2v = [density.push(combined[k][field.mul[labels[k]]], tables["cn_inv"][labels[k]], messages) for k in range(d)]
+    c2v = [density.push(combined[k][field.mul[labels[k]]], tables["cn_inv"][labels[k] - 1], messages) for k in range(d)]
     rows.append(("CN_INV", np.mean([mi(j) for j in combined]), np.mean([mi(j) for j in c2v])))
 
     others = [[products[j] for j in range(d) if j != k] for k in range(d)]

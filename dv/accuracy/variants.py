@@ -9,7 +9,6 @@ import numpy as np
 from klmodel import image
 
 from tabdesign import channel, codes, density, gf, ib
-from tabdesign.density import LABEL_ROWS
 from tabdesign.design import PRODUCT, Designer
 from tabdesign.scan import frame_error_rate
 
@@ -32,8 +31,6 @@ class SplitChainDesigner(Designer):
                 # carry letter numbers over, or the other table's inputs lose their meaning
                 init = np.asarray(tables[name]).reshape(-1) - offset
                 init = np.where((init >= 0) & (init < half), init, -1)
-                if name == "cn_mul":
-                    init.reshape(LABEL_ROWS, -1)[0] = -1
                 fresh_start = fresh or (init < 0).all()
                 results[name] = ib.cluster(
                     mixtures.joint[name], half, seed=self.seed, restarts=3 if fresh_start else 0, init=None if fresh_start else init
@@ -48,8 +45,7 @@ class SplitChainDesigner(Designer):
                 table[dead] = ib.nearest(meaning[dead], part) + (offset if name in results else 0)
             table = table.reshape(self._shape(name))
             if name == "cn_mul":
-                table[0] = 0
-                table[self.field.q :] = 0
+                table[self.field.q - 1 :] = 0
             tables[name] = table.astype(np.int64)
 
 

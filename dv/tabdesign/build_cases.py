@@ -7,6 +7,8 @@ import sys
 from dataclasses import dataclass
 from pathlib import Path
 
+import numpy as np
+
 from klmodel import image
 
 from . import codes
@@ -23,33 +25,47 @@ class Case:
     phase_start: tuple
     seed: int = 1
     phase_ebn0: tuple = None
+    gf_m_max: int = 4
+
+    def design_key(self):
+        return (self.name, self.msg_w, self.ebn0_db, self.phase_start, self.seed, self.phase_ebn0)
 
 
 # The design Eb/N0, phase starts and seed of default at MSG_W = 5 and the
 # design Eb/N0 of gf16 at MSG_W = 5 were chosen with python3 -m tabdesign.scan,
 # the Eb/N0 of their later phases with python3 -m accuracy.variants. The other
-# points are set by hand.
+# points are set by hand. A case at field limit 6 of a profile up to GF(16)
+# holds the tables of the same design point at field limit 4.
 CASES = (
     Case("default", 5, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
     Case("default", 6, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
+    Case("default", 6, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75), gf_m_max=6),
     Case("gf16", 4, 12.0, (1, 3, 6, 10)),
     Case("gf16", 5, 6.0, (1, 3, 6, 10), phase_ebn0=(6.0, 6.0, 5.75, 5.5)),
     Case("gf16", 6, 5.5, (1, 3, 6, 10)),
+    Case("gf16", 6, 5.5, (1, 3, 6, 10), gf_m_max=6),
     Case("drops", 4, 6.0, (1, 3, 6, 10)),
     Case("drops", 5, 6.0, (1, 3, 6, 10)),
     Case("drops", 6, 6.0, (1, 3, 6, 10)),
+    Case("drops", 6, 6.0, (1, 3, 6, 10), gf_m_max=6),
     Case("z16", 4, 4.0, (1, 2, 4, 8)),
     Case("z16", 5, 4.0, (1, 2, 4, 8)),
     Case("z16", 6, 4.0, (1, 2, 4, 8)),
+    Case("z16", 6, 4.0, (1, 2, 4, 8), gf_m_max=6),
 )
 
-# builds each image is checked against: (lanes, edges)
-BUILDS = {"default": (16, 6144), "l8": (8, 2048), "l32": (32, 12288), "m6": (16, 6144), "m4": (16, 2048)}
-BUILD_MSG_W = {"default": 5, "l8": 4, "l32": 6, "m6": 6, "m4": 4}
+# builds each image is checked against: (lanes, edges, MSG_W, GF_M_MAX)
+BUILDS = {
+    "default": (16, 6144, 5, 4),
+    "l8": (8, 2048, 4, 4),
+    "l32": (32, 12288, 6, 4),
+    "m6": (16, 6144, 6, 6),
+    "m4": (16, 2048, 4, 4),
+}
 
 
 def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None):
-    """Profile, phase tables and frontend tables of one design point."""
+    """Profile, phase tables and frontend tables of one design point, at the profile's smallest field limit."""
     profile, _ = codes.PROFILES[name]()
     profile.phase_start = tuple(phase_start)
     designer = Designer(profile, msg_w, ebn0_db, seed=seed)
@@ -59,22 +75,89 @@ def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None):
     return profile, tables, frontend
 
 
+def _design(key):
+    return design_tables(*key)
+
+
+def case_image(case, profile, tables, frontend):
+    tables, frontend = image.with_field_limit(tables, frontend, profile.m, case.gf_m_max)
+    return image.write_profile_image(profile, tables, frontend, case.msg_w, case.gf_m_max)
+
+
 def design_image(case):
-    profile, tables, frontend = design_tables(case.name, case.msg_w, case.ebn0_db, case.phase_start, case.seed, case.phase_ebn0)
-    data = image.write_profile_image(profile, tables, frontend, case.msg_w)
-    return profile, data
+    profile, tables, frontend = _design(case.design_key())
+    return profile, case_image(case, profile, tables, frontend)
 
 
-def file_name(name, msg_w):
-    return f"{name}_w{msg_w}.img"
+def file_name(name, msg_w, gf_m_max=4):
+    return f"{name}_w{msg_w}{'' if gf_m_max == 4 else f'_g{gf_m_max}'}.img"
 
 
-def builds_accepting(profile, data, msg_w):
+def case_file(case):
+    return file_name(case.name, case.msg_w, case.gf_m_max)
+
+
+def builds_accepting(data):
     accepted = []
-    for build, (lanes, edges) in BUILDS.items():
-        if BUILD_MSG_W[build] == msg_w and not image.image_errors(data, lanes, edges):
+    for build, (lanes, edges, msg_w, gf_m_max) in BUILDS.items():
+        if not image.image_errors(data, lanes, edges, msg_w, gf_m_max):
             accepted.append(build)
     return accepted
+
+
+# tables of a committed image, for rewriting it in the current layout
+VERSION1_HEADER = 256
+VERSION1_LABEL_ROWS = 16
+VERSION1_FE = ("t1", "t2", "t3", "comb")
+
+
+def _read_version1(data, msg_w):
+    """Profile and tables of a version 1 image (labels index 16 rows by value, 4-bit VN_DEC)."""
+    header = bytes(data[:VERSION1_HEADER]) + bytes(image.HEADER_BYTES - VERSION1_HEADER)
+    profile = image._parse_header(header)
+    q = 1 << msg_w
+    shapes = {
+        "cn_mul": ((VERSION1_LABEL_ROWS, q), msg_w),
+        "cn_conv": ((q, q), msg_w),
+        "cn_inv": ((VERSION1_LABEL_ROWS, q), msg_w),
+        "ch2msg": ((image.CHANNEL_INDICES,), msg_w),
+        "vn_a": ((image.CHANNEL_INDICES, q), msg_w),
+        "vn_b": ((q, q), msg_w),
+        "vn_dec": ((q, q), 4),
+    }
+    offset = VERSION1_HEADER
+    phases = []
+    for _ in range(image.PHASES):
+        tables = {}
+        for name, (shape, width) in shapes.items():
+            values, offset = image._unpack_table(data, offset, int(np.prod(shape)), width)
+            tables[name] = values.reshape(shape)
+        # row h - 1 holds label h in the current layout
+        for name in ("cn_mul", "cn_inv"):
+            tables[name] = tables[name][1:]
+        phases.append(image.PhaseTables(**tables))
+    fe = {}
+    for name, shape in image.frontend_layout(4):
+        values, offset = image._unpack_table(data, offset, int(np.prod(shape)), image.FE_WIDTH)
+        fe[name] = values.reshape(shape)
+    return profile, phases, image.FrontendTables(**fe)
+
+
+def tables_of_image(data, msg_w):
+    """Profile and tables of a committed image of either version."""
+    if data[1] == 1:
+        return _read_version1(data, msg_w)
+    return image.read_profile_image(data, msg_w)
+
+
+def relayout_image(case, folder):
+    """The case rewritten from the tables of its own image, or of its field limit 4 twin."""
+    for name in (case_file(case), file_name(case.name, case.msg_w)):
+        path = folder / name
+        if path.exists():
+            profile, tables, frontend = tables_of_image(path.read_bytes(), case.msg_w)
+            return profile, case_image(case, profile, tables, frontend)
+    raise FileNotFoundError(f"no image to take the tables of {case_file(case)} from")
 
 
 def write_readme(rows):
@@ -84,8 +167,14 @@ def write_readme(rows):
         "",
         "Every file here is written by ``python3 -m tabdesign.build_cases``, run from",
         "``dv/``. The profile images hold the profile header, four phase images and the",
-        "frontend image in the layout of the interface specification, designed for the",
-        "Eb/N0 given below. The same command rewrites them all.",
+        "frontend image in the layout of the interface specification (profile format",
+        "version 2), designed for the Eb/N0 given below. The same command rewrites them",
+        "all, and with ``--relayout`` it rewrites them from the tables of the images",
+        "present, without a design run, after a change of the image layout.",
+        "",
+        "A file name gives the profile and the message width, and ``_g6`` marks an",
+        "image for field limit 6 (the wide-field build). Up to GF(16) such an image",
+        "holds the same tables as its field limit 4 twin, with more padding rows.",
         "",
         ".. list-table::",
         "   :header-rows: 1",
@@ -93,6 +182,7 @@ def write_readme(rows):
         "   * - file",
         "     - code",
         "     - MSG_W",
+        "     - field limit",
         "     - design Eb/N0 (dB)",
         "     - phase Eb/N0 (dB)",
         "     - phase starts",
@@ -105,9 +195,10 @@ def write_readme(rows):
             f"{profile.count} circulants"
         )
         lines += [
-            f"   * - ``{file_name(case.name, case.msg_w)}``",
+            f"   * - ``{case_file(case)}``",
             f"     - {code}",
             f"     - {case.msg_w}",
+            f"     - {case.gf_m_max}",
             f"     - {case.ebn0_db}",
             f"     - {', '.join(str(e) for e in case.phase_ebn0) if case.phase_ebn0 else 'design point'}",
             f"     - {', '.join(str(s) for s in case.phase_start)}",
@@ -131,15 +222,22 @@ def main(argv=None):
     parser.add_argument("--out", type=Path, default=CASES_DIR)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--readme-only", action="store_true", help="rewrite README.rst from the images present")
+    parser.add_argument("--relayout", action="store_true",
+                        help="rewrite the images from the tables of the committed ones, without a design run")
     args = parser.parse_args(argv)
     args.out.mkdir(parents=True, exist_ok=True)
     rows = []
     cases = [] if args.readme_only else [case for case in CASES if not args.only or case.name in args.only]
-    with multiprocessing.Pool(max(1, min(args.jobs, len(cases)))) as pool:
-        designed = pool.map(design_image, cases, chunksize=1)
+    if args.relayout:
+        designed = [relayout_image(case, CASES_DIR) for case in cases]
+    else:
+        keys = sorted({case.design_key() for case in cases}, key=str)
+        with multiprocessing.Pool(max(1, min(args.jobs, len(keys)))) as pool:
+            tables = dict(zip(keys, pool.map(_design, keys, chunksize=1)))
+        designed = [(tables[case.design_key()][0], case_image(case, *tables[case.design_key()])) for case in cases]
     for case, (profile, data) in zip(cases, designed):
-        name = file_name(case.name, case.msg_w)
-        errors = image.image_errors(data, lanes=16, edges=12288)
+        name = case_file(case)
+        errors = image.image_errors(data, 16, 12288, case.msg_w, case.gf_m_max)
         if errors:
             print(f"{name}: header breaks {errors}", file=sys.stderr)
             return 1
@@ -149,9 +247,9 @@ def main(argv=None):
     # the table lists every case, rebuilt now or before
     if args.out == CASES_DIR:
         for case in CASES:
-            data = (args.out / file_name(case.name, case.msg_w)).read_bytes()
-            profile = image.read_profile_image(data, case.msg_w)[0]
-            rows.append((case, profile, builds_accepting(profile, data, case.msg_w)))
+            data = (args.out / case_file(case)).read_bytes()
+            profile = image.read_profile_image(data, case.msg_w, case.gf_m_max)[0]
+            rows.append((case, profile, builds_accepting(data)))
         write_readme(rows)
     return 0
 

@@ -7,20 +7,24 @@ import numpy as np
 from klmodel import decoder, frontend, image
 
 from . import channel, codes
-from .build_cases import CASES, CASES_DIR, file_name
+from .build_cases import CASES, CASES_DIR, case_file
 
 FRAMES = 40
 MARGIN_DB = 2.0
 
 
-def check(name, msg_w, ebn0_db, seed):
-    data = (CASES_DIR / file_name(name, msg_w)).read_bytes()
-    profile, tables, fe_tables = image.read_profile_image(data, msg_w)
+def check(case, seed):
+    name, msg_w, ebn0_db = case.name, case.msg_w, case.ebn0_db
+    data = (CASES_DIR / case_file(case)).read_bytes()
+    profile, tables, fe_tables = image.read_profile_image(data, msg_w, case.gf_m_max)
     built, _ = codes.PROFILES[name]()
     problems = []
+    errors = image.image_errors(data, 16, 12288, msg_w, case.gf_m_max)
+    if errors:
+        problems.append(f"header breaks {errors}")
     if profile.circulants != built.circulants or profile.col_order != built.col_order:
         problems.append("profile differs from its generator")
-    if image.write_profile_image(profile, tables, fe_tables, msg_w) != data:
+    if image.write_profile_image(profile, tables, fe_tables, msg_w, case.gf_m_max) != data:
         problems.append("image does not survive a read and write")
 
     # random codewords well above the design point, half of them shortened
@@ -51,9 +55,9 @@ def check(name, msg_w, ebn0_db, seed):
 def main():
     failures = 0
     for number, case in enumerate(CASES):
-        problems = check(case.name, case.msg_w, case.ebn0_db, seed=number * 10 + case.msg_w)
+        problems = check(case, seed=number * 10 + case.msg_w)
         status = "ok" if not problems else "FAIL " + "; ".join(problems)
-        print(f"{file_name(case.name, case.msg_w)}: {status}", flush=True)
+        print(f"{case_file(case)}: {status}", flush=True)
         failures += bool(problems)
     print(f"{len(CASES) - failures} passed, {failures} failed")
     return 1 if failures else 0

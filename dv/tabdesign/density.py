@@ -5,7 +5,11 @@ import numpy as np
 from . import ib
 from .channel import CHANNEL_INDICES
 
-LABEL_ROWS = 16
+
+
+def label_rows(gf_m_max):
+    """Label rows of CN_MUL and CN_INV; label h uses row h - 1."""
+    return (1 << gf_m_max) - 1
 
 
 class Graph:
@@ -62,14 +66,14 @@ def equal_joint(first, second):
 class Mixtures:
     """Table input joints summed over their uses. inner_weight weighs the VN_A uses inside degree-3 columns."""
 
-    def __init__(self, q, messages, inner_weight=1.0):
+    def __init__(self, q, messages, inner_weight=1.0, rows=15):
         self.q = q
         self.messages = messages
         self.inner_weight = inner_weight
         sizes = {
-            "cn_mul": LABEL_ROWS * messages,
+            "cn_mul": rows * messages,
             "cn_conv": messages * messages,
-            "cn_inv": LABEL_ROWS * messages,
+            "cn_inv": rows * messages,
             "ch2msg": CHANNEL_INDICES,
             "vn_a": CHANNEL_INDICES * messages,
             "vn_b": messages * messages,
@@ -82,7 +86,7 @@ class Mixtures:
 
     def add_labelled(self, name, joint, label, weight=1.0):
         m = self.messages
-        self.joint[name][:, label * m : (label + 1) * m] += weight * joint
+        self.joint[name][:, (label - 1) * m : label * m] += weight * joint
 
 
 class Step:
@@ -106,7 +110,7 @@ def check_pass(field, graph, tables, v2c, messages, mixtures=None):
             joint = scale(field, labels[k], v2c[e])
             if mixtures is not None:
                 mixtures.add_labelled("cn_mul", joint, labels[k])
-            products.append(push(joint, tables["cn_mul"][labels[k]], messages))
+            products.append(push(joint, tables["cn_mul"][labels[k] - 1], messages))
 
         def conv(first, second):
             joint = conv_joint(field, first, second)
@@ -130,7 +134,7 @@ def check_pass(field, graph, tables, v2c, messages, mixtures=None):
             joint = combined[k][field.mul[labels[k]]]
             if mixtures is not None:
                 mixtures.add_labelled("cn_inv", joint, labels[k])
-            c2v[e] = push(joint, tables["cn_inv"][labels[k]], messages)
+            c2v[e] = push(joint, tables["cn_inv"][labels[k] - 1], messages)
     return c2v
 
 

@@ -7,7 +7,6 @@ import numpy as np
 from . import channel as channel_module
 from . import density, gf, ib
 from .channel import CHANNEL_INDICES, KNOWN_ZERO_INDEX
-from .density import LABEL_ROWS
 
 DESIGN_ORDER = ("ch2msg", "cn_mul", "cn_conv", "cn_inv", "vn_a", "vn_b", "vn_dec")
 
@@ -38,9 +37,12 @@ def _normalize(rows):
 
 class Designer:
     def __init__(
-        self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10, phase_mixture=True, inner_weight=1.0, spread=(0.0,)
+        self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10, phase_mixture=True, inner_weight=1.0, spread=(0.0,),
+        gf_m_max=None,
     ):
         self.profile = profile
+        self.gf_m_max = gf_m_max or (4 if profile.m <= 4 else 6)
+        self.rows = density.label_rows(self.gf_m_max)
         self.ebn0_db = ebn0_db
         self.spread = tuple(spread)
         self.phase_mixture = phase_mixture
@@ -69,9 +71,9 @@ class Designer:
 
         def from_labelled(name):
             total = np.zeros((q, m_count))
-            blocks = joint[name].reshape(q, LABEL_ROWS, m_count)
+            blocks = joint[name].reshape(q, self.rows, m_count)
             for label in range(1, q):
-                total += blocks[:, label][self.field.mul[label]] if name == "cn_inv" else blocks[:, label][self.field.mul[self.field.inv[label]]]
+                total += blocks[:, label - 1][self.field.mul[label]] if name == "cn_inv" else blocks[:, label - 1][self.field.mul[self.field.inv[label]]]
             return _normalize(total.T)
 
         v2c = from_labelled("cn_mul")
@@ -88,14 +90,13 @@ class Designer:
         if name == "ch2msg":
             return meanings["channel"]
         if name in ("cn_mul", "cn_inv"):
-            rows = np.zeros((LABEL_ROWS, m_count, q))
+            rows = np.zeros((self.rows, m_count, q))
             for label in range(1, q):
                 if name == "cn_mul":
-                    rows[label] = meanings["v2c"][:, field.mul[field.inv[label]]]
+                    rows[label - 1] = meanings["v2c"][:, field.mul[field.inv[label]]]
                 else:
-                    rows[label] = meanings["product"][:, field.mul[label]]
-            rows[0] = 1.0 / q
-            rows[q:] = 1.0 / q
+                    rows[label - 1] = meanings["product"][:, field.mul[label]]
+            rows[q - 1 :] = 1.0 / q
             return rows.reshape(-1, q)
         if name == "cn_conv":
             first = meanings["product"]
@@ -109,9 +110,9 @@ class Designer:
     def _shape(self, name):
         m_count = self.messages
         return {
-            "cn_mul": (LABEL_ROWS, m_count),
+            "cn_mul": (self.rows, m_count),
             "cn_conv": (m_count, m_count),
-            "cn_inv": (LABEL_ROWS, m_count),
+            "cn_inv": (self.rows, m_count),
             "ch2msg": (CHANNEL_INDICES,),
             "vn_a": (CHANNEL_INDICES, m_count),
             "vn_b": (m_count, m_count),
@@ -140,13 +141,6 @@ class Designer:
         init = None
         if not fresh:
             init = np.concatenate([np.asarray(tables[name]).reshape(-1) for name in use])
-            masked = []
-            for name in use:
-                part = np.asarray(tables[name]).reshape(-1).copy()
-                if name in ("cn_mul", "cn_inv"):
-                    part.reshape(LABEL_ROWS, -1)[0] = -1
-                masked.append(part)
-            init = np.concatenate(masked)
         fixed = None
         if names == V2C:
             fixed = np.zeros((1, self.field.q))
@@ -173,8 +167,7 @@ class Designer:
                 table[dead] = ib.nearest(meaning[dead], result.centroids)
             table = table.reshape(self._shape(name))
             if name in ("cn_mul", "cn_inv"):
-                table[0] = 0
-                table[self.field.q :] = 0
+                table[self.field.q - 1 :] = 0
             tables[name] = table.astype(np.int64)
         self._pin_known_zero(tables)
 
@@ -195,7 +188,7 @@ class Designer:
 
     def run(self, tables_by_iteration, start_state, iterations, collect=None):
         """Density evolution over some iterations; start_state is v2c or None for iteration 1."""
-        mixtures = density.Mixtures(self.field.q, self.messages, self.inner_weight) if collect else None
+        mixtures = density.Mixtures(self.field.q, self.messages, self.inner_weight, self.rows) if collect else None
         state = start_state
         steps = []
         for k in iterations:

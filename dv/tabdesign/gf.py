@@ -2,7 +2,7 @@
 
 import numpy as np
 
-POLYNOMIALS = {2: 0b111, 3: 0b1011, 4: 0b10011}
+POLYNOMIALS = {2: 0b111, 3: 0b1011, 4: 0b10011, 5: 0b100101, 6: 0b1000011}
 
 
 class Field:

@@ -97,6 +97,10 @@ def build_parameters():
     )
 
 
+def build_field_limit():
+    return int(os.environ.get("KL_GF_M_MAX", 4))
+
+
 def random_pauses(rng, probability):
     """Endless pause pattern for a cocotbext-axi channel."""
     while True:
@@ -146,7 +150,8 @@ class Env:
         self.log = logging.getLogger(f"cocotb.tb.{name}")
         self.log.setLevel(logging.INFO)
         self.lanes, self.edges, self.msg_w = build_parameters()
-        self.block = Block(self.lanes, self.edges, self.msg_w)
+        self.gf_m_max = build_field_limit()
+        self.block = Block(self.lanes, self.edges, self.msg_w, self.gf_m_max)
         self.mirror = Memory()
         self.next_address = MEMORY_BASE
         self.regions = []  # (address, length, label)
@@ -767,9 +772,10 @@ def team_profile(name):
     return codes.PROFILES[name]()[0]
 
 
-def designed_image(name, msg_w):
-    """Image bytes of a committed case for profile name at MSG_W, or None."""
-    for pattern in (f"{name}_w{msg_w}.img",):
+def designed_image(name, msg_w, gf_m_max=4):
+    """Image bytes of a committed case for profile name at MSG_W and GF_M_MAX, or None."""
+    suffix = "" if gf_m_max == 4 else f"_g{gf_m_max}"
+    for pattern in (f"{name}_w{msg_w}{suffix}.img",):
         found = sorted(CASES.glob(pattern))
         if found:
             return found[0].read_bytes()
@@ -804,28 +810,31 @@ def image_for(env, profile=None, name="default", seed=None, designed=True):
     """
     rng = env.rng if seed is None else np.random.default_rng(seed)
     if designed and profile is None:
-        data = designed_image(name, env.msg_w)
+        data = designed_image(name, env.msg_w, env.gf_m_max)
         if data is not None:
-            parsed = image.read_profile_image(data, env.msg_w)
-            if not image.image_errors(data, env.lanes, env.edges):
+            parsed = image.read_profile_image(data, env.msg_w, env.gf_m_max)
+            if not image.image_errors(data, env.lanes, env.edges, env.msg_w, env.gf_m_max):
                 return (*parsed, data)
             env.log.warning("case %s does not fit this build, using random tables", name)
         else:
-            env.log.warning("no designed case for %s at MSG_W %d, using random tables", name, env.msg_w)
+            env.log.warning("no designed case for %s at MSG_W %d and GF_M_MAX %d, using random tables",
+                            name, env.msg_w, env.gf_m_max)
     if profile is None:
         profile = default_profile(rng) if name == "default" else team_profile(name)
     profile = fit_profile(profile, env.lanes, env.edges)
-    phases = [image.random_phase_tables(rng, env.msg_w, profile.m) for _ in range(4)]
-    fe = image.random_frontend_tables(rng)
-    return profile, phases, fe, image.write_profile_image(profile, phases, fe, env.msg_w)
+    phases = [image.random_phase_tables(rng, env.msg_w, profile.m, env.gf_m_max) for _ in range(4)]
+    fe = image.random_frontend_tables(rng, env.gf_m_max)
+    return profile, phases, fe, image.write_profile_image(profile, phases, fe, env.msg_w, env.gf_m_max)
 
 
 def table_image(env, profile, seed=None):
     """Image of a profile as it is, with random tables, for loads the build may refuse."""
     rng = env.rng if seed is None else np.random.default_rng(seed)
-    phases = [image.random_phase_tables(rng, env.msg_w, profile.m) for _ in range(4)]
-    fe = image.random_frontend_tables(rng)
-    return image.write_profile_image(profile, phases, fe, env.msg_w)
+    # in the build's layout even when m is above its field limit, so that only the m rule breaks
+    m = min(profile.m, env.gf_m_max)
+    phases = [image.random_phase_tables(rng, env.msg_w, m, env.gf_m_max) for _ in range(4)]
+    fe = image.random_frontend_tables(rng, env.gf_m_max)
+    return image.write_profile_image(profile, phases, fe, env.msg_w, env.gf_m_max)
 
 
 def random_samples(rng, e, m):
@@ -886,9 +895,9 @@ async def start(dut, name, delays=0.0, watch_resets=False):
 
 def hard_image(env, profile):
     """Bring-up tables that converge on a clean codeword."""
-    phases = [image.hard_phase_tables(profile.m, env.msg_w)] * 4
-    fe = image.hard_frontend_tables()
-    return profile, phases, fe, image.write_profile_image(profile, phases, fe, env.msg_w)
+    phases = [image.hard_phase_tables(profile.m, env.msg_w, env.gf_m_max)] * 4
+    fe = image.hard_frontend_tables(env.gf_m_max)
+    return profile, phases, fe, image.write_profile_image(profile, phases, fe, env.msg_w, env.gf_m_max)
 
 
 def transmission_samples(env, profile, codeword, s=0, p=0, k0=0, e=None, ebn0=None):

@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import gf, readings
+from . import gf
 
 
 @dataclass
@@ -41,7 +41,7 @@ class Graph:
         offsets = np.arange(z)
         self.edge_symbol = self.column[:, None] * z + (offsets[None, :] + self.shift[:, None]) % z
         self.field = gf.field(profile.m)
-        self.decision_mask = (1 << profile.m) - 1 if readings.DECISION_KEEPS_LOW_M_BITS else 0xF
+        self.decision_mask = (1 << profile.m) - 1
 
     def syndrome(self, decisions):
         """Check sums (F, Mb Z) of decisions (F, N)."""
@@ -67,7 +67,7 @@ def _check_pass(graph, tables, v2c):
     c2v = np.empty_like(v2c)
     for _, members in graph.rows:
         d = len(members)
-        t = [cn_mul[graph.label[c]].take(v2c[:, c, :]) for c in members]
+        t = [cn_mul[graph.label[c] - 1].take(v2c[:, c, :]) for c in members]
         forward = [t[0]]
         for k in range(1, d):
             forward.append(_lookup2(conv, forward[k - 1], t[k]))
@@ -82,7 +82,7 @@ def _check_pass(graph, tables, v2c):
                 combined = forward[d - 2]
             else:
                 combined = _lookup2(conv, forward[k - 1], backward[k + 1])
-            c2v[:, c, :] = cn_inv[graph.label[c]].take(combined)
+            c2v[:, c, :] = cn_inv[graph.label[c] - 1].take(combined)
     return c2v
 
 

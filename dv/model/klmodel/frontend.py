@@ -9,10 +9,8 @@ def channel_indices(samples, fe_tables, m):
     """samples (..., E, m) of 4-bit codes -> channel indices (..., E)."""
     samples = np.asarray(samples, dtype=np.int64)
     index = np.asarray(fe_tables.t1)[samples[..., 0], samples[..., 1]]
-    if m >= 3:
-        index = np.asarray(fe_tables.t2)[index, samples[..., 2]]
-    if m >= 4:
-        index = np.asarray(fe_tables.t3)[index, samples[..., 3]]
+    for k, table in enumerate(fe_tables.stages(m), start=2):
+        index = np.asarray(table)[index, samples[..., k]]
     return index
 
 

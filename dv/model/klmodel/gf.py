@@ -1,8 +1,8 @@
-"""GF(2^m) arithmetic for m = 2, 3, 4 in the polynomial basis."""
+"""GF(2^m) arithmetic for m = 2 to 6 in the polynomial basis."""
 
 import numpy as np
 
-POLYNOMIALS = {2: 0b111, 3: 0b1011, 4: 0b10011}
+POLYNOMIALS = {2: 0b111, 3: 0b1011, 4: 0b10011, 5: 0b100101, 6: 0b1000011}
 
 
 def _multiply_slow(a, b, m):

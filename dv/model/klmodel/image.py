@@ -7,34 +7,55 @@ import numpy as np
 from . import gf
 
 MAGIC = 0x4B
-VERSION = 1
-HEADER_BYTES = 256
+VERSION = 2
+HEADER_BYTES = 288
 WORD_BYTES = 32
 LIST_ENTRIES = 48
 PHASES = 4
-LABEL_ROWS = 16
 CHANNEL_INDICES = 64
 SAMPLE_LEVELS = 16
-FE_WORDS = 150
+FE_WIDTH = 6
 CRC_LENGTH = {0: 0, 1: 16, 2: 24}
 
-# table name, shape as a function of the message alphabet size, entry width (0 = MSG_W)
-PHASE_LAYOUT = (
-    ("cn_mul", lambda q: (LABEL_ROWS, q), 0),
-    ("cn_conv", lambda q: (q, q), 0),
-    ("cn_inv", lambda q: (LABEL_ROWS, q), 0),
-    ("ch2msg", lambda q: (CHANNEL_INDICES,), 0),
-    ("vn_a", lambda q: (CHANNEL_INDICES, q), 0),
-    ("vn_b", lambda q: (q, q), 0),
-    ("vn_dec", lambda q: (q, q), 4),
-)
-FE_LAYOUT = (
-    ("t1", (SAMPLE_LEVELS, SAMPLE_LEVELS)),
-    ("t2", (CHANNEL_INDICES, SAMPLE_LEVELS)),
-    ("t3", (CHANNEL_INDICES, SAMPLE_LEVELS)),
-    ("comb", (CHANNEL_INDICES, CHANNEL_INDICES)),
-)
-FE_WIDTH = 6
+# header bytes that name the table layout
+MSG_W_BYTE = 256
+FIELD_LIMIT_BYTE = 257
+
+# (MSG_W, GF_M_MAX) pairs a build can have
+LAYOUTS = {(4, 4), (5, 4), (6, 4), (6, 6)}
+
+
+def field_limit(m):
+    """Smallest build field limit that holds GF(2^m)."""
+    return 4 if m <= 4 else 6
+
+
+def label_rows(gf_m_max):
+    return (1 << gf_m_max) - 1
+
+
+def phase_layout(msg_w, gf_m_max):
+    """(table, shape, entry width) of a phase image, check-node set first."""
+    q = 1 << msg_w
+    rows = label_rows(gf_m_max)
+    return (
+        ("cn_mul", (rows, q), msg_w),
+        ("cn_conv", (q, q), msg_w),
+        ("cn_inv", (rows, q), msg_w),
+        ("ch2msg", (CHANNEL_INDICES,), msg_w),
+        ("vn_a", (CHANNEL_INDICES, q), msg_w),
+        ("vn_b", (q, q), msg_w),
+        ("vn_dec", (q, q), gf_m_max),
+    )
+
+
+CN_SET = ("cn_mul", "cn_conv", "cn_inv", "ch2msg")
+
+
+def frontend_layout(gf_m_max):
+    stages = [("t1", (SAMPLE_LEVELS, SAMPLE_LEVELS))]
+    stages += [(f"t{k}", (CHANNEL_INDICES, SAMPLE_LEVELS)) for k in range(2, gf_m_max)]
+    return tuple(stages) + (("comb", (CHANNEL_INDICES, CHANNEL_INDICES)),)
 
 
 @dataclass
@@ -108,25 +129,55 @@ class FrontendTables:
     t2: np.ndarray
     t3: np.ndarray
     comb: np.ndarray
+    t4: np.ndarray = None
+    t5: np.ndarray = None
+
+    def stages(self, m):
+        """T2 to T(m - 1), the tables after T1 that GF(2^m) chains."""
+        return [getattr(self, f"t{k}") for k in range(2, m)]
 
 
-def phase_words(msg_w):
-    q = 1 << msg_w
-    words = 0
-    for _, shape, width in PHASE_LAYOUT:
-        entries = int(np.prod(shape(q)))
-        words += -(-entries * (width or msg_w) // 256)
-    return words
+def _words(entries, width):
+    return -(-entries * width // 256)
 
 
-def image_size(msg_w):
-    return HEADER_BYTES + WORD_BYTES * (PHASES * phase_words(msg_w) + FE_WORDS)
+def set_words(msg_w, gf_m_max=4):
+    """Words of the check-node set and of the variable-node set."""
+    cn = vn = 0
+    for name, shape, width in phase_layout(msg_w, gf_m_max):
+        words = _words(int(np.prod(shape)), width)
+        if name in CN_SET:
+            cn += words
+        else:
+            vn += words
+    return cn, vn
+
+
+def phase_words(msg_w, gf_m_max=4):
+    return sum(set_words(msg_w, gf_m_max))
+
+
+def frontend_words(gf_m_max=4):
+    return sum(_words(int(np.prod(shape)), FE_WIDTH) for _, shape in frontend_layout(gf_m_max))
+
+
+def image_size(msg_w, gf_m_max=4):
+    return HEADER_BYTES + WORD_BYTES * (PHASES * phase_words(msg_w, gf_m_max) + frontend_words(gf_m_max))
 
 
 def _as_tables(tables, cls):
     if isinstance(tables, cls):
         return tables
-    return cls(**{name: np.asarray(value) for name, value in dict(tables).items()})
+    return cls(**{name: None if value is None else np.asarray(value) for name, value in dict(tables).items()})
+
+
+def _tables_limit(phase_tables):
+    """Field limit that the label rows of the phase tables were made for."""
+    rows = np.asarray(_as_tables(phase_tables[0], PhaseTables).cn_mul).shape[0]
+    for gf_m_max in (4, 6):
+        if rows == label_rows(gf_m_max):
+            return gf_m_max
+    raise ValueError(f"CN_MUL has {rows} label rows")
 
 
 # bit strings
@@ -141,7 +192,7 @@ def _pack_table(values, width):
 
 
 def _unpack_table(data, offset, entries, width):
-    words = -(-entries * width // 256)
+    words = _words(entries, width)
     raw = np.frombuffer(data, dtype=np.uint8, count=words * WORD_BYTES, offset=offset)
     bits = np.unpackbits(raw, bitorder="little")[: entries * width].reshape(entries, width)
     values = (bits.astype(np.int64) << np.arange(width)).sum(axis=1)
@@ -149,7 +200,7 @@ def _unpack_table(data, offset, entries, width):
 
 
 # header
-def _pack_header(profile):
+def _pack_header(profile, msg_w, gf_m_max):
     header = bytearray(HEADER_BYTES)
     header[0] = MAGIC
     header[1] = VERSION
@@ -168,6 +219,8 @@ def _pack_header(profile):
         header[16 + 4 * i : 20 + 4 * i] = bytes(entry)
     for i, index in enumerate(profile.col_order[:LIST_ENTRIES]):
         header[208 + i] = index
+    header[MSG_W_BYTE] = msg_w
+    header[FIELD_LIMIT_BYTE] = gf_m_max
     return bytes(header)
 
 
@@ -190,63 +243,128 @@ def _parse_header(header):
     )
 
 
-def write_profile_image(profile, phase_tables, fe_tables, msg_w):
-    """Image bytes as LOAD_PROFILE reads them."""
+def image_layout(data):
+    """(message width, field limit) named by an image's header."""
+    return data[MSG_W_BYTE], data[FIELD_LIMIT_BYTE]
+
+
+def write_profile_image(profile, phase_tables, fe_tables, msg_w, gf_m_max=None):
+    """Image bytes as LOAD_PROFILE reads them.
+
+    gf_m_max defaults to the field limit that the label rows of the phase
+    tables were made for. Frontend stages that the profile's field never
+    chains may be left out (None) and are written as zeros.
+    """
     if len(phase_tables) != PHASES:
         raise ValueError("four phase images are needed")
-    q = 1 << msg_w
-    parts = [_pack_header(profile)]
+    if gf_m_max is None:
+        gf_m_max = _tables_limit(phase_tables)
+    if (msg_w, gf_m_max) not in LAYOUTS:
+        raise ValueError(f"no build has MSG_W {msg_w} and GF_M_MAX {gf_m_max}")
+    parts = [_pack_header(profile, msg_w, gf_m_max)]
     for tables in phase_tables:
         tables = _as_tables(tables, PhaseTables)
-        for name, shape, width in PHASE_LAYOUT:
+        for name, shape, width in phase_layout(msg_w, gf_m_max):
             values = np.asarray(getattr(tables, name))
-            if values.shape != shape(q):
-                raise ValueError(f"{name} has shape {values.shape}, expected {shape(q)}")
-            parts.append(_pack_table(values, width or msg_w))
+            if values.shape != shape:
+                raise ValueError(f"{name} has shape {values.shape}, expected {shape}")
+            parts.append(_pack_table(values, width))
     fe_tables = _as_tables(fe_tables, FrontendTables)
-    for name, shape in FE_LAYOUT:
-        values = np.asarray(getattr(fe_tables, name))
+    for name, shape in frontend_layout(gf_m_max):
+        values = getattr(fe_tables, name)
+        if values is None and name != "comb" and int(name[1:]) >= profile.m:
+            values = np.zeros(shape, dtype=np.int64)
+        values = np.asarray(values)
         if values.shape != shape:
             raise ValueError(f"{name} has shape {values.shape}, expected {shape}")
         parts.append(_pack_table(values, FE_WIDTH))
+    for name in ("t4", "t5"):
+        if getattr(fe_tables, name) is not None and int(name[1:]) >= gf_m_max:
+            raise ValueError(f"{name} given, but the field limit is {gf_m_max}")
     data = b"".join(parts)
-    assert len(data) == image_size(msg_w)
+    assert len(data) == image_size(msg_w, gf_m_max)
     return data
 
 
-def read_profile_image(data, msg_w):
-    """Inverse of write_profile_image; the header is not checked."""
+def read_profile_image(data, msg_w, gf_m_max=None):
+    """Inverse of write_profile_image; the header is not checked.
+
+    gf_m_max defaults to the field limit that the header names, or 4 when the
+    header names none that a build can have.
+    """
     data = bytes(data)
-    if len(data) < image_size(msg_w):
-        raise ValueError(f"image has {len(data)} bytes, expected {image_size(msg_w)}")
-    q = 1 << msg_w
+    if gf_m_max is None:
+        gf_m_max = data[FIELD_LIMIT_BYTE] if len(data) > FIELD_LIMIT_BYTE and data[FIELD_LIMIT_BYTE] in (4, 6) else 4
+    size = image_size(msg_w, gf_m_max)
+    if len(data) < size:
+        raise ValueError(f"image has {len(data)} bytes, expected {size}")
     profile = _parse_header(data[:HEADER_BYTES])
     offset = HEADER_BYTES
     phase_tables = []
     for _ in range(PHASES):
         tables = {}
-        for name, shape, width in PHASE_LAYOUT:
-            values, offset = _unpack_table(data, offset, int(np.prod(shape(q))), width or msg_w)
-            tables[name] = values.reshape(shape(q))
+        for name, shape, width in phase_layout(msg_w, gf_m_max):
+            values, offset = _unpack_table(data, offset, int(np.prod(shape)), width)
+            tables[name] = values.reshape(shape)
         phase_tables.append(PhaseTables(**tables))
     tables = {}
-    for name, shape in FE_LAYOUT:
+    for name, shape in frontend_layout(gf_m_max):
         values, offset = _unpack_table(data, offset, int(np.prod(shape)), FE_WIDTH)
         tables[name] = values.reshape(shape)
     return profile, phase_tables, FrontendTables(**tables)
 
 
+def with_field_limit(phase_tables, fe_tables, m, gf_m_max):
+    """The same tables of a GF(2^m) profile laid out for another field limit.
+
+    The label rows of the field are kept and the padding rows are 0, and so
+    are frontend stages that GF(2^m) does not chain.
+    """
+    if m > gf_m_max:
+        raise ValueError(f"GF(2^{m}) does not fit field limit {gf_m_max}")
+    rows = label_rows(gf_m_max)
+    used = (1 << m) - 1
+    widened = []
+    for tables in phase_tables:
+        tables = _as_tables(tables, PhaseTables)
+        values = {name: np.asarray(getattr(tables, name)) for name in tables.__dict__}
+        for name in ("cn_mul", "cn_inv"):
+            table = np.zeros((rows, values[name].shape[1]), dtype=np.int64)
+            table[:used] = values[name][:used]
+            values[name] = table
+        widened.append(PhaseTables(**values))
+    fe_tables = _as_tables(fe_tables, FrontendTables)
+    stages = {}
+    for name, shape in frontend_layout(gf_m_max):
+        value = getattr(fe_tables, name)
+        used_stage = name == "comb" or int(name[1:]) < m
+        stages[name] = np.asarray(value) if used_stage else np.zeros(shape, dtype=np.int64)
+    return widened, FrontendTables(**stages)
+
+
 # validation rules of LOAD_PROFILE
-def header_errors(header, lanes=16, edges=6144):
-    """Rules the header breaks; an empty list means LOAD_PROFILE accepts it."""
-    header = bytes(header[:HEADER_BYTES])
+def header_errors(header, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
+    """Rules the header breaks; an empty list means LOAD_PROFILE accepts it.
+
+    msg_w and gf_m_max are the build's. Where they are not given, the layout
+    bytes need only name some build's layout, and m is held to the field
+    limit that the header names.
+    """
+    header = bytes(header[:HEADER_BYTES]).ljust(HEADER_BYTES, b"\0")
     errors = []
     if header[0] != MAGIC:
         errors.append("magic")
     if header[1] != VERSION:
         errors.append("version")
+    layout = image_layout(header)
+    if msg_w is None and gf_m_max is None:
+        if layout not in LAYOUTS:
+            errors.append("table layout")
+    elif layout != (msg_w if msg_w is not None else layout[0], gf_m_max if gf_m_max is not None else layout[1]):
+        errors.append("table layout")
+    limit = gf_m_max if gf_m_max is not None else min(layout[1], 6)
     m, z, mb, nb, count, crc_type = header[2:8]
-    if m not in (2, 3, 4):
+    if not 2 <= m <= limit:
         errors.append("m")
     if not (16 <= z <= 128 and z % 16 == 0 and z % lanes == 0):
         errors.append("Z")
@@ -329,8 +447,8 @@ def _parity_errors(profile):
     return errors
 
 
-def image_errors(data, lanes=16, edges=6144):
-    return header_errors(bytes(data[:HEADER_BYTES]), lanes, edges)
+def image_errors(data, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
+    return header_errors(bytes(data[:HEADER_BYTES]), lanes, edges, msg_w, gf_m_max)
 
 
 # random profiles and tables for bring-up
@@ -435,59 +553,63 @@ def random_profile(
     )
 
 
-def random_phase_tables(seed, msg_w, m=4):
+def random_phase_tables(seed, msg_w, m=4, gf_m_max=None):
     """Random phase tables; decisions stay below 2^m."""
     rng = _rng(seed)
-    q = 1 << msg_w
+    gf_m_max = gf_m_max or field_limit(m)
     tables = {}
-    for name, shape, width in PHASE_LAYOUT:
-        limit = (1 << m) if name == "vn_dec" else (1 << (width or msg_w))
-        tables[name] = rng.integers(0, limit, size=shape(q))
+    for name, shape, width in phase_layout(msg_w, gf_m_max):
+        limit = (1 << m) if name == "vn_dec" else (1 << width)
+        tables[name] = rng.integers(0, limit, size=shape)
     return PhaseTables(**tables)
 
 
-def random_frontend_tables(seed):
+def random_frontend_tables(seed, gf_m_max=4):
     rng = _rng(seed)
     return FrontendTables(
-        **{name: rng.integers(0, 1 << FE_WIDTH, size=shape) for name, shape in FE_LAYOUT}
+        **{name: rng.integers(0, 1 << FE_WIDTH, size=shape) for name, shape in frontend_layout(gf_m_max)}
     )
 
 
-def random_image(seed, msg_w=5, **profile_options):
+def random_image(seed, msg_w=5, gf_m_max=None, **profile_options):
     """Profile, tables and image bytes, all from one seed."""
     rng = _rng(seed)
     profile = random_profile(rng, **profile_options)
-    phase_tables = [random_phase_tables(rng, msg_w, profile.m) for _ in range(PHASES)]
-    fe_tables = random_frontend_tables(rng)
+    gf_m_max = gf_m_max or field_limit(profile.m)
+    phase_tables = [random_phase_tables(rng, msg_w, profile.m, gf_m_max) for _ in range(PHASES)]
+    fe_tables = random_frontend_tables(rng, gf_m_max)
     return profile, phase_tables, fe_tables, write_profile_image(
-        profile, phase_tables, fe_tables, msg_w
+        profile, phase_tables, fe_tables, msg_w, gf_m_max
     )
 
 
-def hard_phase_tables(m, msg_w):
+def hard_phase_tables(m, msg_w, gf_m_max=None):
     """Tables that pass hard decisions around, so a clean codeword converges at iteration 2."""
     field = gf.field(m)
+    gf_m_max = gf_m_max or field_limit(m)
     q = 1 << msg_w
     symbols = np.arange(q) & ((1 << m) - 1)
-    labels = np.arange(LABEL_ROWS) & ((1 << m) - 1)
+    labels = np.arange(1, label_rows(gf_m_max) + 1)
+    labels = np.where(labels < (1 << m), labels, 1)
     cn_mul = field.mul_table[labels[:, None], symbols[None, :]].astype(np.int64)
     cn_conv = symbols[:, None] ^ symbols[None, :]
-    safe = np.where(labels == 0, 1, labels)
-    cn_inv = field.mul_table[field.inv_table[safe][:, None], symbols[None, :]].astype(np.int64)
+    cn_inv = field.mul_table[field.inv_table[labels][:, None], symbols[None, :]].astype(np.int64)
     ch2msg = np.arange(CHANNEL_INDICES) & ((1 << m) - 1)
-    # index 63 never comes from the hard frontend, so it can stand for a known zero
-    ch2msg[CHANNEL_INDICES - 1] = 0
+    # Index 63 never comes from the hard frontend below GF(64), so it can stand
+    # for a known zero. A GF(64) profile needs known-zero index 0 with these tables.
+    if m < 6:
+        ch2msg[CHANNEL_INDICES - 1] = 0
     vn_a = np.broadcast_to(ch2msg[:, None], (CHANNEL_INDICES, q)).copy()
     vn_b = np.broadcast_to(symbols[:, None], (q, q)).copy()
     return PhaseTables(cn_mul, cn_conv, cn_inv, ch2msg, vn_a, vn_b, vn_b.copy())
 
 
-def hard_frontend_tables():
+def hard_frontend_tables(gf_m_max=4):
     """Channel index = hard decisions of the samples (code below 8 reads as bit 1)."""
     levels = np.arange(SAMPLE_LEVELS)
     bit = (levels < 8).astype(np.int64)
-    t1 = bit[:, None] | bit[None, :] << 1
-    t2 = (np.arange(CHANNEL_INDICES)[:, None] & 3) | bit[None, :] << 2
-    t3 = (np.arange(CHANNEL_INDICES)[:, None] & 7) | bit[None, :] << 3
-    comb = np.broadcast_to(np.arange(CHANNEL_INDICES)[None, :], (CHANNEL_INDICES,) * 2).copy()
-    return FrontendTables(t1, t2, t3, comb)
+    tables = {"t1": bit[:, None] | bit[None, :] << 1}
+    for k in range(2, gf_m_max):
+        tables[f"t{k}"] = (np.arange(CHANNEL_INDICES)[:, None] & ((1 << k) - 1)) | bit[None, :] << k
+    tables["comb"] = np.broadcast_to(np.arange(CHANNEL_INDICES)[None, :], (CHANNEL_INDICES,) * 2).copy()
+    return FrontendTables(**tables)

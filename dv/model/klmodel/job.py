@@ -65,10 +65,11 @@ class Expected:
 
 
 class Block:
-    def __init__(self, lanes=16, edges=6144, msg_w=5):
+    def __init__(self, lanes=16, edges=6144, msg_w=5, gf_m_max=4):
         self.lanes = lanes
         self.edges = edges
         self.msg_w = msg_w
+        self.gf_m_max = gf_m_max
         self.slots = [Slot() for _ in range(4)]
 
     def reset(self):
@@ -105,16 +106,16 @@ class Block:
         return None
 
     def load_profile(self, descriptor, read, record):
-        size = image.image_size(self.msg_w)
+        size = image.image_size(self.msg_w, self.gf_m_max)
         address = descriptor.src & ADDRESS_MASK
         data = read(address, size)
         expected = Expected(record, reads=[(address, size)])
         slot = self.slots[descriptor.slot]
-        if image.image_errors(data, self.lanes, self.edges):
+        if image.image_errors(data, self.lanes, self.edges, self.msg_w, self.gf_m_max):
             slot.valid = False
             record.status = formats.PROFILE_REFUSED
             return expected
-        profile, phase_tables, fe_tables = image.read_profile_image(data, self.msg_w)
+        profile, phase_tables, fe_tables = image.read_profile_image(data, self.msg_w, self.gf_m_max)
         slot.valid = True
         slot.generation = (slot.generation + 1) & 0xF
         slot.profile = profile

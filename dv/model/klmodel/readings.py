@@ -4,10 +4,6 @@ Every module of the model takes these choices from here, so a different
 answer from the specification changes one line.
 """
 
-# A VN_DEC entry is 4 bits wide. For m below 4 we keep its low m bits as the
-# decision, both in the syndrome and in the result.
-DECISION_KEEPS_LOW_M_BITS = True
-
 # Shortened symbols take part in the check-node pass, the syndrome and the
 # HARQ output with their table decisions, not forced to zero.
 SHORTENED_DECISION_FROM_TABLES = True

@@ -49,30 +49,51 @@ def test_field():
 
 
 def test_image(rng):
-    for msg_w in (4, 5, 6):
+    # sizes of the interface specification, in 256-bit words
+    sizes = {(4, 4): (13, 24, 150), (5, 4): (42, 76, 150), (6, 4): (144, 256, 150), (6, 6): (288, 288, 198)}
+    for (msg_w, gf_m_max), (cn, vn, fe) in sizes.items():
+        expect(image.set_words(msg_w, gf_m_max) == (cn, vn), f"set words at MSG_W {msg_w} GF_M_MAX {gf_m_max}")
+        expect(image.frontend_words(gf_m_max) == fe, f"frontend words at GF_M_MAX {gf_m_max}")
+        size = 288 + 32 * (4 * (cn + vn) + fe)
+        expect(image.image_size(msg_w, gf_m_max) == size, f"image size at MSG_W {msg_w} GF_M_MAX {gf_m_max}")
+
+    for msg_w, gf_m_max in sorted(sizes):
         for _ in range(3):
-            m = int(rng.choice([2, 3, 4]))
-            profile, phases, fe, data = image.random_image(rng, msg_w=msg_w, m=m, z=64, mb=4, nb=8)
-            expect(len(data) == image.image_size(msg_w), f"image size at MSG_W {msg_w}")
-            expect(not image.image_errors(data), f"random profile refused: {image.image_errors(data)}")
-            back, phases_back, fe_back = image.read_profile_image(data, msg_w)
+            m = int(rng.integers(2, gf_m_max + 1))
+            profile, phases, fe, data = image.random_image(rng, msg_w=msg_w, gf_m_max=gf_m_max, m=m, z=64, mb=4, nb=8)
+            expect(len(data) == image.image_size(msg_w, gf_m_max), f"image size at MSG_W {msg_w}")
+            errors = image.image_errors(data, msg_w=msg_w, gf_m_max=gf_m_max)
+            expect(not errors, f"random profile refused: {errors}")
+            expect(data[1] == 2 and data[256] == msg_w and data[257] == gf_m_max, "version and layout bytes")
+            back, phases_back, fe_back = image.read_profile_image(data, msg_w, gf_m_max)
             expect(back == profile, "profile round trip")
             for ours, theirs in zip(phases, phases_back):
                 for name in ours.__dict__:
                     expect(np.array_equal(getattr(ours, name), getattr(theirs, name)), f"{name} round trip")
             for name in fe.__dict__:
                 expect(np.array_equal(getattr(fe, name), getattr(fe_back, name)), f"{name} round trip")
-            # bit layout of the first entries
+
+            # bit layout: CN_MUL row 0 (label 1) first, VN_DEC entries of GF_M_MAX bits last in the phase
             q = 1 << msg_w
-            first = int.from_bytes(data[256:264], "little")
+            first = int.from_bytes(data[288:296], "little")
             expect(first & (q - 1) == phases[0].cn_mul[0, 0], "CN_MUL entry 0 at bit 0")
             expect((first >> msg_w) & (q - 1) == phases[0].cn_mul[0, 1], "CN_MUL entry 1 at bit W")
+            cn, vn = sizes[(msg_w, gf_m_max)][:2]
+            dec_words = -(-q * q * gf_m_max // 256)
+            dec = 288 + 32 * (cn + vn - dec_words)
+            entries = int.from_bytes(data[dec : dec + 8], "little")
+            mask = (1 << gf_m_max) - 1
+            expect(entries & mask == phases[0].vn_dec[0, 0] and (entries >> gf_m_max) & mask == phases[0].vn_dec[0, 1],
+                   f"VN_DEC entries of {gf_m_max} bits")
+            fe_start = 288 + 32 * 4 * (cn + vn)
+            comb = fe_start + 32 * (sizes[(msg_w, gf_m_max)][2] - 96)
+            expect(int(data[comb]) & 0x3F == fe.comb[0, 0], "COMB last in the frontend image")
 
     # every rule refuses
     profile, phases, fe, data = image.random_image(rng, msg_w=5, m=2, z=128, mb=8, nb=16, info_degrees=3)
     broken = {
         0: 0x4C,
-        1: 2,
+        1: 1,
         2: 5,
         3: 24,
         4: 1,
@@ -82,11 +103,20 @@ def test_image(rng):
         8: 2,
         12: 64,
         13: 70,
+        256: 6,
+        257: 6,
     }
+    expect(not image.image_errors(data, msg_w=5, gf_m_max=4), "good image refused")
     for offset, value in broken.items():
         bad = bytearray(data)
         bad[offset] = value
-        expect(image.image_errors(bytes(bad)), f"header byte {offset} = {value} accepted")
+        expect(image.image_errors(bytes(bad), msg_w=5, gf_m_max=4), f"header byte {offset} = {value} accepted")
+    for offset, value in {1: 1, 256: 7, 257: 5, 2: 5}.items():
+        bad = bytearray(data)
+        bad[offset] = value
+        expect(image.image_errors(bytes(bad)), f"header byte {offset} = {value} accepted without a build")
+    expect(image.image_errors(data, msg_w=6, gf_m_max=4), "MSG_W 5 image accepted at MSG_W 6")
+    expect(image.image_errors(data, msg_w=5, gf_m_max=6), "field limit 4 image accepted at field limit 6")
     bad = bytearray(data)
     bad[15] = 0x80 if profile.nb < 16 else 0
     if profile.nb < 16:
@@ -98,6 +128,18 @@ def test_image(rng):
     bad[208], bad[209] = bad[209], bad[209]
     expect(image.image_errors(bytes(bad)), "column-order list with a repeat accepted")
     expect(image.image_errors(data, lanes=16, edges=4096), "C Z above EDGES accepted")
+
+    # m against the field limit of the wide build
+    for m, accepted in ((5, True), (6, True)):
+        profile, _, _, wide = image.random_image(rng, msg_w=6, gf_m_max=6, m=m, z=64, mb=4, nb=8)
+        expect(not image.image_errors(wide, msg_w=6, gf_m_max=6), f"GF(2^{m}) image refused at field limit 6")
+        expect(image.image_errors(wide, msg_w=6, gf_m_max=4), f"GF(2^{m}) image accepted at field limit 4")
+    bad = bytearray(wide)
+    bad[2] = 7
+    expect(image.image_errors(bytes(bad), msg_w=6, gf_m_max=6), "m = 7 accepted at field limit 6")
+    bad = bytearray(wide)
+    bad[16 + 3] = 64
+    expect(image.image_errors(bytes(bad), msg_w=6, gf_m_max=6), "label 64 accepted in GF(64)")
 
 
 def test_crc():
@@ -217,7 +259,7 @@ def reference_decode(profile, tables, channel, max_iter):
             else:
                 y = [v2c[(i, offset)] for i in members]
             d = len(members)
-            prod = [t.cn_mul[labels[k], y[k]] for k in range(d)]
+            prod = [t.cn_mul[labels[k] - 1, y[k]] for k in range(d)]
             fwd = [prod[0]]
             for k in range(1, d):
                 fwd.append(t.cn_conv[fwd[-1], prod[k]])
@@ -232,7 +274,7 @@ def reference_decode(profile, tables, channel, max_iter):
                     comb = fwd[d - 2]
                 else:
                     comb = t.cn_conv[fwd[k - 1], bwd[k + 1]]
-                c2v[(i, offset)] = t.cn_inv[labels[k], comb]
+                c2v[(i, offset)] = t.cn_inv[labels[k] - 1, comb]
         if iteration >= 2:
             weight = 0
             for (row, offset), members in check_edges.items():
