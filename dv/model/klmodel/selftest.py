@@ -32,7 +32,26 @@ def parity_check_matrix(profile):
 
 
 def test_field():
-    for m in (2, 3, 4):
+    # known answers of the wide fields, worked by hand from the polynomials
+    gf32 = gf.field(5)
+    expect(gf.POLYNOMIALS[5] == 0b100101 and gf.POLYNOMIALS[6] == 0b1000011, "wide field polynomials")
+    expect(gf32.power(5) == 0b00101, "alpha^5 = alpha^2 + 1 in GF(32)")
+    expect(int(gf32.mul(0b10000, 2)) == 0b00101, "x^4 x in GF(32)")
+    expect(int(gf32.mul(19, 6)) == 5, "(x^4 + x + 1)(x^2 + x) = x^2 + 1 in GF(32)")
+    expect(int(gf32.inv(2)) == 18, "1 / x = x^4 + x in GF(32)")
+    gf64 = gf.field(6)
+    expect(gf64.power(6) == 0b000011, "alpha^6 = alpha + 1 in GF(64)")
+    expect(int(gf64.mul(0b100000, 2)) == 0b000011, "x^5 x in GF(64)")
+    expect(int(gf64.mul(33, 10)) == 5, "(x^5 + 1)(x^3 + x) = x^2 + 1 in GF(64)")
+    expect(int(gf64.inv(2)) == 33, "1 / x = x^5 + 1 in GF(64)")
+    for m, text in ((5, "x^5 + x^2 + 1"), (6, "x^6 + x + 1")):
+        reference = galois_field(m)
+        expect(str(reference.irreducible_poly) == text, f"galois GF(2^{m}) polynomial {reference.irreducible_poly}")
+        expect(reference.is_primitive_poly, f"GF(2^{m}) polynomial not primitive")
+        powers = {gf.field(m).power(k) for k in range(1, 1 << m)}
+        expect(len(powers) == (1 << m) - 1, f"alpha does not generate GF(2^{m})")
+
+    for m in (2, 3, 4, 5, 6):
         reference = galois_field(m)
         ours = gf.field(m)
         q = 1 << m
@@ -154,7 +173,8 @@ def test_crc():
 def test_encoder(rng):
     cases = [dict(m=2, z=128, mb=8, nb=16, info_degrees=3, balanced=True)]
     cases += [dict(m=int(m), z=int(z), mb=int(mb), nb=int(nb)) for m, z, mb, nb in
-              [(3, 32, 4, 12), (4, 64, 4, 12), (2, 16, 3, 9), (4, 16, 8, 16), (3, 48, 2, 6)]]
+              [(3, 32, 4, 12), (4, 64, 4, 12), (2, 16, 3, 9), (4, 16, 8, 16), (3, 48, 2, 6),
+               (5, 64, 4, 12), (6, 32, 4, 8), (5, 16, 8, 16), (6, 128, 8, 16)]]
     for options in cases:
         profile = image.random_profile(rng, lanes=16, edges=12288, **options)
         h = parity_check_matrix(profile)
@@ -217,6 +237,15 @@ def test_frontend(rng):
         all(x[i] == fe.t2[fe.t1[samples[i, 0], samples[i, 1]], samples[i, 2]] for i in range(50)),
         "channel index m = 3",
     )
+    wide = image.random_frontend_tables(rng, 6)
+    for m in (2, 4, 5, 6):
+        samples = rng.integers(0, 16, size=(50, m))
+        x = frontend.channel_indices(samples, wide, m)
+        for i in range(50):
+            index = wide.t1[samples[i, 0], samples[i, 1]]
+            for k in range(2, m):
+                index = getattr(wide, f"t{k}")[index, samples[i, k]]
+            expect(x[i] == index, f"channel index m = {m}, symbol {i}")
     for s, p, k0, e, harq_in in [(0, 0, 0, 400, False), (5, 7, 100, 700, True), (20, 60, 3, 33, True)]:
         x = rng.integers(0, 64, size=e)
         harq = rng.integers(0, 256, size=profile.n) if harq_in else None
@@ -226,6 +255,10 @@ def test_frontend(rng):
     packed = formats.pack_samples([1, 2, 3, 4, 5])
     expect(packed == bytes([0x21, 0x43, 0x05]), "sample packing")
     expect(formats.pack_symbols([1, 2, 3, 0, 1], 2) == bytes([0b00111001, 0b01]), "symbol packing")
+    expect(formats.pack_symbols([1, 2, 3], 5) == bytes([0x41, 0x0C]), "5-bit symbol packing")
+    expect(formats.pack_symbols([63, 1, 32], 6) == bytes([0x7F, 0x00, 0x02]), "6-bit symbol packing")
+    expect(list(formats.unpack_symbols(bytes([0x7F, 0x00, 0x02]), 6, 3)) == [63, 1, 32], "6-bit symbol unpacking")
+    expect(formats.sample_beats(5, 6) == 1 and formats.sample_beats(6, 6) == 2, "sample beats at m = 6")
 
 
 def reference_decode(profile, tables, channel, max_iter):
@@ -307,12 +340,14 @@ def reference_decode(profile, tables, channel, max_iter):
 
 def test_decoder(rng):
     # scalar against vectorized, random tables
-    for case in range(6):
-        m = int(rng.choice([2, 3, 4]))
-        msg_w = int(rng.choice([4, 5, 6]))
+    layouts = [(2, 4, 4), (3, 5, 4), (4, 6, 4), (2, 6, 6), (4, 6, 6), (5, 6, 6), (6, 6, 6), (6, 6, 6)]
+    for case, (m, msg_w, gf_m_max) in enumerate(layouts):
         profile = image.random_profile(rng, m=m, z=16, mb=int(rng.integers(3, 6)), nb=12,
                                        phase_start=(1, 2, 2, 4))
-        tables = [image.random_phase_tables(rng, msg_w, m) for _ in range(4)]
+        tables = [image.random_phase_tables(rng, msg_w, m, gf_m_max) for _ in range(4)]
+        # decisions from every bit of VN_DEC, so that the low m bits must be taken
+        for t in tables:
+            t.vn_dec = rng.integers(0, 1 << gf_m_max, size=t.vn_dec.shape)
         channel = rng.integers(0, 64, size=(3, profile.n))
         max_iter = int(rng.integers(1, 6))
         result = decoder.decode(profile, tables, channel, max_iter)
@@ -386,10 +421,71 @@ def test_jobs(rng):
     expect(block.run(formats.Descriptor(0), memory.read).record.status == formats.DESC_INVALID, "opcode 0")
 
 
+def test_wide_jobs(rng):
+    """GF(32) and GF(64) jobs on the wide-field build: load, encode, decode with CRC and rate matching."""
+    block = Block(lanes=16, edges=6144, msg_w=6, gf_m_max=6)
+    narrow = Block(lanes=16, edges=6144, msg_w=5)
+    memory = Memory()
+    for m, z, crc_type, s, p in ((5, 64, 1, 7, 10), (6, 32, 2, 3, 0), (6, 16, 0, 0, 5)):
+        length = {0: 0, 1: 16, 2: 24}[crc_type]
+        profile = image.random_profile(rng, m=m, z=z, mb=4, nb=8, info_degrees=3, balanced=True,
+                                       phase_start=(1, 2, 3, 4), crc_type=crc_type)
+        profile.known_zero = 0  # the hard GF(64) tables have no spare index
+        phases = [image.hard_phase_tables(m, 6, 6)] * 4
+        fe = image.hard_frontend_tables(6)
+        data = image.write_profile_image(profile, phases, fe, 6, 6)
+        expect(len(data) == 80352, f"GF(2^{m}) image size {len(data)}")
+        memory.write(0x10000, data)
+        load = formats.Descriptor(formats.OP_LOAD_PROFILE, slot=0, src=0x10000)
+        expect(block.run(load, memory.read).record.status == formats.OK, f"GF(2^{m}) load")
+        expect(narrow.run(load, memory.read).record.status == formats.PROFILE_REFUSED,
+               f"GF(2^{m}) image accepted by a field limit 4 build")
+
+        count = profile.k - s
+        bits = rng.integers(0, 2, size=(1, count * m))
+        if length:
+            bits = crc.append(bits, length)
+        info = formats.bits_to_symbols(bits, m)[0]
+        memory.write(0x20000, formats.pack_symbols(info, m))
+        e = profile.n - s - p
+        descriptor = formats.Descriptor(formats.OP_ENCODE, slot=0, e=e, s=s, p=p, src=0x20000, dst=0x30000)
+        expected = block.run(descriptor, memory.read)
+        codeword = expected.codeword
+        field = galois_field(m)
+        expect(not np.any(parity_check_matrix(profile) @ field(codeword[:, None])), f"GF(2^{m}) codeword")
+        written = expected.writes[0][1]
+        expect(len(written) == -(-e * m // 8), f"GF(2^{m}) transmission length")
+        sent = formats.unpack_symbols(written, m, e)
+        expect(np.array_equal(sent, codeword[ratematch.transmission(profile, s, p, 0, e)]), f"GF(2^{m}) transmission")
+
+        samples = np.where(formats.symbols_to_bits(sent, m) == 1, 3, 12)
+        memory.write(0x40000, formats.pack_samples(samples))
+        descriptor = formats.Descriptor(formats.OP_DECODE, slot=0, e=e, s=s, p=p, max_iter=10,
+                                        src=0x40000, dst=0x50000)
+        expected = block.run(descriptor, memory.read)
+        record = expected.record
+        expect(expected.reads[-1] == (0x40000, 16 * -(-e * m // 32)), f"GF(2^{m}) sample reads")
+        if p == 0:
+            expect(record.status == formats.OK and record.iterations == 2, f"GF(2^{m}) decode {record.describe()}")
+            expect(expected.writes[0][1] == formats.pack_symbols(info, m), f"GF(2^{m}) result bytes")
+            expect(record.crc_checked == bool(length) and record.crc_ok == bool(length), f"GF(2^{m}) CRC fields")
+        else:
+            # hard tables cannot fill in punctured symbols, so we check what the frontend stored
+            punctured = ratematch.punctured(profile, s, p)
+            expect(np.all(expected.channel[punctured] == profile.erasure), f"GF(2^{m}) punctured symbols erased")
+            expect(np.array_equal(expected.channel[~punctured], codeword[~punctured]), f"GF(2^{m}) hard channel indices")
+
+    # a field limit 4 image on the wide build
+    _, _, _, data = image.random_image(rng, msg_w=6, gf_m_max=4, m=2, z=64, mb=4, nb=8)
+    memory.write(0x10000, data)
+    load = formats.Descriptor(formats.OP_LOAD_PROFILE, slot=1, src=0x10000)
+    expect(block.run(load, memory.read).record.status == formats.PROFILE_REFUSED, "field limit 4 image on the wide build")
+
+
 def main():
     rng = np.random.default_rng(20260101)
     for test in (test_field, test_image, test_crc, test_encoder, test_ratematch, test_frontend,
-                 test_decoder, test_jobs):
+                 test_decoder, test_jobs, test_wide_jobs):
         before = len(failures)
         test(rng) if test.__code__.co_argcount else test()
         print(f"{'ok  ' if len(failures) == before else 'FAIL'} {test.__name__}", flush=True)
