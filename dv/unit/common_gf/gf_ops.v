@@ -1,10 +1,12 @@
 // kl_gf.vh functions on ports, so their lines are compiled as design code
-module gf_ops (
-    input  wire [2:0] m,
-    input  wire [3:0] a,
-    input  wire [3:0] b,
-    output wire [3:0] product,
-    output wire [3:0] inverse
+module gf_ops #(
+    parameter integer GF_M_MAX = 4
+) (
+    input  wire [         2:0] m,
+    input  wire [GF_M_MAX-1:0] a,
+    input  wire [GF_M_MAX-1:0] b,
+    output wire [GF_M_MAX-1:0] product,
+    output wire [GF_M_MAX-1:0] inverse
 );
 
   `include "kl_gf.vh"
