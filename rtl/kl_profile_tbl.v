@@ -72,6 +72,7 @@ module kl_profile_tbl #(
     output wire                    s_tl_req_ready,
     input  wire [  `KL_SLOT_W-1:0] s_tl_req_slot,
     input  wire [ `KL_PHASE_W-1:0] s_tl_req_phase,
+    input  wire                    s_tl_req_set,
     input  wire                    s_tl_cancel,
     output wire                    s_tl_word_valid,
     output wire [`KL_PH_IDX_W-1:0] s_tl_word_index,
@@ -95,8 +96,9 @@ module kl_profile_tbl #(
   localparam integer SLOTS = `KL_SLOTS;
   localparam integer CIRC = `KL_CIRC_MAX;
   localparam integer PH_AW = $clog2(PH_SLOT_WORDS);
-  localparam integer PH_STORE_AW = `KL_SLOT_W + `KL_PHASE_W + PH_AW;
-  localparam integer PH_STORE_DEPTH = 1 << PH_STORE_AW;
+  localparam integer PH_SLOT_POW2 = (PH_SLOT_WORDS == (1 << PH_AW)) ? 1 : 0;
+  localparam integer PH_STORE_DEPTH = SLOTS * `KL_PHASES * PH_SLOT_WORDS;
+  localparam integer PH_STORE_AW = $clog2(PH_STORE_DEPTH);
   localparam integer FE_STORE_DEPTH = SLOTS * FE_WORDS;
   localparam integer FE_STORE_AW = $clog2(FE_STORE_DEPTH);
   localparam integer STORE_AW = (PH_STORE_AW > FE_STORE_AW) ? PH_STORE_AW : FE_STORE_AW;
@@ -109,6 +111,16 @@ module kl_profile_tbl #(
   localparam integer EDGE_GROUPS_I = EDGES / 16;
   localparam integer PHASE_LAST_I = `KL_PHASES - 1;
   localparam [PH_AW-1:0] PH_LAST_WORD = PH_LAST[PH_AW-1:0];
+  localparam [PH_STORE_AW-1:0] PH_SLOT_STRIDE = PH_SLOT_WORDS[PH_STORE_AW-1:0];
+  localparam integer TBL_CN_LAST = TBL_CN_WORDS - 1;
+  localparam integer PH_LAST_IDX = PH_WORDS - 1;
+  localparam integer FE_LAST = FE_WORDS - 1;
+  localparam [`KL_PH_IDX_W-1:0] VN_FIRST_INDEX = TBL_VNA_BASE[`KL_PH_IDX_W-1:0];
+  localparam [`KL_PH_IDX_W-1:0] CN_LAST_INDEX = TBL_CN_LAST[`KL_PH_IDX_W-1:0];
+  localparam [`KL_PH_IDX_W-1:0] VN_LAST_INDEX = PH_LAST_IDX[`KL_PH_IDX_W-1:0];
+  localparam [`KL_FE_IDX_W-1:0] FE_LAST_INDEX = FE_LAST[`KL_FE_IDX_W-1:0];
+  localparam [7:0] LAYOUT_MSG_W = MSG_W[7:0];
+  localparam [7:0] LAYOUT_GF_M_MAX = GF_M_MAX[7:0];
   localparam [9:0] EDGE_GROUPS = EDGE_GROUPS_I[9:0];
   localparam [`KL_PHASE_W-1:0] PHASE_LAST = PHASE_LAST_I[`KL_PHASE_W-1:0];
 
@@ -120,12 +132,17 @@ module kl_profile_tbl #(
   localparam [2:0] ST_DONE = 3'd4;
 
   // header beat layout
-  localparam [3:0] HDR_SCALARS = 4'd0;
-  localparam [3:0] HDR_ROW_FIRST = 4'd1;
-  localparam [3:0] HDR_ROW_LAST = 4'd12;
+  localparam integer HDR_BEATS = `KL_PROF_HDR_BEATS;
+  localparam integer HDR_LAST_I = HDR_BEATS - 1;
   localparam integer HDR_COL_FIRST_I = 13;
-  localparam [3:0] HDR_COL_FIRST = HDR_COL_FIRST_I[3:0];
-  localparam [3:0] HDR_LAST = 4'd15;
+  localparam [4:0] HDR_SCALARS = 5'd0;
+  localparam [4:0] HDR_ROW_FIRST = 5'd1;
+  localparam [4:0] HDR_ROW_LAST = 5'd12;
+  localparam [4:0] HDR_COL_FIRST = HDR_COL_FIRST_I[4:0];
+  localparam [4:0] HDR_COL_LAST = 5'd15;
+  localparam [4:0] HDR_LAYOUT = 5'd16;
+  localparam [4:0] HDR_LAST = HDR_LAST_I[4:0];
+  localparam [4:0] HDR_BEATS_ID = HDR_BEATS[4:0];
 
   // frontend store base of a slot
   localparam integer FE_BASE_1_I = FE_WORDS;
@@ -134,6 +151,21 @@ module kl_profile_tbl #(
   localparam [FE_STORE_AW-1:0] FE_BASE_1 = FE_BASE_1_I[FE_STORE_AW-1:0];
   localparam [FE_STORE_AW-1:0] FE_BASE_2 = FE_BASE_2_I[FE_STORE_AW-1:0];
   localparam [FE_STORE_AW-1:0] FE_BASE_3 = FE_BASE_3_I[FE_STORE_AW-1:0];
+
+  // Phase store address of a word. With a power-of-two slot this is a
+  // concatenation. The packed 576-word slot of the wide-field build has two
+  // bits set, so the product is a shift and one add.
+  function [PH_STORE_AW-1:0] ph_addr(input [`KL_SLOT_W-1:0] slot, input [`KL_PHASE_W-1:0] phase,
+                                     input [PH_AW-1:0] word);
+    reg [PH_STORE_AW-1:0] slot_phase;
+    reg [PH_STORE_AW-1:0] word_wide;
+    begin
+      slot_phase = {{(PH_STORE_AW - `KL_SLOT_W - `KL_PHASE_W) {1'b0}}, slot, phase};
+      word_wide  = {{(PH_STORE_AW - PH_AW) {1'b0}}, word};
+      if (PH_SLOT_POW2 != 0) ph_addr = (slot_phase << PH_AW) | word_wide;
+      else ph_addr = slot_phase * PH_SLOT_STRIDE + word_wide;
+    end
+  endfunction
 
   function [FE_STORE_AW-1:0] fe_base(input [`KL_SLOT_W-1:0] slot);
     case (slot)
@@ -159,7 +191,7 @@ module kl_profile_tbl #(
 
   reg [4:0] header_count_reg;
   reg header_valid_reg;
-  reg [3:0] header_index_reg;
+  reg [4:0] header_index_reg;
   reg [`KL_AXI_DW-1:0] header_data_reg;
 
   reg half_reg;
@@ -201,7 +233,7 @@ module kl_profile_tbl #(
   wire done_accept = m_done_valid && m_done_ready;
   wire rreq_accept = m_prof_rreq_valid && m_prof_rreq_ready;
   wire beat_accept = m_prof_rdata_valid && m_prof_rdata_ready;
-  wire in_header = !header_count_reg[4];
+  wire in_header = (header_count_reg < HDR_BEATS_ID);
   wire header_beat = beat_accept && in_header;
   wire table_beat = beat_accept && !in_header;
   wire drop = error_reg || abort_reg;
@@ -293,7 +325,7 @@ module kl_profile_tbl #(
 
   always @(posedge clk) begin
     if (header_beat) begin
-      header_index_reg <= header_count_reg[3:0];
+      header_index_reg <= header_count_reg;
       header_data_reg  <= m_prof_rdata;
     end
   end
@@ -322,7 +354,7 @@ module kl_profile_tbl #(
   wire lanes_aligned = (head_z & (LANES[7:0] - 8'd1)) == 8'd0;
 
   wire scalar_bad = (header_byte[0] != `KL_PROF_MAGIC) || (header_byte[1] != `KL_PROF_VERSION)
-      || (head_m < 8'd2) || (head_m > 8'd4)
+      || (head_m < 8'd2) || (head_m > LAYOUT_GF_M_MAX)
       || (head_z < 8'd16) || (head_z > 8'd128) || (head_z[3:0] != 4'd0) || !lanes_aligned
       || (head_mb < 8'd2) || (head_mb > 8'd8)
       || (head_nb <= head_mb) || (head_nb > 8'd16)
@@ -336,8 +368,13 @@ module kl_profile_tbl #(
   wire scalar_beat = header_valid_reg && (header_index_reg == HDR_SCALARS);
   wire row_beat = header_valid_reg && (header_index_reg >= HDR_ROW_FIRST)
       && (header_index_reg <= HDR_ROW_LAST);
-  wire col_beat = header_valid_reg && (header_index_reg >= HDR_COL_FIRST);
+  wire col_beat = header_valid_reg && (header_index_reg >= HDR_COL_FIRST)
+      && (header_index_reg <= HDR_COL_LAST);
   wire header_done = header_valid_reg && (header_index_reg == HDR_LAST);
+
+  // table layout of the image, which must be the build's
+  wire layout_beat = header_valid_reg && (header_index_reg == HDR_LAYOUT);
+  wire layout_bad = (header_byte[0] != LAYOUT_MSG_W) || (header_byte[1] != LAYOUT_GF_M_MAX);
 
   always @(posedge clk) begin
     if (scalar_beat) begin
@@ -370,8 +407,9 @@ module kl_profile_tbl #(
   };
 
   // row-order entries, four a beat, with their range rules
-  wire [`KL_CIRC_W-1:0] row_beat_base = {header_index_reg - 4'd1, 2'b00};
-  wire [7:0] label_limit = (image_m_reg == 8'd4) ? 8'd16 : (image_m_reg == 8'd3) ? 8'd8 : 8'd4;
+  wire [3:0] row_beat_number = header_index_reg[3:0] - 4'd1;
+  wire [`KL_CIRC_W-1:0] row_beat_base = {row_beat_number, 2'b00};
+  wire [8:0] label_limit = 9'd1 << image_m_reg[2:0];
   wire [3:0] entry_bad;
   wire [4*ROW_FIELD_W-1:0] beat_fields;
 
@@ -387,7 +425,7 @@ module kl_profile_tbl #(
 
       assign entry_bad[lane] = row_beat && entry_used && ((entry_row >= image_mb_reg)
           || (entry_col >= image_nb_reg) || (entry_shift >= image_z_reg)
-          || (entry_label == 8'd0) || (entry_label >= label_limit));
+          || (entry_label == 8'd0) || ({1'b0, entry_label} >= label_limit));
 
       assign beat_fields[lane*ROW_FIELD_W+:ROW_FIELD_W] = {
         entry_label[GF_M_MAX-1:0],
@@ -400,7 +438,7 @@ module kl_profile_tbl #(
     // column-order list, sixteen entries a beat
     for (lane = 0; lane < ORDER_SPAN; lane = lane + 1) begin : g_col_order
       localparam integer BEAT_I = HDR_COL_FIRST_I + lane / BEAT_BYTES;
-      localparam [3:0] BEAT_ID = BEAT_I[3:0];
+      localparam [4:0] BEAT_ID = BEAT_I[4:0];
 
       if (lane < CIRC) begin : g_used
         reg [7:0] entry_reg;
@@ -438,7 +476,9 @@ module kl_profile_tbl #(
   wire [`KL_DEG_W-1:0] row_degree;
   wire [`KL_VDEG_W-1:0] col_degree;
 
-  kl_profile_tbl_check u_check (
+  kl_profile_tbl_check #(
+      .GF_M_MAX(GF_M_MAX)
+  ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (job_accept),
@@ -474,11 +514,14 @@ module kl_profile_tbl #(
       .done           (check_done)
   );
 
-  assign refuse_set = (scalar_beat && scalar_bad) || (entry_bad != 4'd0) || check_bad;
+  assign refuse_set = (scalar_beat && scalar_bad) || (layout_beat && layout_bad)
+      || (entry_bad != 4'd0) || check_bad;
 
   // list store
 
-  kl_profile_tbl_lists u_lists (
+  kl_profile_tbl_lists #(
+      .GF_M_MAX(GF_M_MAX)
+  ) u_lists (
       .clk              (clk),
       .test_en          (test_en),
       .load_slot        (slot_reg),
@@ -520,7 +563,7 @@ module kl_profile_tbl #(
 
   wire load_push = table_beat && half_reg && !drop;
   wire [STORE_AW-1:0] load_ph_addr = {
-    {(STORE_AW - PH_STORE_AW) {1'b0}}, slot_reg, load_phase_reg, load_word_reg
+    {(STORE_AW - PH_STORE_AW) {1'b0}}, ph_addr(slot_reg, load_phase_reg, load_word_reg)
   };
   wire [STORE_AW-1:0] load_fe_addr = {{(STORE_AW - FE_STORE_AW) {1'b0}}, load_fe_addr_reg};
   wire [LOAD_W-1:0] load_entry = {
@@ -628,46 +671,51 @@ module kl_profile_tbl #(
   assign s_tl_req_ready = !tl_active && !s_tl_cancel;
   assign s_ft_req_ready = !ft_active;
 
+  // a set request broadcasts its words only, with their phase image indices
+  wire [PH_AW-1:0] tl_first_word = s_tl_req_set ? TBL_VNA_BASE[PH_AW-1:0] : {PH_AW{1'b0}};
+
   kl_profile_tbl_bcast #(
-      .WORDS(PH_WORDS),
       .AW   (PH_STORE_AW),
       .IDX_W(`KL_PH_IDX_W),
       .DW   (`KL_TBL_DW)
   ) u_phase_bcast (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (tl_start),
-      .base_addr ({s_tl_req_slot, s_tl_req_phase, {PH_AW{1'b0}}}),
-      .cancel    (s_tl_cancel),
-      .active    (tl_active),
-      .rd_en     (tl_rd_en),
-      .rd_addr   (tl_rd_addr),
-      .rd_data   (ph_rdata),
-      .word_valid(s_tl_word_valid),
-      .word_index(s_tl_word_index),
-      .word_data (s_tl_word_data),
-      .done      (s_tl_done)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (tl_start),
+      .base_addr  (ph_addr(s_tl_req_slot, s_tl_req_phase, tl_first_word)),
+      .first_index(s_tl_req_set ? VN_FIRST_INDEX : {`KL_PH_IDX_W{1'b0}}),
+      .last_index (s_tl_req_set ? VN_LAST_INDEX : CN_LAST_INDEX),
+      .cancel     (s_tl_cancel),
+      .active     (tl_active),
+      .rd_en      (tl_rd_en),
+      .rd_addr    (tl_rd_addr),
+      .rd_data    (ph_rdata),
+      .word_valid (s_tl_word_valid),
+      .word_index (s_tl_word_index),
+      .word_data  (s_tl_word_data),
+      .done       (s_tl_done)
   );
 
   kl_profile_tbl_bcast #(
-      .WORDS(FE_WORDS),
       .AW   (FE_STORE_AW),
       .IDX_W(`KL_FE_IDX_W),
       .DW   (`KL_TBL_DW)
   ) u_frontend_bcast (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (ft_start),
-      .base_addr (fe_base(s_ft_req_slot)),
-      .cancel    (1'b0),
-      .active    (ft_active),
-      .rd_en     (ft_rd_en),
-      .rd_addr   (ft_rd_addr),
-      .rd_data   (fe_rdata),
-      .word_valid(s_ft_word_valid),
-      .word_index(s_ft_word_index),
-      .word_data (s_ft_word_data),
-      .done      (s_ft_done)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (ft_start),
+      .base_addr  (fe_base(s_ft_req_slot)),
+      .first_index({`KL_FE_IDX_W{1'b0}}),
+      .last_index (FE_LAST_INDEX),
+      .cancel     (1'b0),
+      .active     (ft_active),
+      .rd_en      (ft_rd_en),
+      .rd_addr    (ft_rd_addr),
+      .rd_data    (fe_rdata),
+      .word_valid (s_ft_word_valid),
+      .word_index (s_ft_word_index),
+      .word_data  (s_ft_word_data),
+      .done       (s_ft_done)
   );
 
   // ---------------------------------------------------------------------------

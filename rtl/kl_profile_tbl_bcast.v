@@ -2,12 +2,12 @@
 
 // Table store broadcast reader
 //
-// After start it reads WORDS consecutive store words from base_addr, one a
-// cycle, and presents them from an output register with their index, then
-// pulses done. The store read is registered, so a word leaves two cycles
-// after its address. Cancel drops everything in flight and sends no done.
+// After start it reads consecutive store words from base_addr, one a cycle,
+// numbered first_index to last_index, and presents them from an output
+// register with their number, then pulses done. The store read is registered,
+// so a word leaves two cycles after its address. Cancel drops everything in
+// flight and sends no done.
 module kl_profile_tbl_bcast #(
-    parameter integer WORDS = 118,
     parameter integer AW = 11,
     parameter integer IDX_W = 9,
     parameter integer DW = 256
@@ -15,10 +15,12 @@ module kl_profile_tbl_bcast #(
     input wire clk,
     input wire rst_n,
 
-    input  wire          start,
-    input  wire [AW-1:0] base_addr,
-    input  wire          cancel,
-    output wire          active,
+    input  wire             start,
+    input  wire [   AW-1:0] base_addr,
+    input  wire [IDX_W-1:0] first_index,
+    input  wire [IDX_W-1:0] last_index,
+    input  wire             cancel,
+    output wire             active,
 
     output wire          rd_en,
     output wire [AW-1:0] rd_addr,
@@ -30,13 +32,11 @@ module kl_profile_tbl_bcast #(
     output wire             done
 );
 
-  localparam integer LAST = WORDS - 1;
-  localparam [IDX_W-1:0] LAST_INDEX = LAST[IDX_W-1:0];
-
   reg active_reg;
   reg issue_reg;
   reg [AW-1:0] addr_reg;
   reg [IDX_W-1:0] issue_index_reg;
+  reg [IDX_W-1:0] last_index_reg;
 
   reg read_valid_reg;
   reg read_last_reg;
@@ -48,7 +48,7 @@ module kl_profile_tbl_bcast #(
   reg [DW-1:0] out_data_reg;
   reg done_reg;
 
-  wire issue_last = (issue_index_reg == LAST_INDEX);
+  wire issue_last = (issue_index_reg == last_index_reg);
 
   // address issue
   always @(posedge clk) begin
@@ -70,7 +70,8 @@ module kl_profile_tbl_bcast #(
   always @(posedge clk) begin
     if (start) begin
       addr_reg <= base_addr;
-      issue_index_reg <= {IDX_W{1'b0}};
+      issue_index_reg <= first_index;
+      last_index_reg <= last_index;
     end else if (issue_reg) begin
       addr_reg <= addr_reg + 1'b1;
       issue_index_reg <= issue_index_reg + 1'b1;

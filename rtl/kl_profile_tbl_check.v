@@ -123,8 +123,8 @@ module kl_profile_tbl_check #(
   end
 
   // row pass: contiguity, duplicates, degrees, parity columns
-  wire [  `KL_ROW_W-1:0] pass_row = row_field_reg[`KL_RE_ROW_LSB+:`KL_ROW_W];
-  wire [  `KL_COL_W-1:0] pass_col = row_field_reg[`KL_RE_COL_LSB+:`KL_COL_W];
+  wire [`KL_ROW_W-1:0] pass_row = row_field_reg[`KL_RE_ROW_LSB+:`KL_ROW_W];
+  wire [`KL_COL_W-1:0] pass_col = row_field_reg[`KL_RE_COL_LSB+:`KL_COL_W];
   wire [`KL_SHIFT_W-1:0] pass_shift = row_field_reg[`KL_RE_SHIFT_LSB+:`KL_SHIFT_W];
   wire [GF_M_MAX-1:0] pass_label = row_field_reg[`KL_RE_LABEL_LSB+:GF_M_MAX];
   assign row_first = (row_index_reg == {`KL_CIRC_W{1'b0}}) || (pass_row != prev_row_reg);
@@ -246,8 +246,8 @@ module kl_profile_tbl_check #(
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      lower_product_reg <= 4'd1;
-      diag_product_reg  <= 4'd1;
+      lower_product_reg <= {{(GF_M_MAX - 1) {1'b0}}, 1'b1};
+      diag_product_reg  <= {{(GF_M_MAX - 1) {1'b0}}, 1'b1};
     end else if (label_step) begin
       lower_product_reg <= kl_gf_mul(
           image_m, lower_product_reg, lower_label_reg[check_index_reg[`KL_ROW_W-1:0]]

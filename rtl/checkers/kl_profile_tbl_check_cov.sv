@@ -6,11 +6,13 @@ module kl_profile_tbl_check_cov (
     input logic rst_n,
 
     // internal state
-    input logic [2:0] check_state_reg,
-    input logic       row_bad,
-    input logic       order_bad,
-    input logic       col_bad,
-    input logic       degree_bad
+    input logic [           2:0] check_state_reg,
+    input logic [`KL_GF_M_W-1:0] image_m,
+    input logic                  lower_product_equal,
+    input logic                  row_bad,
+    input logic                  order_bad,
+    input logic                  col_bad,
+    input logic                  degree_bad
 );
 
   // checks begin at the first reset edge
@@ -34,6 +36,22 @@ module kl_profile_tbl_check_cov (
   c_refused_degree :
   cover property (check_state_reg == CK_FINAL && degree_bad);
 
+  // label ratio 1 in the wide fields
+  c_refused_ratio_gf32 :
+  cover property (check_state_reg == CK_FINAL && lower_product_equal && image_m == 3'd5);
+  c_refused_ratio_gf64 :
+  cover property (check_state_reg == CK_FINAL && lower_product_equal && image_m == 3'd6);
+
 endmodule
 
-bind kl_profile_tbl_check kl_profile_tbl_check_cov u_kl_profile_tbl_check_cov (.*);
+bind kl_profile_tbl_check kl_profile_tbl_check_cov u_kl_profile_tbl_check_cov (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .check_state_reg    (check_state_reg),
+    .image_m            (image_m),
+    .lower_product_equal(lower_product_reg == diag_product_reg),
+    .row_bad            (row_bad),
+    .order_bad          (order_bad),
+    .col_bad            (col_bad),
+    .degree_bad         (degree_bad)
+);

@@ -7,6 +7,9 @@ module kl_profile_tbl_chk #(
     parameter integer MSG_W = 5,
     parameter [2:0] ST_IDLE = 3'd0,
     parameter [2:0] ST_DATA = 3'd2,
+    parameter integer STORE_AW = 11,
+    parameter integer PH_STORE_AW = 11,
+    parameter integer PH_STORE_DEPTH = 2048,
     parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
@@ -40,6 +43,7 @@ module kl_profile_tbl_chk #(
     input wire                    s_tl_req_ready,
     input wire [  `KL_SLOT_W-1:0] s_tl_req_slot,
     input wire [ `KL_PHASE_W-1:0] s_tl_req_phase,
+    input wire                    s_tl_req_set,
     input wire                    s_tl_cancel,
     input wire                    s_tl_word_valid,
     input wire [`KL_PH_IDX_W-1:0] s_tl_word_index,
@@ -62,6 +66,12 @@ module kl_profile_tbl_chk #(
     input wire tl_rd_en,
     input wire ft_rd_en,
     input wire ph_write,
+    input wire [STORE_AW-1:0] head_addr,
+    input wire [PH_STORE_AW-1:0] tl_rd_addr,
+    input wire [`KL_STATUS_W-1:0] status_reg,
+    input wire [7:0] image_m_reg,
+    input wire layout_beat,
+    input wire layout_bad,
     input wire fe_write,
     input wire tl_active,
     input wire ft_active
@@ -98,7 +108,7 @@ module kl_profile_tbl_chk #(
   ));
   assert_tl_req_hold :
   assert property (s_tl_req_valid && !s_tl_req_ready && !s_tl_cancel |=> s_tl_req_valid && $stable(
-      {s_tl_req_slot, s_tl_req_phase}
+      {s_tl_req_slot, s_tl_req_phase, s_tl_req_set}
   ));
   assert_ft_req_hold :
   assert property (s_ft_req_valid && !s_ft_req_ready |=> s_ft_req_valid && $stable(s_ft_req_slot));
@@ -139,13 +149,40 @@ module kl_profile_tbl_chk #(
   assert_busy_output :
   assert property ((tl_active || ft_active || state_reg != ST_IDLE) |-> busy);
 
-  // broadcasts: words in index order, done right after the last one
+  // phase store accesses stay inside the store
+  assert_phase_write_range :
+  assert property (ph_write |-> head_addr < PH_STORE_DEPTH);
+  assert_phase_read_range :
+  assert property (tl_rd_en |-> tl_rd_addr < PH_STORE_DEPTH);
+
+  // a load completes OK only with a field and layout of the build
+  reg layout_ok_reg;
+  always @(posedge clk) begin
+    if (s_job_valid && s_job_ready) layout_ok_reg <= 1'b0;
+    else if (layout_beat) layout_ok_reg <= !layout_bad;
+  end
+
+  assert_ok_layout :
+  assert property (m_done_valid && m_done_status == `KL_ST_OK |-> layout_ok_reg);
+  assert_ok_field :
+  assert property (m_done_valid && m_done_status ==
+  `KL_ST_OK
+  |-> image_m_reg >= 8'd2 && image_m_reg <= GF_M_MAX);
+
+  // Broadcasts: a set's words in index order from the set's first word, and
+  // done right after its last one
   reg [`KL_PH_IDX_W:0] tl_count;
+  reg [`KL_PH_IDX_W:0] tl_end;
   reg [`KL_FE_IDX_W:0] ft_count;
 
   always @(posedge clk) begin
-    if (!checked_rst_n || s_tl_cancel || (s_tl_req_valid && s_tl_req_ready)) tl_count <= '0;
-    else if (s_tl_word_valid) tl_count <= tl_count + 1'b1;
+    if (s_tl_req_valid && s_tl_req_ready) begin
+      tl_end <= s_tl_req_set ? PH_WORDS[`KL_PH_IDX_W:0] : TBL_CN_WORDS[`KL_PH_IDX_W:0];
+    end
+    if (!checked_rst_n || s_tl_cancel) tl_count <= '0;
+    else if (s_tl_req_valid && s_tl_req_ready) begin
+      tl_count <= s_tl_req_set ? TBL_CN_WORDS[`KL_PH_IDX_W:0] : '0;
+    end else if (s_tl_word_valid) tl_count <= tl_count + 1'b1;
     if (!checked_rst_n || (s_ft_req_valid && s_ft_req_ready)) ft_count <= '0;
     else if (s_ft_word_valid) ft_count <= ft_count + 1'b1;
   end
@@ -153,7 +190,7 @@ module kl_profile_tbl_chk #(
   assert_tl_index :
   assert property (s_tl_word_valid |-> s_tl_word_index == tl_count[`KL_PH_IDX_W-1:0]);
   assert_tl_done_count :
-  assert property (s_tl_done |-> tl_count == PH_WORDS[`KL_PH_IDX_W:0]);
+  assert property (s_tl_done |-> tl_count == tl_end);
   assert_tl_done_alone :
   assert property (s_tl_done |-> !s_tl_word_valid);
   assert_ft_index :
@@ -180,10 +217,13 @@ module kl_profile_tbl_chk #(
 endmodule
 
 bind kl_profile_tbl kl_profile_tbl_chk #(
-    .LANES  (LANES),
-    .EDGES  (EDGES),
-    .MSG_W  (MSG_W),
+    .LANES(LANES),
+    .EDGES(EDGES),
+    .MSG_W(MSG_W),
     .ST_IDLE(ST_IDLE),
     .ST_DATA(ST_DATA),
+    .STORE_AW(STORE_AW),
+    .PH_STORE_AW(PH_STORE_AW),
+    .PH_STORE_DEPTH(PH_STORE_DEPTH),
     .GF_M_MAX(GF_M_MAX)
 ) u_kl_profile_tbl_chk (.*);

@@ -1,18 +1,27 @@
 // Cover points of profile loads
 `include "kl_defs.vh"
 
-module kl_profile_tbl_cov (
+module kl_profile_tbl_cov #(
+    parameter integer MSG_W = 5,
+    parameter integer GF_M_MAX = 4
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic                  s_job_valid,
-    input logic                  s_job_ready,
-    input logic [`KL_SLOT_W-1:0] s_job_slot,
-    input logic [ `KL_RINGS-1:0] abort_ring,
-    input logic                  m_prof_rdata_valid,
-    input logic                  m_prof_rdata_ready,
-    input logic                  m_prof_rdata_err,
-    input logic [ `KL_SLOTS-1:0] prof_valid,
+    input logic                    s_job_valid,
+    input logic                    s_job_ready,
+    input logic [  `KL_SLOT_W-1:0] s_job_slot,
+    input logic [   `KL_RINGS-1:0] abort_ring,
+    input logic                    m_prof_rdata_valid,
+    input logic                    m_prof_rdata_ready,
+    input logic                    m_prof_rdata_err,
+    input logic [   `KL_SLOTS-1:0] prof_valid,
+    input logic                    m_done_valid,
+    input logic                    m_done_ready,
+    input logic [`KL_STATUS_W-1:0] m_done_status,
+    input logic                    s_tl_req_valid,
+    input logic                    s_tl_req_ready,
+    input logic                    s_tl_req_set,
 
     // internal state
     input logic [           2:0] state_reg,
@@ -21,7 +30,11 @@ module kl_profile_tbl_cov (
     input logic                  scalar_bad,
     input logic [           3:0] entry_bad,
     input logic                  refuse_reg,
-    input logic                  abort_reg
+    input logic                  abort_reg,
+    input logic [         127:0] header_data_reg,
+    input logic [           7:0] image_m_reg,
+    input logic                  layout_beat,
+    input logic                  layout_bad
 );
 
   // checks begin at the first reset edge
@@ -40,6 +53,36 @@ module kl_profile_tbl_cov (
   cover property (scalar_beat && scalar_bad);
   c_refused_entry_range :
   cover property (entry_bad != '0 && !refuse_reg);
+  c_refused_version_1 :
+  cover property (scalar_beat && header_data_reg[15:8] == 8'd1);
+  c_refused_m_above_limit :
+  cover property (scalar_beat && header_data_reg[23:16] > GF_M_MAX
+      && header_data_reg[23:16] < 8'd8);
+  c_refused_message_width :
+  cover property (layout_beat && layout_bad && header_data_reg[7:0] != MSG_W);
+  c_refused_field_limit :
+  cover property (layout_beat && layout_bad && header_data_reg[15:8] != GF_M_MAX);
+  c_refused_label_gf32 :
+  cover property (entry_bad != '0 && image_m_reg == 8'd5);
+  c_refused_label_gf64 :
+  cover property (entry_bad != '0 && image_m_reg == 8'd6);
+
+  // GF(32) and GF(64) profiles loaded
+  c_loaded_gf32 :
+  cover property (m_done_valid && m_done_ready && m_done_status ==
+  `KL_ST_OK
+  && image_m_reg == 8'd5);
+  c_loaded_gf64 :
+  cover property (m_done_valid && m_done_ready && m_done_status ==
+  `KL_ST_OK
+  && image_m_reg == 8'd6);
+
+  // broadcasts of each set
+  c_broadcast_check_node_set :
+  cover property (s_tl_req_valid && s_tl_req_ready && !s_tl_req_set);
+  c_broadcast_variable_node_set :
+  cover property (s_tl_req_valid && s_tl_req_ready && s_tl_req_set);
+
   c_read_error :
   cover property (m_prof_rdata_valid && m_prof_rdata_ready && m_prof_rdata_err);
 
@@ -55,4 +98,7 @@ module kl_profile_tbl_cov (
 
 endmodule
 
-bind kl_profile_tbl kl_profile_tbl_cov u_kl_profile_tbl_cov (.*);
+bind kl_profile_tbl kl_profile_tbl_cov #(
+    .MSG_W   (MSG_W),
+    .GF_M_MAX(GF_M_MAX)
+) u_kl_profile_tbl_cov (.*);

@@ -6,7 +6,13 @@
 function automatic int gen_gf_mul(int m, int a, int b);
   int poly;
   int product = 0;
-  poly = (m == 2) ? 'b111 : (m == 3) ? 'b1011 : 'b10011;
+  case (m)
+    2: poly = 'b111;  // x^2 + x + 1
+    3: poly = 'b1011;  // x^3 + x + 1
+    4: poly = 'b10011;  // x^4 + x + 1
+    5: poly = 'b100101;  // x^5 + x^2 + 1
+    default: poly = 'b1000011;  // x^6 + x + 1
+  endcase
   for (int i = 0; i < m; i++) begin
     if ((b >> i) & 1) product ^= a << i;
   end
@@ -24,6 +30,10 @@ function automatic int gen_gf_inv(int m, int a);
 endfunction
 
 class kl_profile;
+  // table layout of the build, written to header bytes 256 and 257
+  static int msg_w = 5;
+  static int field_limit = 4;
+
   int m;
   int z;
   int mb;
@@ -43,7 +53,7 @@ class kl_profile;
   int order[48];
 
   // header bytes, rebuilt by build_header and free to corrupt afterwards
-  bit [7:0] header[256];
+  bit [7:0] header[288];
 
   function int info_cols();
     return nb - mb;
@@ -63,7 +73,8 @@ class kl_profile;
 
   // A random valid profile. Rows, columns and the entries inside them come
   // in random order, so degree drops are exercised too.
-  function void make_random(int lanes, int edges, int z_max = 128, int z_only = 0);
+  function void make_random(int lanes, int edges, int z_max = 128, int z_only = 0,
+                            int m_only = 0);
     int grid[8][16];
     int count[8];
     int rows_of_row_order[$];
@@ -73,7 +84,7 @@ class kl_profile;
       int ninfo;
       int total;
       int ok;
-      m = $urandom_range(2, 4);
+      m = (m_only != 0) ? m_only : $urandom_range(2, field_limit);
       if (z_only != 0) z = z_only;
       else do z = 16 * $urandom_range(1, 8); while ((z % lanes) != 0 || z > z_max);
       mb = $urandom_range(2, 8);
@@ -164,22 +175,25 @@ class kl_profile;
     return lower == diag;
   endfunction
 
-  // list port entries with their precomputed flags and degrees
-  function bit [23:0] row_entry(int i);
-    bit first = (i == 0) || (row[i] != row[i-1]);
-    bit last = (i == c - 1) || (row[i] != row[i+1]);
-    return {
-      4'(row_degree(row[i])), last, first, 4'(label[i]), 7'(shift[i]), 4'(col[i]), 3'(row[i])
-    };
+  // list port entries with their precomputed flags and degrees, the label
+  // field field_limit bits wide
+  function longint row_entry(int i);
+    longint first = (i == 0) || (row[i] != row[i-1]);
+    longint last = (i == c - 1) || (row[i] != row[i+1]);
+    int label_end = 14 + field_limit;
+    return longint'(row[i]) | (longint'(col[i]) << 3) | (longint'(shift[i]) << 7) |
+        (longint'(label[i]) << 14) | (first << label_end) | (last << (label_end + 1)) |
+        (longint'(row_degree(row[i])) << (label_end + 2));
   endfunction
 
-  function bit [27:0] col_entry(int i);
+  function longint col_entry(int i);
     int k = order[i];
-    bit first = (i == 0) || (col[k] != col[order[i-1]]);
-    bit last = (i == c - 1) || (col[k] != col[order[i+1]]);
-    return {
-      2'(col_degree(col[k])), last, first, 6'(k), 4'(label[k]), 7'(shift[k]), 4'(col[k]), 3'(row[k])
-    };
+    longint first = (i == 0) || (col[k] != col[order[i-1]]);
+    longint last = (i == c - 1) || (col[k] != col[order[i+1]]);
+    int label_end = 14 + field_limit;
+    return longint'(row[k]) | (longint'(col[k]) << 3) | (longint'(shift[k]) << 7) |
+        (longint'(label[k]) << 14) | (longint'(k) << label_end) | (first << (label_end + 6)) |
+        (last << (label_end + 7)) | (longint'(col_degree(col[k])) << (label_end + 8));
   endfunction
 
   // column-order list, columns in increasing or random order
@@ -197,9 +211,9 @@ class kl_profile;
   endfunction
 
   function void build_header();
-    for (int i = 0; i < 256; i++) header[i] = 8'h00;
+    for (int i = 0; i < 288; i++) header[i] = 8'h00;
     header[0] = 8'h4B;
-    header[1] = 8'd1;
+    header[1] = 8'd2;
     header[2] = m;
     header[3] = z;
     header[4] = mb;
@@ -218,6 +232,23 @@ class kl_profile;
       header[19+4*i] = label[i];
     end
     for (int i = 0; i < c; i++) header[208+i] = order[i];
+    header[256] = msg_w;
+    header[257] = field_limit;
+    for (int i = 258; i < 288; i++) header[i] = $urandom_range(0, 255);
+  endfunction
+
+  // The base code at field m with parity labels d0, d1 on the diagonal and
+  // l0, l1 below it
+  function void make_base_field(int z_value, int field, int d0, int d1, int l0, int l1);
+    int info = 4;
+    make_base(z_value, info);
+    m = field;
+    for (int i = 0; i < c; i++) label[i] = 1 + (i * 7) % ((1 << field) - 1);
+    label[info] = d0;
+    label[nb+info+1] = d1;
+    label[nb+info] = l0;
+    label[info+1] = l1;
+    build_header();
   endfunction
 
   // A fixed small code: GF(4), Mb = 2, Nb = 6, four information

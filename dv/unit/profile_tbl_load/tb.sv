@@ -1,5 +1,5 @@
 // kl_profile_tbl: good, refused, failed and aborted loads, list ports and
-// broadcasts, against images built here
+// set broadcasts, against images built here
 `timescale 1ns / 1ps
 `include "kl_defs.vh"
 
@@ -64,6 +64,7 @@ module tb;
   wire                                tl_req_ready;
   reg  [              `KL_SLOT_W-1:0] tl_req_slot = '0;
   reg  [             `KL_PHASE_W-1:0] tl_req_phase = '0;
+  reg                                 tl_req_set = 1'b0;
   reg                                 tl_cancel = 1'b0;
   wire                                tl_word_valid;
   wire [            `KL_PH_IDX_W-1:0] tl_word_index;
@@ -131,6 +132,7 @@ module tb;
       .s_tl_req_ready    (tl_req_ready),
       .s_tl_req_slot     (tl_req_slot),
       .s_tl_req_phase    (tl_req_phase),
+      .s_tl_req_set      (tl_req_set),
       .s_tl_cancel       (tl_cancel),
       .s_tl_word_valid   (tl_word_valid),
       .s_tl_word_index   (tl_word_index),
@@ -218,8 +220,10 @@ module tb;
   bit [255:0] next_phase[4][PH_WORDS];
   bit [255:0] next_fe[FE_WORDS];
 
+  localparam int HDR = `KL_PROF_HDR_BEATS;
+
   function automatic void build_image(kl_profile profile);
-    for (int b = 0; b < 16; b++) begin
+    for (int b = 0; b < HDR; b++) begin
       for (int k = 0; k < 16; k++) image[b][8*k+:8] = profile.header[16*b+k];
     end
     for (int p = 0; p < 4; p++) begin
@@ -227,14 +231,14 @@ module tb;
         next_phase[p][w] = {
           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
         };
-        image[16+2*(p*PH_WORDS+w)] = next_phase[p][w][127:0];
-        image[17+2*(p*PH_WORDS+w)] = next_phase[p][w][255:128];
+        image[HDR+2*(p*PH_WORDS+w)] = next_phase[p][w][127:0];
+        image[HDR+1+2*(p*PH_WORDS+w)] = next_phase[p][w][255:128];
       end
     end
     for (int w = 0; w < FE_WORDS; w++) begin
       next_fe[w] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-      image[16+2*(4*PH_WORDS+w)] = next_fe[w][127:0];
-      image[17+2*(4*PH_WORDS+w)] = next_fe[w][255:128];
+      image[HDR+2*(4*PH_WORDS+w)] = next_fe[w][127:0];
+      image[HDR+1+2*(4*PH_WORDS+w)] = next_fe[w][255:128];
     end
   endfunction
 
@@ -248,12 +252,21 @@ module tb;
   int ft_index_seen[$];
   int ft_done_count = 0;
 
+  longint cycle = 0;
+  longint tl_word_cycle = 0;
+  longint tl_done_cycle = 0;
+
   always @(posedge clk) begin
+    cycle++;
     if (tl_word_valid) begin
       tl_seen.push_back(tl_word_data);
       tl_index_seen.push_back(tl_word_index);
+      tl_word_cycle = cycle;
     end
-    if (tl_done) tl_done_count++;
+    if (tl_done) begin
+      tl_done_count++;
+      tl_done_cycle = cycle;
+    end
     if (ft_word_valid) begin
       ft_seen.push_back(ft_word_data);
       ft_index_seen.push_back(ft_word_index);
@@ -266,29 +279,41 @@ module tb;
   int tl_user = -1;
   int ft_user = -1;
 
-  task automatic phase_broadcast(input int slot, input int phase);
+  // One set of a phase image: the check-node set is words 0 to
+  // TBL_CN_WORDS - 1 and the variable-node set the rest, each word with its
+  // index in the phase image, and done in the cycle after the last word.
+  int set_broadcasts[2] = '{0, 0};
+  int loaded_wide[2] = '{0, 0};
+
+  task automatic phase_broadcast(input int slot, input int phase, input int set);
     int dones = tl_done_count;
+    int first = (set != 0) ? TBL_CN_WORDS : 0;
+    int words = (set != 0) ? PH_WORDS - TBL_CN_WORDS : TBL_CN_WORDS;
     tl_user = slot;
     tl_seen.delete();
     tl_index_seen.delete();
     tl_req_valid <= 1'b1;
     tl_req_slot  <= slot;
     tl_req_phase <= phase;
+    tl_req_set   <= set[0];
     do @(posedge clk); while (!tl_req_ready);
     tl_req_valid <= 1'b0;
+    tl_req_set   <= $urandom_range(0, 1);
     while (tl_done_count == dones) @(posedge clk);
-    expect_value("phase words", tl_seen.size(), PH_WORDS);
+    expect_value("done a cycle after the last word", tl_done_cycle - tl_word_cycle, 1);
+    expect_value("set words", tl_seen.size(), words);
     foreach (tl_seen[w]) begin
-      if (w < PH_WORDS) begin
-        expect_value("phase word index", tl_index_seen[w], w);
+      if (w < words) begin
+        expect_value("set word index", tl_index_seen[w], first + w);
         checks++;
-        if (tl_seen[w] !== model_phase[slot][phase][w]) begin
+        if (tl_seen[w] !== model_phase[slot][phase][first+w]) begin
           errors++;
-          $error("slot %0d phase %0d word %0d differs", slot, phase, w);
+          $error("slot %0d phase %0d set %0d word %0d differs", slot, phase, set, first + w);
         end
       end
     end
     broadcasts++;
+    set_broadcasts[set]++;
     tl_user = -1;
   endtask
 
@@ -324,9 +349,10 @@ module tb;
     tl_req_valid <= 1'b1;
     tl_req_slot  <= slot;
     tl_req_phase <= 2'd1;
+    tl_req_set   <= $urandom_range(0, 1);
     do @(posedge clk); while (!tl_req_ready);
     tl_req_valid <= 1'b0;
-    repeat ($urandom_range(1, PH_WORDS)) @(posedge clk);
+    repeat ($urandom_range(1, TBL_CN_WORDS)) @(posedge clk);
     tl_cancel <= 1'b1;
     @(posedge clk);
     tl_cancel <= 1'b0;
@@ -347,7 +373,8 @@ module tb;
       if (background_on) begin
         automatic int slot = $urandom_range(0, 3);
         if (model_valid[slot] && slot != loading_slot && !prof_busy[slot]) begin
-          if ($urandom_range(0, 1)) phase_broadcast(slot, $urandom_range(0, 3));
+          if ($urandom_range(0, 1))
+            phase_broadcast(slot, $urandom_range(0, 3), $urandom_range(0, 1));
           else frontend_broadcast(slot);
         end
       end
@@ -447,6 +474,7 @@ module tb;
   task automatic check_records(input int slot);
     kl_profile p = model_profile[slot];
     expect_value("gf m", prof_gf_m[3*slot+:3], p.m);
+    if (p.m >= 5) loaded_wide[p.m-5]++;
     expect_value("z", prof_z[8*slot+:8], p.z);
     expect_value("mb", prof_mb[4*slot+:4], p.mb);
     expect_value("nb", prof_nb[5*slot+:5], p.nb);
@@ -481,14 +509,17 @@ module tb;
   task automatic check_slot(input int slot);
     check_records(slot);
     check_lists(slot);
-    for (int ph = 0; ph < 4; ph++) phase_broadcast(slot, ph);
+    for (int ph = 0; ph < 4; ph++) begin
+      phase_broadcast(slot, ph, 0);
+      phase_broadcast(slot, ph, 1);
+    end
     frontend_broadcast(slot);
   endtask
 
   // ---------------------------------------------------------------------------
   // Refused images, one per rule
 
-  localparam integer RULES = 40;
+  localparam integer RULES = 50;
 
   function automatic string refused_image(input int rule, inout kl_profile p);
     int z = (LANES > 16) ? LANES : 16;
@@ -499,16 +530,16 @@ module tb;
         return "magic";
       end
       1: begin
-        p.header[1] = 8'd2;
-        return "version";
+        p.header[1] = 8'd1;
+        return "version 1";
       end
       2: begin
         p.header[2] = 8'd1;
         return "m below 2";
       end
       3: begin
-        p.header[2] = 8'd5;
-        return "m above 4";
+        p.header[2] = GF_M_MAX + 1;
+        return "m above GF_M_MAX";
       end
       4: begin
         p.header[3] = 8'd40;
@@ -669,6 +700,54 @@ module tb;
         p.header[19+4*10] = 8'd1;
         return "label ratio 1";
       end
+      40: begin
+        p.header[1] = 8'd3;
+        return "version 3";
+      end
+      41: begin
+        p.header[256] = MSG_W - 1;
+        return "message width below MSG_W";
+      end
+      42: begin
+        p.header[256] = MSG_W + 1;
+        return "message width above MSG_W";
+      end
+      43: begin
+        p.header[257] = (GF_M_MAX == 4) ? 6 : 4;
+        return "field limit";
+      end
+      44: begin
+        p.header[2] = 8'd7;
+        return "m 7";
+      end
+      45: begin
+        if (GF_M_MAX < 5) return "";
+        p.make_base_field(z, 5, 3, 7, 1, gen_gf_mul(5, 3, 7) ^ 1);
+        p.header[19+4*2] = 8'd32;
+        return "label 32 at m = 5";
+      end
+      46: begin
+        if (GF_M_MAX < 6) return "";
+        p.make_base_field(z, 6, 3, 7, 1, gen_gf_mul(6, 3, 7) ^ 1);
+        p.header[19+4*7] = 8'd64;
+        return "label 64 at m = 6";
+      end
+      47: begin
+        if (GF_M_MAX < 5) return "";
+        p.make_base_field(z, 5, 29, 17, 1, gen_gf_mul(5, 29, 17));
+        return "label ratio 1 at m = 5";
+      end
+      48: begin
+        if (GF_M_MAX < 6) return "";
+        p.make_base_field(z, 6, 45, 58, 3, gen_gf_mul(6, gen_gf_mul(6, 45, 58), gen_gf_inv(6, 3)));
+        return "label ratio 1 at m = 6";
+      end
+      49: begin
+        if (GF_M_MAX < 5) return "";
+        p.make_base_field(z, 5, 3, 7, 1, gen_gf_mul(5, 3, 7) ^ 1);
+        p.header[19+4*3] = 8'd40;
+        return "label 40 at m = 5";
+      end
       default: begin
         p.make_cells(z, 3, 7, '{0, 2, 3, 4, 6, 16, 17, 19, 20, 21, 33, 34, 37, 38});
         p.label[3]  = 2;
@@ -687,10 +766,18 @@ module tb;
   initial begin
     kl_profile profile;
     int slot;
+    kl_profile::msg_w = MSG_W;
+    kl_profile::field_limit = GF_M_MAX;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     expect_value("valid after reset", prof_valid, 0);
+
+    // the phase store is 16 slots of PH_SLOT_WORDS words on 256 x 256 macros
+    expect_value("phase store depth", $size(dut.u_phase_store.addr), $clog2(16 * PH_SLOT_WORDS));
+    expect_value("phase store macro shape", dut.u_phase_store.SHAPE, 0);
+    expect_value("phase store macro rows", dut.u_phase_store.g_macros.ROWS,
+                 (16 * PH_SLOT_WORDS + 255) / 256);
     expect_value("busy after reset", prof_busy, 0);
 
     // the base code and its Mb = 3 form load
@@ -714,6 +801,35 @@ module tb;
     run_load(2, profile, `KL_ST_OK);
     check_slot(2);
 
+    // GF(32) and GF(64) codes, with labels up to 2^m - 1 and a label ratio
+    // just off 1
+    if (GF_M_MAX >= 5) begin
+      profile = new();
+      profile.make_base_field((LANES > 16) ? LANES : 16, 5, 31, 17, 1, gen_gf_mul(5, 31, 17) ^ 2);
+      run_load(3, profile, `KL_ST_OK);
+      check_slot(3);
+      for (int n = 0; n < 3; n++) begin
+        profile = new();
+        profile.make_random(LANES, EDGES, 128, 0, 5);
+        slot = $urandom_range(0, 3);
+        run_load(slot, profile, `KL_ST_OK);
+        check_slot(slot);
+      end
+    end
+    if (GF_M_MAX >= 6) begin
+      profile = new();
+      profile.make_base_field((LANES > 16) ? LANES : 16, 6, 63, 33, 1, gen_gf_mul(6, 63, 33) ^ 4);
+      run_load(3, profile, `KL_ST_OK);
+      check_slot(3);
+      for (int n = 0; n < 3; n++) begin
+        profile = new();
+        profile.make_random(LANES, EDGES, 128, 0, 6);
+        slot = $urandom_range(0, 3);
+        run_load(slot, profile, `KL_ST_OK);
+        check_slot(slot);
+      end
+    end
+
     // random profiles with broadcasts of other slots running alongside
     background_on = 1;
     for (int n = 0; n < LOADS; n++) begin
@@ -732,7 +848,8 @@ module tb;
 
     // a cancelled broadcast, then a whole one
     cancelled_broadcast(0);
-    phase_broadcast(0, 1);
+    phase_broadcast(0, 1, 0);
+    phase_broadcast(0, 1, 1);
 
     // refused images
     for (int rule = 0; rule < RULES; rule++) begin
@@ -802,6 +919,12 @@ module tb;
 
     $display("loads checked, %0d resets, %0d broadcasts, %0d checks, %0d errors", resets,
              broadcasts, checks, errors);
+    $display("set broadcasts %0d check-node, %0d variable-node; GF(32) loads %0d, GF(64) loads %0d",
+             set_broadcasts[0], set_broadcasts[1], loaded_wide[0], loaded_wide[1]);
+    expect_value("check-node set broadcasts seen", set_broadcasts[0] > 0, 1);
+    expect_value("variable-node set broadcasts seen", set_broadcasts[1] > 0, 1);
+    if (GF_M_MAX >= 5) expect_value("GF(32) loads checked", loaded_wide[0] > 0, 1);
+    if (GF_M_MAX >= 6) expect_value("GF(64) loads checked", loaded_wide[1] > 0, 1);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d mismatches", errors);
     $finish;
