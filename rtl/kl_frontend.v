@@ -326,7 +326,9 @@ module kl_frontend #(
       n_reg <= {{(IDX_W - `KL_NB_W) {1'b0}}, nb_reg} * {{(IDX_W - `KL_Z_W) {1'b0}}, z_reg};
       k_reg <= {{(IDX_W - `KL_NB_W) {1'b0}}, info_cols} * {{(IDX_W - `KL_Z_W) {1'b0}}, z_reg};
       sample_nibs_reg <= (gf_m_reg == 3'd2) ? e_wide << 1 :
-          (gf_m_reg == 3'd3) ? (e_wide << 1) + e_wide : e_wide << 2;
+          (gf_m_reg == 3'd3) ? (e_wide << 1) + e_wide :
+          (GF_M_MAX < 5 || gf_m_reg == 3'd4) ? e_wide << 2 :
+          (gf_m_reg == 3'd5) ? (e_wide << 2) + e_wide : (e_wide << 2) + (e_wide << 1);
       groups_reg <= (e_reg >> 2) + {{(`KL_LEN_W - 1) {1'b0}}, (e_reg[1:0] != 2'b00)};
     end
     if (state_reg == ST_SETUP && setup_step_reg) begin
@@ -517,9 +519,10 @@ module kl_frontend #(
   reg smp_active_reg;
 
   kl_frontend_rmatch #(
-      .LANES(LANES),
-      .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .LANES   (LANES),
+      .EDGES   (EDGES),
+      .MSG_W   (MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_rmatch (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -1,9 +1,10 @@
 `include "kl_defs.vh"
 
 // Sample unpacking and channel index lookup, four symbols a cycle. Beats go
-// into a 64-nibble buffer, a group of four symbols (4 m samples) leaves it each
-// cycle, and the group then passes T1, T2 and T3 with one lookup per stage.
-// T2 and T3 are bypassed for m = 2 and 3.
+// into a 64-nibble buffer, so a symbol's samples may come from two beats, and
+// a group of four symbols (4 m samples) leaves it in a cycle in which it holds
+// them. The group then passes T1 to T(GF_M_MAX - 1) with one lookup a stage,
+// and stages past T(m - 1) pass the index on.
 module kl_frontend_chan #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -46,6 +47,9 @@ module kl_frontend_chan #(
   localparam integer BEAT_NIBS = `KL_AXI_DW / NIB_W;
   localparam integer COUNT_W = 7;
   localparam integer CH_W = `KL_CH_W;
+  localparam integer STAGES = FE_CHAIN;
+  localparam integer REST_NIBS = GF_M_MAX - 2;
+  localparam [`KL_FE_IDX_W-1:0] T2_BASE = FE_T2_BASE[`KL_FE_IDX_W-1:0];
 
   // sample buffer
   reg [BUF_NIBS*NIB_W-1:0] buffer_reg;
@@ -67,9 +71,16 @@ module kl_frontend_chan #(
 
   assign s_beat_ready = !all_in_reg && room;
 
-  wire [BUF_NIBS*NIB_W-1:0] shifted = !pop ? buffer_reg :
-      (gf_m_reg == 3'd2) ? buffer_reg >> (8 * NIB_W) :
-      (gf_m_reg == 3'd3) ? buffer_reg >> (12 * NIB_W) : buffer_reg >> (16 * NIB_W);
+  reg [BUF_NIBS*NIB_W-1:0] shifted;
+  integer shift_field;
+  always @(*) begin
+    shifted = buffer_reg >> (4 * GF_M_MAX * NIB_W);
+    for (shift_field = 2; shift_field < GF_M_MAX; shift_field = shift_field + 1) begin
+      if (gf_m_reg == shift_field[`KL_GF_M_W-1:0])
+        shifted = buffer_reg >> (4 * shift_field * NIB_W);
+    end
+    if (!pop) shifted = buffer_reg;
+  end
   wire [BUF_NIBS*NIB_W-1:0] beat_placed = {{(BUF_NIBS*NIB_W-`KL_AXI_DW){1'b0}}, s_beat_data} <<
       {count_after_pop, 2'b00};
 
@@ -99,130 +110,86 @@ module kl_frontend_chan #(
   end
 
   // stage 0: samples of four symbols
-  reg     [SYMS*4*NIB_W-1:0] samples_reg;
-  reg                        stage0_valid_reg;
-  reg     [SYMS*4*NIB_W-1:0] samples_next;
-  wire                       stage1_ready;
+  reg [SYMS*GF_M_MAX*NIB_W-1:0] samples_reg;
+  reg [SYMS*GF_M_MAX*NIB_W-1:0] samples_next;
 
-  integer                    k;
-  integer                    b;
+  integer k;
+  integer b;
+  integer field;
   always @(*) begin
-    samples_next = {(SYMS * 4 * NIB_W) {1'b0}};
+    samples_next = {(SYMS * GF_M_MAX * NIB_W) {1'b0}};
     for (k = 0; k < SYMS; k = k + 1) begin
-      for (b = 0; b < 4; b = b + 1) begin
-        case (gf_m_reg)
-          3'd2: if (b < 2) samples_next[(4*k+b)*NIB_W+:NIB_W] = buffer_reg[(2*k+b)*NIB_W+:NIB_W];
-          3'd3: if (b < 3) samples_next[(4*k+b)*NIB_W+:NIB_W] = buffer_reg[(3*k+b)*NIB_W+:NIB_W];
-          default: samples_next[(4*k+b)*NIB_W+:NIB_W] = buffer_reg[(4*k+b)*NIB_W+:NIB_W];
-        endcase
+      for (b = 0; b < GF_M_MAX; b = b + 1) begin
+        samples_next[(GF_M_MAX*k+b)*NIB_W+:NIB_W] = buffer_reg[(GF_M_MAX*k+b)*NIB_W+:NIB_W];
+        for (field = 2; field < GF_M_MAX; field = field + 1) begin
+          if (gf_m_reg == field[`KL_GF_M_W-1:0]) begin
+            samples_next[(GF_M_MAX*k+b)*NIB_W+:NIB_W] = (b < field) ?
+                buffer_reg[(field*k+b)*NIB_W+:NIB_W] : {NIB_W{1'b0}};
+          end
+        end
       end
     end
   end
 
-  assign stage0_ready = !stage0_valid_reg || stage1_ready;
+  // stage handshakes, stage 0 the samples and stage s the result of table Ts
+  reg  [  STAGES:0] stage_valid_reg;
+  wire [STAGES+1:0] stage_ready;
 
-  always @(posedge clk) begin
-    if (!rst_n || start) stage0_valid_reg <= 1'b0;
-    else if (stage0_ready) stage0_valid_reg <= pop;
-  end
+  assign stage_ready[STAGES+1] = m_ready;
+  assign stage0_ready = stage_ready[0];
+
+  genvar stage;
+  generate
+    for (stage = 0; stage <= STAGES; stage = stage + 1) begin : g_handshake
+      assign stage_ready[stage] = !stage_valid_reg[stage] || stage_ready[stage+1];
+
+      wire stage_in = (stage == 0) ? pop : stage_valid_reg[(stage>0)?stage-1 : 0];
+
+      always @(posedge clk) begin
+        if (!rst_n || start) stage_valid_reg[stage] <= 1'b0;
+        else if (stage_ready[stage]) stage_valid_reg[stage] <= stage_in;
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (pop) samples_reg <= samples_next;
   end
 
-  // table load decode
-  localparam [`KL_FE_IDX_W-1:0] T2_BASE = FE_T2_BASE[`KL_FE_IDX_W-1:0];
-  localparam [`KL_FE_IDX_W-1:0] T3_BASE = FE_T3_BASE[`KL_FE_IDX_W-1:0];
-  localparam [`KL_FE_IDX_W-1:0] COMB_BASE = FE_COMB_BASE[`KL_FE_IDX_W-1:0];
-  wire load_t1 = load_en && load_index < T2_BASE;
-  wire load_t2 = load_en && load_index >= T2_BASE && load_index < T3_BASE;
-  wire load_t3 = load_en && load_index >= T3_BASE && load_index < COMB_BASE;
-  wire [4:0] t2_word = load_index[4:0] - T2_BASE[4:0];
-  wire [4:0] t3_word = load_index[4:0] - T3_BASE[4:0];
+  // Channel index and the samples still to come of every stage, with
+  // REST_NIBS nibbles a symbol in the wires and only the live ones in flops
+  wire [SYMS*CH_W-1:0] stage_index[1:STAGES];
+  wire [SYMS*REST_NIBS*NIB_W-1:0] stage_rest[1:STAGES];
 
-  // lookup addresses and results, per symbol
+  // stage 1: T1 of (s0, s1)
   wire [SYMS*8-1:0] t1_addr;
-  wire [SYMS*10-1:0] t2_addr;
-  wire [SYMS*10-1:0] t3_addr;
   wire [SYMS*CH_W-1:0] t1_data;
-  wire [SYMS*CH_W-1:0] t2_data;
-  wire [SYMS*CH_W-1:0] t3_data;
-
-  // stage 1: T1
   reg [SYMS*CH_W-1:0] index1_reg;
-  reg [SYMS*2*NIB_W-1:0] rest1_reg;
-  reg stage1_valid_reg;
-  wire stage2_ready;
-  wire stage1_load = stage0_valid_reg && stage1_ready;
-
-  assign stage1_ready = !stage1_valid_reg || stage2_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n || start) stage1_valid_reg <= 1'b0;
-    else if (stage1_ready) stage1_valid_reg <= stage0_valid_reg;
-  end
-
-  // stage 2: T2
-  reg [SYMS*CH_W-1:0] index2_reg;
-  reg [SYMS*NIB_W-1:0] rest2_reg;
-  reg stage2_valid_reg;
-  wire stage3_ready;
-  wire stage2_load = stage1_valid_reg && stage2_ready;
-
-  assign stage2_ready = !stage2_valid_reg || stage3_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n || start) stage2_valid_reg <= 1'b0;
-    else if (stage2_ready) stage2_valid_reg <= stage1_valid_reg;
-  end
-
-  // stage 3: T3
-  reg [SYMS*CH_W-1:0] index3_reg;
-  reg stage3_valid_reg;
-  wire stage3_load = stage2_valid_reg && stage3_ready;
-
-  assign stage3_ready = !stage3_valid_reg || m_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n || start) stage3_valid_reg <= 1'b0;
-    else if (stage3_ready) stage3_valid_reg <= stage2_valid_reg;
-  end
+  reg [SYMS*REST_NIBS*NIB_W-1:0] rest1_reg;
+  wire stage1_load = stage_valid_reg[0] && stage_ready[1];
+  wire load_t1 = load_en && load_index < T2_BASE;
 
   genvar sym;
   generate
-    for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_sym
-      wire [NIB_W-1:0] s0 = samples_reg[(4*sym+0)*NIB_W+:NIB_W];
-      wire [NIB_W-1:0] s1 = samples_reg[(4*sym+1)*NIB_W+:NIB_W];
+    for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_t1_sym
+      wire [NIB_W-1:0] s0 = samples_reg[(GF_M_MAX*sym+0)*NIB_W+:NIB_W];
+      wire [NIB_W-1:0] s1 = samples_reg[(GF_M_MAX*sym+1)*NIB_W+:NIB_W];
 
-      assign t1_addr[sym*8+:8]   = {s0, s1};
-      assign t2_addr[sym*10+:10] = {index1_reg[sym*CH_W+:CH_W], rest1_reg[sym*2*NIB_W+:NIB_W]};
-      assign t3_addr[sym*10+:10] = {index2_reg[sym*CH_W+:CH_W], rest2_reg[sym*NIB_W+:NIB_W]};
+      assign t1_addr[sym*8+:8] = {s0, s1};
 
       always @(posedge clk) begin
         if (stage1_load) begin
           index1_reg[sym*CH_W+:CH_W] <= t1_data[sym*CH_W+:CH_W];
-          rest1_reg[sym*2*NIB_W+:2*NIB_W] <= samples_reg[(4*sym+2)*NIB_W+:2*NIB_W];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (stage2_load) begin
-          index2_reg[sym*CH_W+:CH_W] <= (gf_m_reg == 3'd2) ? index1_reg[sym*CH_W+:CH_W] :
-              t2_data[sym*CH_W+:CH_W];
-          rest2_reg[sym*NIB_W+:NIB_W] <= rest1_reg[(sym*2+1)*NIB_W+:NIB_W];
-        end
-      end
-
-      always @(posedge clk) begin
-        if (stage3_load) begin
-          index3_reg[sym*CH_W+:CH_W] <= (gf_m_reg == 3'd4) ? t3_data[sym*CH_W+:CH_W] :
-              index2_reg[sym*CH_W+:CH_W];
+          rest1_reg[sym*REST_NIBS*NIB_W+:REST_NIBS*NIB_W] <=
+              samples_reg[(GF_M_MAX*sym+2)*NIB_W+:REST_NIBS*NIB_W];
         end
       end
     end
   endgenerate
 
-  // channel tables, one read port per symbol
+  assign stage_index[1] = index1_reg;
+  assign stage_rest[1]  = rest1_reg;
+
   kl_frontend_table #(
       .ENTRY_W   (CH_W),
       .ENTRIES   (256),
@@ -237,37 +204,80 @@ module kl_frontend_chan #(
       .rd_data  (t1_data)
   );
 
-  kl_frontend_table #(
-      .ENTRY_W   (CH_W),
-      .ENTRIES   (1024),
-      .READ_PORTS(SYMS)
-  ) u_t2 (
-      .clk      (clk),
-      .test_en  (test_en),
-      .load_en  (load_t2),
-      .load_word(t2_word),
-      .load_data(load_data),
-      .rd_addr  (t2_addr),
-      .rd_data  (t2_data)
-  );
+  // Stages 2 to STAGES: Tk of (index, s_k), or the index passed on when m is
+  // at most k. m is 2 to GF_M_MAX here, so the first and the last of these
+  // stages compare m for equality.
+  generate
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin : g_stage
+      localparam integer BASE_I = FE_T2_BASE + (stage - 2) * FE_TK_WORDS;
+      localparam integer END_I = BASE_I + FE_TK_WORDS;
+      localparam [`KL_FE_IDX_W-1:0] BASE = BASE_I[`KL_FE_IDX_W-1:0];
+      localparam [`KL_FE_IDX_W-1:0] END = END_I[`KL_FE_IDX_W-1:0];
+      localparam [`KL_GF_M_W-1:0] FIELD = stage;
+      localparam [`KL_GF_M_W-1:0] FIELD_LAST = GF_M_MAX;
+      localparam integer REST_OUT = GF_M_MAX - 1 - stage;
 
-  kl_frontend_table #(
-      .ENTRY_W   (CH_W),
-      .ENTRIES   (1024),
-      .READ_PORTS(SYMS)
-  ) u_t3 (
-      .clk      (clk),
-      .test_en  (test_en),
-      .load_en  (load_t3),
-      .load_word(t3_word),
-      .load_data(load_data),
-      .rd_addr  (t3_addr),
-      .rd_data  (t3_data)
-  );
+      wire table_load = load_en && load_index >= BASE && load_index < END;
+      wire [4:0] table_word = load_index[4:0] - BASE[4:0];
+      wire [SYMS*10-1:0] table_addr;
+      wire [SYMS*CH_W-1:0] table_data;
+      wire used = (stage == 2) ? (gf_m_reg != FIELD) : (stage == STAGES) ?
+          (gf_m_reg == FIELD_LAST) : (gf_m_reg > FIELD);
+      wire stage_load = stage_valid_reg[stage-1] && stage_ready[stage];
+      reg [SYMS*CH_W-1:0] index_reg;
 
-  assign m_valid = stage3_valid_reg;
-  assign m_index = index3_reg;
-  assign busy = stage0_valid_reg || stage1_valid_reg || stage2_valid_reg || stage3_valid_reg ||
-      (groups_left_reg != 0);
+      for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_sym
+        wire [ CH_W-1:0] index_in = stage_index[stage-1][sym*CH_W+:CH_W];
+        wire [NIB_W-1:0] sample = stage_rest[stage-1][sym*REST_NIBS*NIB_W+:NIB_W];
+
+        assign table_addr[sym*10+:10] = {index_in, sample};
+
+        always @(posedge clk) begin
+          if (stage_load) begin
+            index_reg[sym*CH_W+:CH_W] <= used ? table_data[sym*CH_W+:CH_W] : index_in;
+          end
+        end
+      end
+
+      assign stage_index[stage] = index_reg;
+
+      if (REST_OUT > 0) begin : g_rest
+        reg [SYMS*REST_OUT*NIB_W-1:0] rest_reg;
+
+        for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_sym
+          always @(posedge clk) begin
+            if (stage_load) begin
+              rest_reg[sym*REST_OUT*NIB_W+:REST_OUT*NIB_W] <=
+                  stage_rest[stage-1][(sym*REST_NIBS+1)*NIB_W+:REST_OUT*NIB_W];
+            end
+          end
+
+          assign stage_rest[stage][sym*REST_NIBS*NIB_W+:REST_NIBS*NIB_W] = {
+            {((REST_NIBS - REST_OUT) * NIB_W) {1'b0}}, rest_reg[sym*REST_OUT*NIB_W+:REST_OUT*NIB_W]
+          };
+        end
+      end else begin : g_no_rest
+        assign stage_rest[stage] = {(SYMS * REST_NIBS * NIB_W) {1'b0}};
+      end
+
+      kl_frontend_table #(
+          .ENTRY_W   (CH_W),
+          .ENTRIES   (1024),
+          .READ_PORTS(SYMS)
+      ) u_table (
+          .clk      (clk),
+          .test_en  (test_en),
+          .load_en  (table_load),
+          .load_word(table_word),
+          .load_data(load_data),
+          .rd_addr  (table_addr),
+          .rd_data  (table_data)
+      );
+    end
+  endgenerate
+
+  assign m_valid = stage_valid_reg[STAGES];
+  assign m_index = stage_index[STAGES];
+  assign busy = (stage_valid_reg != {(STAGES + 1) {1'b0}}) || (groups_left_reg != 0);
 
 endmodule

@@ -3,7 +3,8 @@
 
 module kl_frontend_chk #(
     parameter integer LANES = 16,
-    parameter integer SYM_W = $clog2(`KL_N_MAX)
+    parameter integer SYM_W = $clog2(`KL_N_MAX),
+    parameter integer GF_M_MAX = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,7 +59,10 @@ module kl_frontend_chk #(
     input logic [    4*SYM_W-1:0] wr_sym,
     input logic [4*`KL_LEN_W-1:0] wr_index,
     input logic                   beat_push,
-    input logic                   beat_room
+    input logic                   beat_room,
+    input logic [ `KL_GF_M_W-1:0] job_m,
+    input logic [  `KL_LEN_W-1:0] job_e,
+    input logic [            6:0] sample_count
 );
 
   // checks begin at the first reset edge
@@ -140,6 +144,14 @@ module kl_frontend_chk #(
   a_beat_fifo_room :
   assert property (beat_push |-> beat_room);
 
+  // m samples a symbol, m of the build, and a sample buffer of 64 nibbles
+  a_job_field :
+  assert property (filling |-> job_m >= 3'd2 && 32'(job_m) <= GF_M_MAX);
+  a_sample_beats :
+  assert property (m_smp_rreq_valid |-> 32'(m_smp_rreq_beats) == (32'(job_e) * 32'(job_m) + 31) / 32);
+  a_sample_buffer :
+  assert property (sample_count <= 7'd64);
+
   // idle means nothing in flight
   a_idle_quiet :
   assert property (!busy |-> !(m_smp_rreq_valid || m_hrd_rreq_valid || m_hwr_wreq_valid ||
@@ -193,7 +205,8 @@ module kl_frontend_chk #(
 endmodule
 
 bind kl_frontend kl_frontend_chk #(
-    .LANES(LANES)
+    .LANES   (LANES),
+    .GF_M_MAX(GF_M_MAX)
 ) u_kl_frontend_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -241,5 +254,8 @@ bind kl_frontend kl_frontend_chk #(
     .wr_sym           (obs_wr_sym),
     .wr_index         (obs_wr_index),
     .beat_push        (rb_push),
-    .beat_room        (fifo_ready)
+    .beat_room        (fifo_ready),
+    .job_m            (gf_m_reg),
+    .job_e            (e_reg),
+    .sample_count     (u_chan.count_reg)
 );

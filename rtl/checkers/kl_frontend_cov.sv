@@ -2,7 +2,8 @@
 `include "kl_defs.vh"
 
 module kl_frontend_cov #(
-    parameter integer LANES = 16
+    parameter integer LANES = 16,
+    parameter integer GF_M_MAX = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +35,12 @@ module kl_frontend_cov #(
     input logic m_hwr_wdone_err,
 
     // internal state
-    input logic aborted_reg
+    input logic                  aborted_reg,
+    input logic [`KL_GF_M_W-1:0] gf_m_reg,
+    input logic                  chan_start,
+    input logic                  chan_pop,
+    input logic                  index_valid,
+    input logic                  index_ready
 );
 
   // checks begin at the first reset edge
@@ -55,7 +61,7 @@ module kl_frontend_cov #(
   logic [`KL_NB_MAX-1:0] parity_columns;
   always_comb begin
     for (int unsigned column = 0; column < `KL_NB_MAX; column++)
-      parity_columns[column] = column + mb >= 32'(nb) && column < 32'(nb);
+    parity_columns[column] = column + mb >= 32'(nb) && column < 32'(nb);
   end
 
   // shortening and puncturing that end inside a lane group, S and P modulo
@@ -107,6 +113,32 @@ module kl_frontend_cov #(
   c_harq_out_only :
   cover property (accept && s_job_harq_out && !s_job_harq_in);
 
+  // Chains of five and six samples, and groups in which a symbol's samples
+  // come from two beats. The group offset counts nibbles from the start of
+  // the job's first beat, modulo a beat.
+  reg [4:0] group_offset_reg;
+  always_ff @(posedge clk) begin
+    if (chan_start) group_offset_reg <= 5'd0;
+    else if (chan_pop) group_offset_reg <= group_offset_reg + {gf_m_reg, 2'b00};
+  end
+
+  logic straddle;
+  always_comb begin
+    straddle = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if (32'(5'(group_offset_reg + 5'(k) * 5'(gf_m_reg))) + 32'(gf_m_reg) > 32) straddle = 1'b1;
+    end
+  end
+
+  c_chain_gf32 :
+  cover property (index_valid && index_ready && gf_m_reg == 3'd5);
+  c_chain_gf64 :
+  cover property (index_valid && index_ready && gf_m_reg == 3'd6);
+  c_straddle_gf32 :
+  cover property (chan_pop && straddle && gf_m_reg == 3'd5);
+  c_straddle_gf64 :
+  cover property (chan_pop && straddle && gf_m_reg == 3'd6);
+
   // read and write errors, aborts
   c_sample_read_error :
   cover property (m_smp_rdata_valid && m_smp_rdata_ready && m_smp_rdata_err);
@@ -120,7 +152,10 @@ module kl_frontend_cov #(
 endmodule
 
 bind kl_frontend kl_frontend_cov #(
-    .LANES(LANES)
+    .LANES   (LANES),
+    .GF_M_MAX(GF_M_MAX)
 ) u_kl_frontend_cov (
+    .chan_start(prep_start_reg || flush),
+    .chan_pop  (u_chan.pop),
     .*
 );

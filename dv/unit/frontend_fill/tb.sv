@@ -1,5 +1,5 @@
 // Frontend unit test: fills of the channel half checked against a model of
-// the channel index, rate matching and combining rules
+// the channel index, rate matching and combining rules, at every m of the build
 `timescale 1ns / 1ps
 `include "kl_defs.vh"
 
@@ -7,12 +7,17 @@ module tb;
   parameter int GF_M_MAX = 4;
 
   parameter integer LANES = 16;
+  parameter integer MSG_W = 5;
   localparam integer EDGES = 6144;
-  localparam integer MSG_W = 5;
   localparam integer SYM_AW = $clog2(`KL_N_MAX / LANES);
   localparam integer SYM_DEPTH = `KL_N_MAX / LANES;
-  localparam integer FE_WORDS = 150;
-  localparam integer MAX_JOBS = 64;
+
+  // frontend image: T1, T2 to T(GF_M_MAX - 1), COMB
+  localparam integer T1_WORDS = 6;
+  localparam integer TK_WORDS = 24;
+  localparam integer COMB_BASE = T1_WORDS + (GF_M_MAX - 2) * TK_WORDS;
+  localparam integer FE_WORDS = COMB_BASE + 96;
+  localparam integer MAX_JOBS = 128;
   localparam integer WATCHDOG = 3000000;
   localparam integer ERR_BASE = 32'h0F00_0000;
 
@@ -182,8 +187,10 @@ module tb;
       .busy             (busy)
   );
 
-  // random delays, off for the throughput measurement
+  // random delays, off for the throughput measurement, and read data beats
+  // back to back (a beat a cycle) or every other cycle at most
   bit delays_on = 1'b0;
+  bit full_rate = 1'b0;
 
   function automatic int delay(int max);
     if (!delays_on) return 0;
@@ -280,10 +287,11 @@ module tb;
     for (int i = 0; i < j_e[j]; i++) begin
       int v = buffer[(j_k0[j]+i)%j_t[j]];
       int x = table_entry(slot, 0, sample (j_src[j], i * m) * 16 + sample (j_src[j], i * m + 1));
-      if (m >= 3) x = table_entry(slot, 6, x * 16 + sample (j_src[j], i * m + 2));
-      if (m == 4) x = table_entry(slot, 30, x * 16 + sample (j_src[j], i * m + 3));
+      for (int t = 2; t < m; t++) begin
+        x = table_entry(slot, T1_WORDS + (t - 2) * TK_WORDS, x * 16 + sample (j_src[j], i * m + t));
+      end
       if (!j_hin[j] && !seen[v]) value[v] = x;
-      else value[v] = table_entry(slot, 54, value[v] * 64 + x);
+      else value[v] = table_entry(slot, COMB_BASE, value[v] * 64 + x);
       seen[v] = 1'b1;
     end
     for (int v = 0; v < n; v++) j_expect[j][v] = value[v];
@@ -430,7 +438,13 @@ module tb;
       smp_total <= m_smp_rreq_beats;
       smp_gap <= delay(8);
     end
-    if (m_smp_rdata_valid && m_smp_rdata_ready) begin
+    if (m_smp_rdata_valid && m_smp_rdata_ready && full_rate && smp_left > 0) begin
+      m_smp_rdata <= mem_beat(smp_addr);
+      m_smp_rdata_last <= (smp_left == 1);
+      m_smp_rdata_err <= (smp_addr >= ERR_BASE && smp_addr < ERR_BASE + 'h10_0000);
+      smp_addr <= smp_addr + 16;
+      smp_left <= smp_left - 1;
+    end else if (m_smp_rdata_valid && m_smp_rdata_ready) begin
       m_smp_rdata_valid <= 1'b0;
       smp_gap <= delay(3);
     end else if (!m_smp_rdata_valid && smp_left > 0) begin
@@ -454,7 +468,13 @@ module tb;
       hrd_left <= m_hrd_rreq_beats;
       hrd_gap <= delay(8);
     end
-    if (m_hrd_rdata_valid && m_hrd_rdata_ready) begin
+    if (m_hrd_rdata_valid && m_hrd_rdata_ready && full_rate && hrd_left > 0) begin
+      m_hrd_rdata <= mem_beat(hrd_addr);
+      m_hrd_rdata_last <= (hrd_left == 1);
+      m_hrd_rdata_err <= (hrd_addr >= ERR_BASE && hrd_addr < ERR_BASE + 'h10_0000);
+      hrd_addr <= hrd_addr + 16;
+      hrd_left <= hrd_left - 1;
+    end else if (m_hrd_rdata_valid && m_hrd_rdata_ready) begin
       m_hrd_rdata_valid <= 1'b0;
       hrd_gap <= delay(3);
     end else if (!m_hrd_rdata_valid && hrd_left > 0) begin
@@ -640,7 +660,7 @@ module tb;
           addr = dut.u_combine.u_comb_high.rd_addr[port*12+:12];
           got  = dut.u_combine.u_comb_high.rd_data[port*6+:6];
         end
-        expected = table_entry(loaded_slot, 54, addr);
+        expected = table_entry(loaded_slot, COMB_BASE, addr);
         if (got != expected) begin
           if (errors < 20)
             $error("combine slot %0d entry %0d: got %0d expected %0d", k, addr, got, expected);
@@ -667,6 +687,43 @@ module tb;
 
   task automatic wait_jobs();
     wait (issued == job_count && done_count == job_count);
+  endtask
+
+  // a new profile in a slot, loaded while the frontend is idle
+  task automatic reprofile_slot(int slot, int m, int z, int mb, int nb, int mask);
+    wait (issued == job_count && done_count == job_count && !busy);
+    @(posedge clk);
+    prof_busy[slot] <= 1'b1;
+    repeat (5) @(posedge clk);
+    slot_m[slot] = m;
+    slot_z[slot] = z;
+    slot_mb[slot] = mb;
+    slot_nb[slot] = nb;
+    slot_mask[slot] = mask;
+    new_image(slot);
+    prof_gen[slot*`KL_GEN_W+:`KL_GEN_W] <= prof_gen[slot*`KL_GEN_W+:`KL_GEN_W] + 1;
+    prof_busy[slot] <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // a fill with no DMA delays, its sample cycles against a bound
+  task automatic timed_fill(int slot, int e, bit hin, int harq, int bound);
+    int j = job_count;
+    bit delays = delays_on;
+    wait_jobs();
+    delays_on = 1'b0;
+    full_rate = 1'b1;
+    repeat (50) @(posedge clk);
+    add_job(slot, e, 0, 0, 0, hin, 0, harq);
+    wait_jobs();
+    delays_on = delays;
+    full_rate = 1'b0;
+    $display("fill of %0d symbols at m = %0d%s: %0d cycles, %0d from the sample request", e,
+             slot_m[slot], hin ? " with HARQ input" : "", fill_cycles[j], sample_cycles[j]);
+    if (sample_cycles[j] > bound) begin
+      $error("samples took %0d cycles, bound %0d", sample_cycles[j], bound);
+      errors++;
+    end
   endtask
 
   int default_k;
@@ -768,6 +825,36 @@ module tb;
     add_job(1, 9, 0, 0, 0, 0, 0, 0);
     add_job(1, 41, 3, 0, 0, 0, 0, 0);
     wait_jobs();
+
+    // GF(32) and GF(64): chains of five and six samples, symbols straddling
+    // sample beats, four symbols a cycle, HARQ over transmissions
+    if (GF_M_MAX >= 6) begin
+      reprofile_slot(1, 5, 128, 8, 16, 16'h0003);
+      reprofile_slot(2, 6, 128, 8, 16, 16'h0000);
+      reprofile_slot(3, 6, 32, 3, 9, 16'h0100);
+      timed_fill(2, 2048, 0, 0, 512 + 32);
+      timed_fill(1, 2048, 0, 0, 512 + 32);
+      timed_fill(2, 2048, 1, harq_a + 'h4000, 512 + 32);
+      timed_fill(1, 2040, 1, harq_a + 'h5000, 512 + 32);
+      for (int e = 1; e <= 12; e++) add_job(2, e, e, 0, 0, 0, 0, 0);
+      for (int e = 1; e <= 12; e++) add_job(1, e, 3 * e, 0, 0, 0, 0, 0);
+      t = buffer_length(1, 100, 37);
+      add_job(1, 3000, t - 7, 100, 37, 0, 1, harq_b + 'h4000);
+      add_job(1, 2500, 17, 100, 37, 1, 1, harq_b + 'h4000);
+      add_job(1, 1111, 500, 100, 37, 1, 1, harq_b + 'h4000);
+      t = buffer_length(2, 33, 129);
+      add_job(2, 4097, t - 1, 33, 129, 0, 1, harq_c + 'h4000);
+      add_job(2, 2999, 1234, 33, 129, 1, 1, harq_c + 'h4000);
+      add_job(3, 500, 11, 5, 6, 0, 1, harq_c + 'h5000);
+      add_job(3, 700, 200, 5, 6, 1, 1, harq_c + 'h5000);
+      add_job(3, 64, 0, 5, 6, 1, 0, harq_c + 'h5000);
+      add_job(2, 8000, 77, 0, 0, 1, 0, harq_a);
+      add_job(1, 900, 0, 0, 0, 0, 0, 0, `KL_ST_DMA_READ_ERR);
+      add_job(2, 900, 0, 0, 0, 0, 0, 0, `KL_ST_ABORTED, 1'b1);
+      add_job(2, 100, 9, 0, 0, 0, 0, 0);
+      wait_jobs();
+      $display("GF(32) and GF(64) jobs done");
+    end
 
     $display("combine reads: %0d on the low copy, %0d on the high copy, %0d cycles with four",
              copy_reads[0], copy_reads[1], four_slot_combines);
