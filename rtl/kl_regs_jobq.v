@@ -153,6 +153,7 @@ module kl_regs_jobq #(
   localparam [5:0] G_IRQ_STATUS = 6'h04;
   localparam [5:0] G_IRQ_ENABLE = 6'h05;
   localparam [5:0] G_PROFILE_STATUS = 6'h06;
+  localparam [5:0] G_BUILD_GF = 6'h07;
   localparam [5:0] G_CN_ACTIVE = 6'h08;
   localparam [5:0] G_VN_ACTIVE = 6'h09;
   localparam [5:0] G_SYN_ACTIVE = 6'h0A;
@@ -897,6 +898,7 @@ module kl_regs_jobq #(
         G_IRQ_STATUS: reg_read_data = {{(DW - IRQ_W) {1'b0}}, irq_status_reg};
         G_IRQ_ENABLE: reg_read_data = {{(DW - IRQ_W) {1'b0}}, irq_enable_reg};
         G_PROFILE_STATUS: reg_read_data = profile_status;
+        G_BUILD_GF: reg_read_data = {28'd0, GF_M_MAX[3:0]};
         G_CN_ACTIVE: reg_read_data = cn_active_reg;
         G_VN_ACTIVE: reg_read_data = vn_active_reg;
         G_SYN_ACTIVE: reg_read_data = syn_active_reg;

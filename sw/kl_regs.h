@@ -13,6 +13,7 @@
 #define KL_IRQ_STATUS           0x010u
 #define KL_IRQ_ENABLE           0x014u
 #define KL_PROFILE_STATUS       0x018u
+#define KL_BUILD_GF             0x01Cu
 #define KL_CN_ACTIVE            0x020u
 #define KL_VN_ACTIVE            0x024u
 #define KL_SYN_ACTIVE           0x028u
@@ -30,6 +31,10 @@
 #define KL_BUILD_MSG_W_MASK     0x0F000000u
 #define KL_BUILD_VERSION_SHIFT  28
 #define KL_BUILD_VERSION_MASK   0xF0000000u
+
+/* BUILD_GF */
+#define KL_BUILD_GF_M_MAX_SHIFT 0
+#define KL_BUILD_GF_M_MAX_MASK  0x0000000Fu
 
 /* CTRL */
 #define KL_CTRL_HALT            (1u << 0)
