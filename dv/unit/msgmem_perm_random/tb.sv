@@ -340,7 +340,7 @@ module tb;
   endfunction
 
   function automatic int dec_function(input int channel, input int lane, input int id);
-    return (channel * 7 + lane + id * 3) & 15;
+    return (channel * 7 + lane + id * 3) & ((1 << SYM_W) - 1);
   endfunction
 
   typedef struct {
@@ -627,7 +627,7 @@ module tb;
         circ_row[c]   = tmp_row[c];
         circ_col[c]   = tmp_col[c];
         circ_shift[c] = $urandom_range(z_size - 1);
-        circ_label[c] = $urandom_range(15, 1);
+        circ_label[c] = $urandom_range((1 << GF_M_MAX) - 1, 1);
         row_list[circ_row[c]].push_back(c);
         col_list[circ_col[c]].push_back(c);
       end
