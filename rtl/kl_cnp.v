@@ -112,13 +112,16 @@ module kl_cnp #(
   reg [`KL_DEG_W-1:0] y_edge_reg;
   reg [`KL_DEG_W-1:0] y_degree_reg;
   reg y_group_reg;
-  reg [GF_M_MAX-1:0] y_label_reg;
+  reg [GF_M_MAX-1:0] y_row_reg;
 
   always @(posedge clk) begin
     if (!rst_n) y_valid_reg <= 1'b0;
     else y_valid_reg <= in_valid_reg;
   end
 
+  // CN_MUL and CN_INV take label - 1 as their row. The label is known a
+  // stage before the message, so the decrement is registered here and kept
+  // off the lookup path, and the label store holds the row from then on.
   always @(posedge clk) begin
     if (in_valid_reg) begin
       y_start_reg <= in_start_reg;
@@ -126,7 +129,7 @@ module kl_cnp #(
       y_edge_reg <= in_edge_reg;
       y_degree_reg <= in_degree_reg;
       y_group_reg <= in_group_reg;
-      y_label_reg <= in_label_reg;
+      y_row_reg <= in_label_reg - 1'b1;
     end
   end
 
@@ -136,7 +139,7 @@ module kl_cnp #(
   reg t_end_reg;
   reg [`KL_DEG_W-1:0] t_degree_reg;
   reg t_group_reg;
-  reg [GF_M_MAX-1:0] t_label_reg;
+  reg [GF_M_MAX-1:0] t_row_reg;
   reg [STORE_DEPTH:0] t_entry_reg;
 
   // The store entry of the edge is decoded one stage early, so that the store
@@ -156,18 +159,18 @@ module kl_cnp #(
       t_end_reg <= y_end_reg;
       t_degree_reg <= y_degree_reg;
       t_group_reg <= y_group_reg;
-      t_label_reg <= y_label_reg;
+      t_row_reg <= y_row_reg;
     end
   end
 
   wire chain_en = t_valid_reg && !t_end_reg;
 
   // Store gates, one per entry and shared by all lanes, under one gate for
-  // each store. Entry k of the t store and of the labels is written by edge k,
+  // each store. Entry k of the t store and of the label rows is written by edge k,
   // and b_k goes to entry k - 1 of the b store because b_0 is never used.
   wire [STORE_DEPTH-1:0] t_store_clk;
   wire [STORE_DEPTH-1:0] b_store_clk;
-  wire [GF_M_MAX-1:0] label_view[0:31];
+  wire [GF_M_MAX-1:0] row_view[0:31];
   wire t_clk;
   wire b_clk;
 
@@ -189,7 +192,7 @@ module kl_cnp #(
   generate
     for (entry = 0; entry < 32; entry = entry + 1) begin : g_store
       if (entry < STORE_DEPTH) begin : g_used
-        reg [GF_M_MAX-1:0] label_reg;
+        reg [GF_M_MAX-1:0] row_reg;
         wire t_entry_clk;
         wire b_entry_clk;
 
@@ -208,14 +211,14 @@ module kl_cnp #(
         );
 
         always @(posedge t_entry_clk) begin
-          label_reg <= t_label_reg;
+          row_reg <= t_row_reg;
         end
 
         assign t_store_clk[entry] = t_entry_clk;
         assign b_store_clk[entry] = b_entry_clk;
-        assign label_view[entry]  = label_reg;
+        assign row_view[entry]  = row_reg;
       end else begin : g_pad
-        assign label_view[entry] = {GF_M_MAX{1'b0}};
+        assign row_view[entry] = {GF_M_MAX{1'b0}};
       end
     end
   endgenerate
@@ -278,8 +281,8 @@ module kl_cnp #(
   reg read_last_reg;
   reg [`KL_DEG_W-1:0] read_edge_reg;
   reg read_group_reg;
-  reg [GF_M_MAX-1:0] read_label_reg;
-  wire [4:0] label_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
+  reg [GF_M_MAX-1:0] read_row_reg;
+  wire [4:0] row_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
 
   always @(posedge clk) begin
     if (!rst_n) read_valid_reg <= 1'b0;
@@ -292,7 +295,7 @@ module kl_cnp #(
       read_last_reg  <= depart_last;
       read_edge_reg  <= depart_edge_reg;
       read_group_reg <= depart_slot_reg;
-      read_label_reg <= label_view[label_read_index];
+      read_row_reg <= row_view[row_read_index];
     end
   end
 
@@ -300,7 +303,7 @@ module kl_cnp #(
   reg combine_valid_reg;
   reg [`KL_DEG_W-1:0] combine_edge_reg;
   reg combine_group_reg;
-  reg [GF_M_MAX-1:0] combine_label_reg;
+  reg [GF_M_MAX-1:0] combine_row_reg;
 
   always @(posedge clk) begin
     if (!rst_n) combine_valid_reg <= 1'b0;
@@ -311,7 +314,7 @@ module kl_cnp #(
     if (read_valid_reg) begin
       combine_edge_reg  <= read_edge_reg;
       combine_group_reg <= read_group_reg;
-      combine_label_reg <= read_label_reg;
+      combine_row_reg <= read_row_reg;
     end
   end
 
@@ -346,7 +349,8 @@ module kl_cnp #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       kl_cnp_lane #(
-          .MSG_W(MSG_W)
+          .MSG_W   (MSG_W),
+          .GF_M_MAX(GF_M_MAX)
       ) u_lane (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -356,7 +360,7 @@ module kl_cnp #(
           .in_dec_en   (in_syn),
           .first_pass  (in_first_pass_reg),
           .y_en        (in_valid_reg),
-          .mul_label   (y_label_reg),
+          .mul_row     (y_row_reg),
           .t_en        (y_valid_reg),
           .chain_en    (chain_en),
           .chain_start (t_start_reg),
@@ -370,7 +374,7 @@ module kl_cnp #(
           .depart_first(read_first_reg),
           .depart_last (read_last_reg),
           .out_en      (combine_valid_reg),
-          .inv_label   (combine_label_reg),
+          .inv_row     (combine_row_reg),
           .field_m     (gf_m),
           .syn_label   (in_label_reg),
           .syn_en      (in_syn_valid_reg),

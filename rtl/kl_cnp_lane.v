@@ -22,7 +22,7 @@ module kl_cnp_lane #(
     // arrival
     input wire                     first_pass,
     input wire                     y_en,
-    input wire [  GF_M_MAX-1:0] mul_label,
+    input wire [  GF_M_MAX-1:0] mul_row,
     input wire                     t_en,
     input wire                     chain_en,
     input wire                     chain_start,
@@ -38,7 +38,7 @@ module kl_cnp_lane #(
     input wire                   depart_first,
     input wire                   depart_last,
     input wire                   out_en,
-    input wire [GF_M_MAX-1:0] inv_label,
+    input wire [GF_M_MAX-1:0] inv_row,
 
     // syndrome
     input  wire [ `KL_GF_M_W-1:0] field_m,
@@ -186,11 +186,11 @@ module kl_cnp_lane #(
     if (syn_report) syn_nonzero_reg <= |syn_next;
   end
 
-  // table addresses, first argument in the high bits
+  // table addresses, first argument in the high bits, label rows as label - 1
   assign ch2msg_addr = in_msg_reg;
-  assign mul_addr = {mul_label, y_reg};
+  assign mul_addr = {mul_row, y_reg};
   assign conv_addr = {forward_reg, read_b_reg, forward_reg, read_t_reg, t_reg, backward_reg};
-  assign inv_addr = {inv_label, combine_reg};
+  assign inv_addr = {inv_row, combine_reg};
 
   assign out_msg = out_reg;
   assign syn_nonzero = syn_nonzero_reg;

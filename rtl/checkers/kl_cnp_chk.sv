@@ -1,7 +1,8 @@
 // Assertions for kl_cnp
 module kl_cnp_chk #(
     parameter integer LANES = 16,
-    parameter integer LANE_CNT_W = 5
+    parameter integer LANE_CNT_W = 5,
+    parameter integer GF_M_MAX = 4
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -15,7 +16,7 @@ module kl_cnp_chk #(
     input logic [           3:0] cn_in_edge,
     input logic [           3:0] cn_in_degree,
     input logic                  cn_in_group,
-    input logic [           3:0] cn_in_label,
+    input logic [  GF_M_MAX-1:0] cn_in_label,
     input logic                  cn_out_valid,
     input logic [           3:0] cn_out_edge,
     input logic                  cn_out_group,
@@ -40,6 +41,7 @@ module kl_cnp_chk #(
   wire checked_rst_n = rst_n && reset_seen;
 
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANE_CNT_W'(LANES);
+  localparam [2:0] FIELD_M_MAX = 3'(GF_M_MAX);
 
   // Input bookkeeping: the open group, the previous edge, and the distance to the
   // end of the previous table group.
@@ -116,13 +118,19 @@ module kl_cnp_chk #(
   else $error("kl_cnp: group bit did not toggle");
 
   a_label_nonzero :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_in_valid |-> cn_in_label != 4'd0)
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_in_valid |-> cn_in_label != '0)
   else $error("kl_cnp: label 0");
 
   a_field_order :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      cn_in_valid && cn_in_syn_en |-> gf_m >= 3'd2 && gf_m <= 3'd4)
+      cn_in_valid && cn_in_syn_en |-> gf_m >= 3'd2 && gf_m <= FIELD_M_MAX)
   else $error("kl_cnp: GF order %0d", gf_m);
+
+  // label - 1 must name a row of the job's field
+  a_label_in_field :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_in_valid && gf_m >= 3'd2 && gf_m <= FIELD_M_MAX |-> (cn_in_label >> gf_m) == '0)
+  else $error("kl_cnp: label %0d outside GF(2^%0d)", cn_in_label, gf_m);
 
   a_field_stable :
   assert property (@(posedge clk) disable iff (!checked_rst_n) $changed(gf_m) |-> !syn_held)
@@ -224,7 +232,8 @@ endmodule
 
 bind kl_cnp kl_cnp_chk #(
     .LANES     (LANES),
-    .LANE_CNT_W(LANE_CNT_W)
+    .LANE_CNT_W(LANE_CNT_W),
+    .GF_M_MAX  (GF_M_MAX)
 ) u_kl_cnp_chk (
     .clk             (clk),
     .rst_n           (rst_n),

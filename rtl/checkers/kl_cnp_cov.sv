@@ -13,7 +13,9 @@ module kl_cnp_cov #(
     input logic                   cn_in_node_start,
     input logic                   cn_in_node_end,
     input logic [  `KL_DEG_W-1:0] cn_in_degree,
-    input logic [GF_M_MAX-1:0] cn_in_label
+    input logic [GF_M_MAX-1:0] cn_in_label,
+    input logic                   cn_in_syn_en,
+    input logic                   cn_syn_valid
 );
 
   // checks begin at the first reset edge
@@ -32,9 +34,11 @@ module kl_cnp_cov #(
   logic [GF_M_MAX-1:0] inverse_alpha;
   always_comb begin
     case (gf_m)
-      3'd2: inverse_alpha = 4'd3;
-      3'd3: inverse_alpha = 4'd5;
-      default: inverse_alpha = 4'd9;
+      3'd2: inverse_alpha = GF_M_MAX'(3);
+      3'd3: inverse_alpha = GF_M_MAX'(5);
+      3'd5: inverse_alpha = GF_M_MAX'(18);
+      3'd6: inverse_alpha = GF_M_MAX'(33);
+      default: inverse_alpha = GF_M_MAX'(9);
     endcase
   end
 
@@ -55,6 +59,8 @@ module kl_cnp_cov #(
       bins m2 = {2};
       bins m3 = {3};
       bins m4 = {4};
+      bins m5 = {5};
+      bins m6 = {6};
     }
     cp_label: coverpoint cn_in_label iff (checked_rst_n && row_edge) {
       bins h1 = {1};
@@ -89,6 +95,24 @@ module kl_cnp_cov #(
   end
   c_row12_inverse_labels :
   cover property (row_edge && cn_in_node_end && row_inverse_now && row_degree_now == 4'd12);
+
+  // syndromes reported in GF(32) and GF(64), and the top label of each
+  wire syn_row_end = cn_in_valid && cn_in_syn_en && cn_in_node_end;
+  reg [2:0] syn_field_reg;
+  reg [1:0] syn_field_delay_reg;
+  always_ff @(posedge clk) begin
+    if (!checked_rst_n) syn_field_delay_reg <= 2'b00;
+    else syn_field_delay_reg <= {syn_field_delay_reg[0], syn_row_end};
+    if (syn_row_end) syn_field_reg <= gf_m;
+  end
+  c_syndrome_gf32 :
+  cover property (cn_syn_valid && syn_field_delay_reg[1] && syn_field_reg == 3'd5);
+  c_syndrome_gf64 :
+  cover property (cn_syn_valid && syn_field_delay_reg[1] && syn_field_reg == 3'd6);
+  c_label_31_gf32 :
+  cover property (row_edge && gf_m == 3'd5 && cn_in_label == GF_M_MAX'(31));
+  c_label_63_gf64 :
+  cover property (row_edge && gf_m == 3'd6 && cn_in_label == GF_M_MAX'(63));
 
   // a degree drop from one row to the next
   reg [`KL_DEG_W-1:0] last_degree_reg;

@@ -51,9 +51,9 @@ module tb;
   logic [3:0] cn_in_edge;
   logic [3:0] cn_in_degree;
   logic cn_in_group;
-  logic [3:0] cn_in_label;
+  logic [GF_M_MAX-1:0] cn_in_label;
   logic [LANES*6-1:0] cn_in_msg;
-  logic [LANES*4-1:0] cn_in_dec;
+  logic [LANES*GF_M_MAX-1:0] cn_in_dec;
   logic cn_out_valid;
   logic [3:0] cn_out_edge;
   logic cn_out_group;
@@ -65,17 +65,17 @@ module tb;
   logic busy;
 
   // lookups
-  wire [LANES*(4+MSG_W)-1:0] cn_mul_addr;
+  wire [LANES*(GF_M_MAX+MSG_W)-1:0] cn_mul_addr;
   wire [LANES*MSG_W-1:0] cn_mul_data;
   wire [LANES*6*MSG_W-1:0] cn_conv_addr;
   wire [LANES*3*MSG_W-1:0] cn_conv_data;
-  wire [LANES*(4+MSG_W)-1:0] cn_inv_addr;
+  wire [LANES*(GF_M_MAX+MSG_W)-1:0] cn_inv_addr;
   wire [LANES*MSG_W-1:0] cn_inv_data;
   wire [LANES*6-1:0] cn_ch2msg_addr;
   wire [LANES*MSG_W-1:0] cn_ch2msg_data;
   wire [LANES*MSG_W-1:0] vn_a_data;
   wire [LANES*MSG_W-1:0] vn_b_data;
-  wire [LANES*4-1:0] vn_dec_data;
+  wire [LANES*GF_M_MAX-1:0] vn_dec_data;
 
   kl_lane_tbl #(
       .LANES(LANES),
@@ -270,9 +270,11 @@ module tb;
     end
   end
 
+  // CN_MUL and CN_INV rows are label - 1
   function automatic int lookup(table_t which, int first, int second);
     int bank = sel_bank;
-    int index = (which == CH2MSG) ? first : first * MSG_N + second;
+    int row = (which == MUL || which == INV) ? first - 1 : first;
+    int index = (which == CH2MSG) ? first : row * MSG_N + second;
     return source.entry(bank_slot[bank], bank_phase[bank], which, index);
   endfunction
 
@@ -290,7 +292,8 @@ module tb;
       label[k] = special_labels ? alpha_power(m, (1 << m) - 2) : $urandom_range(1, (1 << m) - 1);
       for (int lane = 0; lane < LANES; lane++) begin
         msg[lane][k] = first_pass ? $urandom_range(0, 63) : $urandom_range(0, MSG_N - 1);
-        dec[lane][k] = $urandom_range(0, (1 << m) - 1);
+        // bits at m and above are left random, and must not count
+        dec[lane][k] = $urandom_range(0, (1 << GF_M_MAX) - 1);
       end
     end
 
@@ -341,10 +344,10 @@ module tb;
       cn_in_edge = k[3:0];
       cn_in_degree = degree[3:0];
       cn_in_group = group_bit[0];
-      cn_in_label = label[k][3:0];
+      cn_in_label = GF_M_MAX'(label[k]);
       for (int lane = 0; lane < LANES; lane++) begin
         cn_in_msg[lane*6+:6] = msg[lane][k][5:0];
-        cn_in_dec[lane*4+:4] = dec[lane][k][3:0];
+        cn_in_dec[lane*GF_M_MAX+:GF_M_MAX] = GF_M_MAX'(dec[lane][k]);
       end
       edges_driven++;
       step();
@@ -363,7 +366,7 @@ module tb;
     cn_in_group = $urandom;
     for (int lane = 0; lane < LANES; lane++) begin
       cn_in_msg[lane*6+:6] = $urandom;
-      cn_in_dec[lane*4+:4] = $urandom;
+      cn_in_dec[lane*GF_M_MAX+:GF_M_MAX] = $urandom;
     end
   endtask
 
@@ -442,7 +445,7 @@ module tb;
     sel_bank = 0;
     step();
 
-    // GF(4) on bank 0 while bank 1 loads, then GF(8) and GF(16) on bank 1
+    // GF(4) on bank 0 while bank 1 loads, then GF(8) up to the largest field on bank 1
     fork
       run_job(2, GROUPS / 4);
       load(1, 2, 1);
@@ -452,12 +455,13 @@ module tb;
     step();
     run_job(3, GROUPS / 4);
     run_job(4, GROUPS / 4);
+    for (int m = 5; m <= GF_M_MAX; m++) run_job(m, GROUPS / 4);
 
     // back to bank 0 with a new image, then reset in the middle of a pass
     load(0, 3, 2);
     sel_bank = 0;
     step();
-    run_job(4, GROUPS / 8);
+    run_job(GF_M_MAX, GROUPS / 8);
     gf_m = 3;
     fork
       run_pass(0, 1, 1, 3, GROUPS / 8);

@@ -1,11 +1,14 @@
-// GF(2^m) arithmetic for the testbenches, from log and antilog tables
+// GF(2^m) arithmetic for the testbenches, written out from the field polynomials
 package tb_gf_pkg;
 
   function automatic int poly_of(int m);
     case (m)
-      2: return 'h7;
-      3: return 'hB;
-      default: return 'h13;
+      2: return 'h7;  // x^2 + x + 1
+      3: return 'hB;  // x^3 + x + 1
+      4: return 'h13;  // x^4 + x + 1
+      5: return 'h25;  // x^5 + x^2 + 1
+      6: return 'h43;  // x^6 + x + 1
+      default: $fatal(1, "no field of degree %0d", m);
     endcase
   endfunction
 
@@ -19,16 +22,17 @@ package tb_gf_pkg;
     return value;
   endfunction
 
-  function automatic int log_of(int m, int value);
-    for (int power = 0; power < (1 << m) - 1; power++)
-    if (alpha_power(m, power) == value) return power;
-    return -1;
-  endfunction
-
+  // shift and add, only the low m bits of each operand
   function automatic int multiply(int m, int a, int b);
-    int order = (1 << m) - 1;
-    if (a == 0 || b == 0) return 0;
-    return alpha_power(m, (log_of(m, a) + log_of(m, b)) % order);
+    int mask = (1 << m) - 1;
+    int shifted = a & mask;
+    int product = 0;
+    for (int bit_index = 0; bit_index < m; bit_index++) begin
+      if ((b >> bit_index) & 1) product ^= shifted;
+      shifted <<= 1;
+      if (shifted >> m) shifted ^= poly_of(m);
+    end
+    return product;
   endfunction
 
 endpackage
