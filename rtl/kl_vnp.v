@@ -150,7 +150,8 @@ module kl_vnp #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       kl_vnp_lane #(
-          .MSG_W(MSG_W)
+          .MSG_W   (MSG_W),
+          .GF_M_MAX(GF_M_MAX)
       ) u_lane (
           .clk        (clk),
           .in_msg     (vn_in_msg[lane*MSG_W+:MSG_W]),

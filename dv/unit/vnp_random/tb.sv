@@ -54,7 +54,7 @@ module tb;
   logic [LANES*MSG_W-1:0] vn_out_msg;
   logic vn_dec_valid;
   logic vn_dec_group;
-  logic [LANES*4-1:0] vn_dec;
+  logic [LANES*GF_M_MAX-1:0] vn_dec;
   logic [CNT_W-1:0] vn_active_count;
   logic busy;
 
@@ -64,7 +64,7 @@ module tb;
   wire [LANES*2*MSG_W-1:0] vn_b_addr;
   wire [LANES*MSG_W-1:0] vn_b_data;
   wire [LANES*2*MSG_W-1:0] vn_dec_addr;
-  wire [LANES*4-1:0] vn_dec_data;
+  wire [LANES*GF_M_MAX-1:0] vn_dec_data;
   wire [LANES*MSG_W-1:0] cn_mul_data;
   wire [LANES*3*MSG_W-1:0] cn_conv_data;
   wire [LANES*MSG_W-1:0] cn_inv_data;
@@ -251,11 +251,11 @@ module tb;
         automatic dec_t expected = dec_queue.pop_front();
         if (vn_dec_group !== expected.group) fail("decision group");
         for (int lane = 0; lane < LANES; lane++) begin
-          if (vn_dec[lane*4+:4] !== expected.symbol[lane][3:0])
+          if (vn_dec[lane*GF_M_MAX+:GF_M_MAX] !== expected.symbol[lane][GF_M_MAX-1:0])
             fail($sformatf(
                  "lane %0d decision %0d, expected %0d",
                  lane,
-                 vn_dec[lane*4+:4],
+                 vn_dec[lane*GF_M_MAX+:GF_M_MAX],
                  expected.symbol[lane]
                  ));
         end
