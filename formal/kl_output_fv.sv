@@ -66,7 +66,8 @@ module kl_output_fv #(
       .LANES (LANES),
       .EDGES (EDGES),
       .MSG_W (MSG_W),
-      .SYM_AW(SYM_AW)
+      .SYM_AW(SYM_AW),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),

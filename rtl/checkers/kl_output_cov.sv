@@ -39,6 +39,8 @@ module kl_output_cov (
       bins m2 = {2};
       bins m3 = {3};
       bins m4 = {4};
+      bins m5 = {5};
+      bins m6 = {6};
     }
     cp_crc_type: coverpoint crc_type_reg iff (checked_rst_n && crc_done) {
       bins crc16 = {1};
@@ -54,6 +56,11 @@ module kl_output_cov (
 
   c_result_ends_in_byte :
   cover property (result_request && total_bits_reg[2:0] != 3'd0);
+  // GF(32) and GF(64) results with a CRC, whose symbols straddle bytes
+  c_pack_gf32_crc :
+  cover property (crc_done && gf_m_reg == 3'd5);
+  c_pack_gf64_crc :
+  cover property (crc_done && gf_m_reg == 3'd6);
   c_result_write_error :
   cover property (m_res_wdone_valid && m_res_wdone_err);
 

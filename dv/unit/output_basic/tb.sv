@@ -107,19 +107,19 @@ module tb;
   );
 
   // Decision memory model
-  reg [3:0] decisions[0:`KL_N_MAX-1];
+  reg [GF_M_MAX-1:0] decisions[0:`KL_N_MAX-1];
   integer lane;
   always @(posedge clk) begin
     if (dec_rd_en) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        dec_rd_data[lane*4+:4] <= decisions[dec_rd_addr*LANES+lane];
+        dec_rd_data[lane*GF_M_MAX+:GF_M_MAX] <= decisions[dec_rd_addr*LANES+lane];
       end
     end
   end
 
   // Expected stream
-  reg [7:0] expected_bytes[0:1023];
-  reg [7:0] seen_bytes[0:1023];
+  reg [7:0] expected_bytes[0:2047];
+  reg [7:0] seen_bytes[0:2047];
   integer expected_len;
   integer seen_len;
   integer cycle;
@@ -210,7 +210,7 @@ module tb;
     reg [7:0] expect_status;
     reg corrupt;
     begin
-      m = 2 + ($urandom % 3);
+      m = 2 + ($urandom % (GF_M_MAX - 1));
       z = 16 * (1 + ($urandom % 8));
       if (z % LANES != 0) z = LANES * (1 + ($urandom % (128 / LANES)));
       mb = 2 + ($urandom % 7);
@@ -230,12 +230,22 @@ module tb;
         s = $urandom % (k / 2);
         while (((crc_len - (k - s) * m) & 7) != job / 2) s = s + 1;
       end
+
+      // then, on a wide build, every offset with m = 5 and the even ones with m = 6
+      if (GF_M_MAX > 4 && job >= 16 && job < 32) begin
+        m = (job < 24) ? 5 : 6;
+        k = (nb - mb) * z;
+        crc_type = 1 + (job % 2);
+        crc_len = (crc_type == 1) ? 16 : 24;
+        s = $urandom % (k / 2);
+        while (((crc_len - (k - s) * m) & 7) != ((m == 5) ? job - 16 : (job - 24) & 6)) s = s + 1;
+      end
       l = k - s;
       total_bits = l * m;
       status_kind = $urandom % 8;
       corrupt = ($urandom % 3) == 0;
       inject_werr = ($urandom % 10) == 0;
-      if (job < 16) begin
+      if (job < 16 || (GF_M_MAX > 4 && job < 32)) begin
         status_kind = 2 + (job % 6);
         inject_werr = 1'b0;
       end
@@ -263,9 +273,9 @@ module tb;
       end
       for (i = 0; i < `KL_N_MAX; i = i + 1) decisions[i] = $urandom;
       for (i = 0; i < l; i = i + 1) begin
-        decisions[i] = 4'd0;
+        // bits at m and above are random and must not reach the stream
+        decisions[i] = $urandom;
         for (b = 0; b < m; b = b + 1) decisions[i][b] = expected_bytes[(i*m+b)/8][(i*m+b)%8];
-        if (m < 4) decisions[i][3] = $urandom;
       end
       expected_len = (total_bits + 7) / 8;
       expected_beats = (total_bits + 127) / 128;
