@@ -269,15 +269,33 @@ module kl_encoder #(
 
   // information read, ceil((K - S) m / 128) beats
   wire [IDX_W+1:0] info_end_wide = {2'b00, info_end_reg};
-  wire [IDX_W+1:0] info_bits = (gf_m_reg == 3'd2) ? (info_end_wide << 1) :
-      (gf_m_reg == 3'd3) ? ((info_end_wide << 1) + info_end_wide) : (info_end_wide << 2);
+  wire [IDX_W+1:0] info_bits;
   wire [IDX_W+1:0] info_beats = (info_bits + {{(IDX_W - 5) {1'b0}}, 7'd127}) >> 7;
 
   // transmission write, ceil(E m / 128) beats
   wire [`KL_LEN_W+1:0] e_wide = {2'b00, e_reg};
-  wire [`KL_LEN_W+1:0] out_bits = (gf_m_reg == 3'd2) ? (e_wide << 1) :
-      (gf_m_reg == 3'd3) ? ((e_wide << 1) + e_wide) : (e_wide << 2);
+  wire [`KL_LEN_W+1:0] out_bits;
   wire [`KL_LEN_W+1:0] out_beats = (out_bits + {{(`KL_LEN_W - 5) {1'b0}}, 7'd127}) >> 7;
+
+  // m bits a symbol, at most 2,048 x 6 information and 8,192 x 6 transmission bits
+  generate
+    if (GF_M_MAX > 4) begin : g_bits_wide
+      assign info_bits = (gf_m_reg == 3'd2) ? (info_end_wide << 1) :
+          (gf_m_reg == 3'd3) ? ((info_end_wide << 1) + info_end_wide) :
+          (gf_m_reg == 3'd5) ? ((info_end_wide << 2) + info_end_wide) :
+          (gf_m_reg == 3'd6) ? ((info_end_wide << 2) + (info_end_wide << 1)) :
+          (info_end_wide << 2);
+      assign out_bits = (gf_m_reg == 3'd2) ? (e_wide << 1) :
+          (gf_m_reg == 3'd3) ? ((e_wide << 1) + e_wide) :
+          (gf_m_reg == 3'd5) ? ((e_wide << 2) + e_wide) :
+          (gf_m_reg == 3'd6) ? ((e_wide << 2) + (e_wide << 1)) : (e_wide << 2);
+    end else begin : g_bits
+      assign info_bits = (gf_m_reg == 3'd2) ? (info_end_wide << 1) :
+          (gf_m_reg == 3'd3) ? ((info_end_wide << 1) + info_end_wide) : (info_end_wide << 2);
+      assign out_bits = (gf_m_reg == 3'd2) ? (e_wide << 1) :
+          (gf_m_reg == 3'd3) ? ((e_wide << 1) + e_wide) : (e_wide << 2);
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Codeword buffer, symbol j Z + z of base column j in bank z mod LANES at
@@ -352,7 +370,8 @@ module kl_encoder #(
   wire group_write = group_valid && unpack_active;
 
   kl_encoder_unpack #(
-      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
+      .LANES   (LANES),
+      .GF_M_MAX(GF_M_MAX)
   ) u_unpack (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -398,7 +417,8 @@ module kl_encoder #(
   wire [`KL_MB_MAX*GF_M_MAX-1:0] lower_labels;
 
   kl_encoder_synd #(
-      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
+      .LANES   (LANES),
+      .GF_M_MAX(GF_M_MAX)
   ) u_synd (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -439,7 +459,8 @@ module kl_encoder #(
   wire [GROUP_BITS-1:0] parity_data;
 
   kl_encoder_solve #(
-      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
+      .LANES   (LANES),
+      .GF_M_MAX(GF_M_MAX)
   ) u_solve (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -574,7 +595,8 @@ module kl_encoder #(
   wire [OUT_W-1:0] out_m_data;
 
   kl_encoder_pack #(
-      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
+      .LANES   (LANES),
+      .GF_M_MAX(GF_M_MAX)
   ) u_pack (
       .clk          (clk),
       .rst_n        (rst_n),

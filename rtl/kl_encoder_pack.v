@@ -45,21 +45,45 @@ module kl_encoder_pack #(
 
   // pack to m bits a symbol
   reg [GROUP_BITS-1:0] packed_bits;
-  integer lane;
-  always @(*) begin
-    packed_bits = {GROUP_BITS{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      case (gf_m)
-        3'd2: packed_bits[2*lane+:2] = in_symbols[SYM_W*lane+:2];
-        3'd3: packed_bits[3*lane+:3] = in_symbols[SYM_W*lane+:3];
-        default: packed_bits[4*lane+:4] = in_symbols[SYM_W*lane+:4];
-      endcase
-    end
-  end
-
+  wire [FILL_W-1:0] bits;
   wire [FILL_W-1:0] count_wide = {{(FILL_W - LANE_CNT_W) {1'b0}}, in_count};
-  wire [FILL_W-1:0] bits = (gf_m == 3'd2) ? (count_wide << 1) :
-      (gf_m == 3'd3) ? ((count_wide << 1) + count_wide) : (count_wide << 2);
+  integer lane;
+
+  generate
+    if (GF_M_MAX > 4) begin : g_pack_wide
+      always @(*) begin
+        packed_bits = {GROUP_BITS{1'b0}};
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          case (gf_m)
+            3'd2: packed_bits[2*lane+:2] = in_symbols[SYM_W*lane+:2];
+            3'd3: packed_bits[3*lane+:3] = in_symbols[SYM_W*lane+:3];
+            3'd5: packed_bits[5*lane+:5] = in_symbols[SYM_W*lane+:5];
+            3'd6: packed_bits[6*lane+:6] = in_symbols[SYM_W*lane+:6];
+            default: packed_bits[4*lane+:4] = in_symbols[SYM_W*lane+:4];
+          endcase
+        end
+      end
+
+      assign bits = (gf_m == 3'd2) ? (count_wide << 1) :
+          (gf_m == 3'd3) ? ((count_wide << 1) + count_wide) :
+          (gf_m == 3'd5) ? ((count_wide << 2) + count_wide) :
+          (gf_m == 3'd6) ? ((count_wide << 2) + (count_wide << 1)) : (count_wide << 2);
+    end else begin : g_pack
+      always @(*) begin
+        packed_bits = {GROUP_BITS{1'b0}};
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          case (gf_m)
+            3'd2: packed_bits[2*lane+:2] = in_symbols[SYM_W*lane+:2];
+            3'd3: packed_bits[3*lane+:3] = in_symbols[SYM_W*lane+:3];
+            default: packed_bits[4*lane+:4] = in_symbols[SYM_W*lane+:4];
+          endcase
+        end
+      end
+
+      assign bits = (gf_m == 3'd2) ? (count_wide << 1) :
+          (gf_m == 3'd3) ? ((count_wide << 1) + count_wide) : (count_wide << 2);
+    end
+  endgenerate
   wire [GROUP_BITS-1:0] bit_mask = ~({GROUP_BITS{1'b1}} << bits);
   wire [ACC_W-1:0] merged = acc_reg | ({{BEAT_W{1'b0}}, packed_bits & bit_mask} << fill_reg);
   wire [FILL_W-1:0] total = fill_reg + bits;

@@ -53,8 +53,7 @@ module kl_encoder_unpack #(
     {(`KL_SYM_IDX_W - LANE_CNT_W) {1'b0}}, ALL_LANES
   }) ? ALL_LANES : remaining_next[LANE_CNT_W-1:0];
   wire [FILL_W-1:0] symbols_wide = {{(FILL_W - LANE_CNT_W) {1'b0}}, symbols_next};
-  wire [FILL_W-1:0] need_next = (gf_m == 3'd2) ? (symbols_wide << 1) :
-      (gf_m == 3'd3) ? ((symbols_wide << 1) + symbols_wide) : (symbols_wide << 2);
+  wire [FILL_W-1:0] need_next;
   // Both outcomes of a cycle, with and without a group leaving, are formed
   // from registers and only then selected by emit, which keeps the compare
   // out of the shifters' select paths.
@@ -100,17 +99,41 @@ module kl_encoder_unpack #(
     fill_emitted_reg <= fill_next - need_after;
   end
 
+  // bits of a group, m a symbol
+  generate
+    if (GF_M_MAX > 4) begin : g_need_wide
+      assign need_next = (gf_m == 3'd2) ? (symbols_wide << 1) :
+          (gf_m == 3'd3) ? ((symbols_wide << 1) + symbols_wide) :
+          (gf_m == 3'd5) ? ((symbols_wide << 2) + symbols_wide) :
+          (gf_m == 3'd6) ? ((symbols_wide << 2) + (symbols_wide << 1)) : (symbols_wide << 2);
+    end else begin : g_need
+      assign need_next = (gf_m == 3'd2) ? (symbols_wide << 1) :
+          (gf_m == 3'd3) ? ((symbols_wide << 1) + symbols_wide) : (symbols_wide << 2);
+    end
+  endgenerate
+
   // lane i takes bits i m to i m + m - 1, lanes past the last symbol are zero
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [SYM_W-1:0] symbol_2 = {2'b00, acc_reg[2*lane+:2]};
-      wire [SYM_W-1:0] symbol_3 = {1'b0, acc_reg[3*lane+:3]};
-      wire [SYM_W-1:0] symbol_4 = acc_reg[4*lane+:4];
       localparam [LANE_CNT_W-1:0] LANE_ID = lane;
       wire used = (LANE_ID < group_symbols_reg);
-      assign group_data[lane*SYM_W+:SYM_W] = !used ? {SYM_W{1'b0}} :
-          (gf_m == 3'd2) ? symbol_2 : (gf_m == 3'd3) ? symbol_3 : symbol_4;
+      if (GF_M_MAX > 4) begin : g_wide
+        wire [SYM_W-1:0] symbol_2 = {{(SYM_W - 2) {1'b0}}, acc_reg[2*lane+:2]};
+        wire [SYM_W-1:0] symbol_3 = {{(SYM_W - 3) {1'b0}}, acc_reg[3*lane+:3]};
+        wire [SYM_W-1:0] symbol_4 = {{(SYM_W - 4) {1'b0}}, acc_reg[4*lane+:4]};
+        wire [SYM_W-1:0] symbol_5 = {{(SYM_W - 5) {1'b0}}, acc_reg[5*lane+:5]};
+        wire [SYM_W-1:0] symbol_6 = acc_reg[6*lane+:6];
+        assign group_data[lane*SYM_W+:SYM_W] = !used ? {SYM_W{1'b0}} :
+            (gf_m == 3'd2) ? symbol_2 : (gf_m == 3'd3) ? symbol_3 :
+            (gf_m == 3'd5) ? symbol_5 : (gf_m == 3'd6) ? symbol_6 : symbol_4;
+      end else begin : g_narrow
+        wire [SYM_W-1:0] symbol_2 = {2'b00, acc_reg[2*lane+:2]};
+        wire [SYM_W-1:0] symbol_3 = {1'b0, acc_reg[3*lane+:3]};
+        wire [SYM_W-1:0] symbol_4 = acc_reg[4*lane+:4];
+        assign group_data[lane*SYM_W+:SYM_W] = !used ? {SYM_W{1'b0}} :
+            (gf_m == 3'd2) ? symbol_2 : (gf_m == 3'd3) ? symbol_3 : symbol_4;
+      end
     end
   endgenerate
 

@@ -3,6 +3,7 @@
 
 module kl_encoder_chk #(
     parameter integer LANES = 16,
+    parameter integer GF_M_MAX = 4,
     parameter [3:0] ST_IDLE = 4'd0,
     parameter [3:0] ST_UNPACK = 4'd6,
     parameter [3:0] ST_OUT = 4'd10
@@ -47,6 +48,9 @@ module kl_encoder_chk #(
 
     // internal
     input wire [3:0] state_reg,
+    input wire [`KL_GF_M_W-1:0] gf_m_reg,
+    input wire buf_wr_en,
+    input wire [LANES*GF_M_MAX-1:0] buf_wr_data,
     input wire group_write,
     input wire parity_write,
     input wire unpack_done_reg,
@@ -142,6 +146,30 @@ module kl_encoder_chk #(
   assert_beat_room :
   assert property (pack_out_valid |-> out_s_ready);
 
+  // Every symbol written to the buffer, information or parity, lies in the
+  // job's field, so no bit at m or above reaches a multiply or the packer.
+  logic [LANES*GF_M_MAX-1:0] field_mask;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int bit_index = 0; bit_index < GF_M_MAX; bit_index++) begin
+        field_mask[lane*GF_M_MAX+bit_index] = (bit_index >= gf_m_reg);
+      end
+    end
+  end
+
+  assert_symbols_in_field :
+  assert property (buf_wr_en |-> (buf_wr_data & field_mask) == '0);
+  assert_field_in_build :
+  assert property (state_reg != ST_IDLE && state_reg >= ST_UNPACK |->
+                   gf_m_reg >= 3'd2 && gf_m_reg <= 3'(GF_M_MAX));
+
+  // encodes in GF(32) and GF(64) that complete
+  wire encode_ok = m_done_valid && m_done_ready && m_done_status == `KL_ST_OK;
+  cover_encode_gf32 :
+  cover property (encode_ok && gf_m_reg == 3'd5);
+  cover_encode_gf64 :
+  cover property (encode_ok && gf_m_reg == 3'd6);
+
   // single-expression forms for the formal flow
   formal_one_writer :
   assert property (@(posedge clk) !checked_rst_n || !(group_write && parity_write));
@@ -158,6 +186,7 @@ endmodule
 
 bind kl_encoder kl_encoder_chk #(
     .LANES    (LANES),
+    .GF_M_MAX (GF_M_MAX),
     .ST_IDLE  (ST_IDLE),
     .ST_UNPACK(ST_UNPACK),
     .ST_OUT   (ST_OUT)

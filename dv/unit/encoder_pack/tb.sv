@@ -7,7 +7,7 @@ module tb;
   parameter CYCLE_LIMIT = 200000;
   parameter DEBUG = 0;
 
-  localparam SYM_W = 4;
+  localparam SYM_W = GF_M_MAX;
   localparam CNT_W = $clog2(LANES + 1);
   localparam BEAT_W = 128;
   localparam STRB_W = BEAT_W / 8;
@@ -27,7 +27,8 @@ module tb;
   wire flush_pending;
 
   kl_encoder_pack #(
-      .LANES(LANES), .GF_M_MAX(GF_M_MAX)
+      .LANES   (LANES),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -154,7 +155,7 @@ module tb;
     #1;
     for (int job = 0; job < TRANSMISSIONS; job++) begin
       automatic int segments = $urandom_range(1, 14);
-      gf_m  <= 3'($urandom_range(2, 4));
+      gf_m  <= 3'($urandom_range(2, GF_M_MAX));
       start <= 1'b1;
       @(posedge clk);
       #1;

@@ -139,18 +139,78 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // GF(2^m) for every field of the build, from the polynomials
+
+  function automatic int field_poly(int m);
+    case (m)
+      2: return 'b111;  // x^2 + x + 1
+      3: return 'b1011;  // x^3 + x + 1
+      4: return 'b10011;  // x^4 + x + 1
+      5: return 'b100101;  // x^5 + x^2 + 1
+      6: return 'b1000011;  // x^6 + x + 1
+      default: $fatal(1, "no field of degree %0d", m);
+    endcase
+  endfunction
+
+  function automatic int field_mul(int m, int a, int b);
+    int product = 0;
+    for (int i = 0; i < m; i++) begin
+      if ((b >> i) & 1) product ^= a << i;
+    end
+    for (int i = 2 * m - 2; i >= m; i--) begin
+      if ((product >> i) & 1) product ^= field_poly(m) << (i - m);
+    end
+    return product;
+  endfunction
+
+  function automatic int field_inv(int m, int a);
+    for (int x = 1; x < (1 << m); x++) begin
+      if (field_mul(m, a, x) == 1) return x;
+    end
+    $fatal(1, "no inverse of %0d in GF(2^%0d)", a, m);
+  endfunction
+
+  // Move a profile to GF(2^m) with new labels, keeping its parity part solvable
+  function automatic void set_field(kl_profile p, int m);
+    int lower;
+    int diag;
+    p.m = m;
+    do begin
+      lower = 1;
+      diag = 1;
+      for (int i = 0; i < p.c; i++) begin
+        p.label[i] = $urandom_range(1, (1 << m) - 1);
+        if (p.col[i] >= p.info_cols()) begin
+          if (p.row[i] == p.col[i] - p.info_cols()) diag = field_mul(m, diag, p.label[i]);
+          else lower = field_mul(m, lower, p.label[i]);
+        end
+      end
+    end while (lower == diag);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Profile records and list port B, served from the slot's profile
 
-  bit [23:0] row_table[4][64];
-  bit [27:0] col_table[4][64];
+  bit [`KL_ROW_ENTRY_W-1:0] row_table[4][64];
+
+  function automatic bit [`KL_ROW_ENTRY_W-1:0] row_entry_of(kl_profile p, int i);
+    bit [`KL_ROW_ENTRY_W-1:0] entry = '0;
+    entry[`KL_RE_ROW_LSB+:`KL_ROW_W] = p.row[i];
+    entry[`KL_RE_COL_LSB+:`KL_COL_W] = p.col[i];
+    entry[`KL_RE_SHIFT_LSB+:`KL_SHIFT_W] = p.shift[i];
+    entry[`KL_RE_LABEL_LSB+:GF_M_MAX] = p.label[i];
+    entry[`KL_RE_FIRST_BIT] = (i == 0) || (p.row[i] != p.row[i-1]);
+    entry[`KL_RE_LAST_BIT] = (i == p.c - 1) || (p.row[i] != p.row[i+1]);
+    entry[`KL_RE_DEG_LSB+:`KL_DEG_W] = p.row_degree(p.row[i]);
+    return entry;
+  endfunction
 
   assign list_b_row_entry = row_table[list_b_slot][list_b_index];
 
   function automatic void install(int slot, kl_profile p, int punct);
     for (int i = 0; i < 64; i++) begin
       // entries past the circulant count are junk, which the encoder must never use
-      row_table[slot][i] = (i < p.c) ? p.row_entry(i) : 24'($urandom);
-      col_table[slot][i] = (i < p.c) ? p.col_entry(i) : 28'($urandom);
+      row_table[slot][i] = (i < p.c) ? row_entry_of(p, i) : `KL_ROW_ENTRY_W'({$urandom, $urandom});
     end
     prof_gf_m[3*slot+:3] = p.m;
     prof_z[8*slot+:8] = p.z;
@@ -175,7 +235,7 @@ module tb;
       for (int i = 0; i < p.c; i++) begin
         int r = p.row[i];
         if (p.col[i] < p.nb - p.mb) begin
-          a[r][p.mb] ^= gen_gf_mul(p.m, p.label[i], codeword[p.col[i]*p.z+(z+p.shift[i])%p.z]);
+          a[r][p.mb] ^= field_mul(p.m, p.label[i], codeword[p.col[i]*p.z+(z+p.shift[i])%p.z]);
         end else begin
           a[r][p.col[i]-(p.nb-p.mb)] = p.label[i];
         end
@@ -191,12 +251,12 @@ module tb;
           a[j][q] = a[pivot][q];
           a[pivot][q] = swap;
         end
-        inverse = gen_gf_inv(p.m, a[j][j]);
-        for (int q = 0; q <= p.mb; q++) a[j][q] = gen_gf_mul(p.m, a[j][q], inverse);
+        inverse = field_inv(p.m, a[j][j]);
+        for (int q = 0; q <= p.mb; q++) a[j][q] = field_mul(p.m, a[j][q], inverse);
         for (int r = 0; r < p.mb; r++) begin
           if (r != j && a[r][j] != 0) begin
             int factor = a[r][j];
-            for (int q = 0; q <= p.mb; q++) a[r][q] ^= gen_gf_mul(p.m, factor, a[j][q]);
+            for (int q = 0; q <= p.mb; q++) a[r][q] ^= field_mul(p.m, factor, a[j][q]);
           end
         end
       end
@@ -212,7 +272,7 @@ module tb;
         int sum = 0;
         for (int i = 0; i < p.c; i++) begin
           if (p.row[i] == r)
-            sum ^= gen_gf_mul(p.m, p.label[i], word[p.col[i]*p.z+(p.shift[i]+z)%p.z]);
+            sum ^= field_mul(p.m, p.label[i], word[p.col[i]*p.z+(p.shift[i]+z)%p.z]);
         end
         if (sum != 0) weight++;
       end
@@ -279,8 +339,11 @@ module tb;
     end
   end
 
-  bit [7:0] out_bytes[4200];
-  bit out_written[4200];
+  // 8,192 symbols of up to 6 bits
+  localparam int OUT_BYTES = 6160;
+
+  bit [7:0] out_bytes[OUT_BYTES];
+  bit out_written[OUT_BYTES];
   int write_beats = 0;
   int write_taken = 0;
   bit writing = 0;
@@ -314,7 +377,7 @@ module tb;
         for (int b = 0; b < 16; b++) begin
           if (m_enco_wstrb[b]) begin
             automatic int address = 16 * write_taken + b;
-            if (address >= 4200 || out_written[address]) begin
+            if (address >= OUT_BYTES || out_written[address]) begin
               $error("byte %0d written twice or out of range", address);
               errors++;
             end else begin
@@ -388,7 +451,7 @@ module tb;
     encode(p, info, k - s);
     expect_value("model syndrome", syndrome_weight(p, codeword), 0);
 
-    for (int i = 0; i < 4200; i++) out_written[i] = 0;
+    for (int i = 0; i < OUT_BYTES; i++) out_written[i] = 0;
 
     job_valid <= 1'b1;
     job_tag   <= tag;
@@ -470,7 +533,7 @@ module tb;
       end
       expect_value($sformatf("transmission byte %0d", byte_index), out_bytes[byte_index], expected);
     end
-    for (int byte_index = out_len; byte_index < 4200; byte_index++) begin
+    for (int byte_index = out_len; byte_index < OUT_BYTES; byte_index++) begin
       if (out_written[byte_index]) begin
         errors++;
         if (errors < 20) $error("byte %0d written past the end", byte_index);
@@ -534,6 +597,8 @@ module tb;
       if (z_only != 0 && z_only % LANES != 0) z_only = 0;
       p = new();
       p.make_random(LANES, EDGES, 128, z_only);
+      // every other code of a wide build in GF(32) or GF(64)
+      if (GF_M_MAX > 4 && job % 2 == 1) set_field(p, 5 + (job / 2) % 2);
       k = (p.nb - p.mb) * p.z;
       n = p.nb * p.z;
       stall_percent = (job % 4 == 0) ? 0 : $urandom_range(5, 50);
@@ -572,6 +637,7 @@ module tb;
     // tiny circular buffers repeated many times
     p = new();
     p.make_random(LANES, EDGES, 32);
+    if (GF_M_MAX > 4) set_field(p, 5);
     begin
       automatic int k = (p.nb - p.mb) * p.z;
       automatic int n = p.nb * p.z;
@@ -584,6 +650,7 @@ module tb;
     // before its abort must finish normally)
     p = new();
     p.make_random(LANES, EDGES);
+    if (GF_M_MAX > 4) set_field(p, GF_M_MAX);
     read_error_beat = 0;
     run_job(p, 0, 0, 0, 0, 0, 100, `KL_ST_DMA_READ_ERR, 0);
     read_error_beat = -1;
