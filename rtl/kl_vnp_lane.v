@@ -105,7 +105,9 @@ module kl_vnp_lane #(
     if (out_en) out_reg <= out_next;
   end
 
-  // decision from output 0 and y_0
+  // Decision from output 0 and y_0. The whole VN_DEC entry is kept. The
+  // syndrome multiply and the output packer read only its low m bits, so the
+  // lane needs no field mask for m below GF_M_MAX.
   always @(posedge clk) begin
     if (dec_en) dec_reg <= dec_data;
   end
