@@ -148,20 +148,15 @@ module kl_encoder_chk #(
 
   // Every symbol written to the buffer, information or parity, lies in the
   // job's field, so no bit at m or above reaches a multiply or the packer.
-  logic [LANES*GF_M_MAX-1:0] field_mask;
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int bit_index = 0; bit_index < GF_M_MAX; bit_index++) begin
-        field_mask[lane*GF_M_MAX+bit_index] = (bit_index >= gf_m_reg);
-      end
-    end
-  end
+  localparam [2:0] FIELD_M_MAX = 3'(GF_M_MAX);
+  wire [GF_M_MAX-1:0] symbol_mask = {GF_M_MAX{1'b1}} << gf_m_reg;
+  wire [LANES*GF_M_MAX-1:0] field_mask = {LANES{symbol_mask}};
 
   assert_symbols_in_field :
   assert property (buf_wr_en |-> (buf_wr_data & field_mask) == '0);
   assert_field_in_build :
   assert property (state_reg != ST_IDLE && state_reg >= ST_UNPACK |->
-                   gf_m_reg >= 3'd2 && gf_m_reg <= 3'(GF_M_MAX));
+                   gf_m_reg >= 3'd2 && gf_m_reg <= FIELD_M_MAX);
 
   // encodes in GF(32) and GF(64) that complete
   wire encode_ok = m_done_valid && m_done_ready && m_done_status == `KL_ST_OK;
