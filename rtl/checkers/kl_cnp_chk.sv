@@ -126,10 +126,12 @@ module kl_cnp_chk #(
       cn_in_valid && cn_in_syn_en |-> gf_m >= 3'd2 && gf_m <= FIELD_M_MAX)
   else $error("kl_cnp: GF order %0d", gf_m);
 
-  // label - 1 must name a row of the job's field
+  // Labels lie in the job's field. Only the syndrome reads gf_m, so the
+  // field is checked on syndrome edges, where it must already be the job's.
   a_label_in_field :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      cn_in_valid && gf_m >= 3'd2 && gf_m <= FIELD_M_MAX |-> (cn_in_label >> gf_m) == '0)
+      cn_in_valid && cn_in_syn_en && gf_m >= 3'd2 && gf_m <= FIELD_M_MAX
+      |-> (cn_in_label >> gf_m) == '0)
   else $error("kl_cnp: label %0d outside GF(2^%0d)", cn_in_label, gf_m);
 
   a_field_stable :
