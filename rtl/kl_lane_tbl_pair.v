@@ -1,10 +1,11 @@
 `include "kl_defs.vh"
 
-// One copy of the two table banks, serving the lookups of two neighbouring
-// lanes. The broadcast word from kl_lane_tbl is registered here once more
-// behind a gate of its own, one cycle after the shared word register, and then
-// written into the table that its index selects. Lane 0 of the pair is on the
-// low ports of every bus.
+// One copy of the table banks, two of the check-node set and two of the
+// variable-node set, serving the lookups of two neighbouring lanes. The
+// broadcast word from kl_lane_tbl is registered here once more behind a gate
+// of its own, one cycle after the shared word register, and then written into
+// the table that its index selects, within the set being loaded. Lane 0 of the
+// pair is on the low ports of every bus.
 module kl_lane_tbl_pair #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -17,20 +18,21 @@ module kl_lane_tbl_pair #(
 
     // broadcast word from kl_lane_tbl
     input wire                    word_load,
+    input wire                    word_set,
     input wire                    word_bank,
     input wire [`KL_PH_IDX_W-1:0] word_index,
     input wire [  `KL_TBL_DW-1:0] word_data,
-    input wire                    read_bank,
+    input wire [             1:0] read_bank,
 
     // check-node lookups of the two lanes
     input  wire [2*(GF_M_MAX+MSG_W)-1:0] cn_mul_addr,
-    output wire [              2*MSG_W-1:0] cn_mul_data,
-    input  wire [             12*MSG_W-1:0] cn_conv_addr,
-    output wire [              6*MSG_W-1:0] cn_conv_data,
+    output wire [           2*MSG_W-1:0] cn_mul_data,
+    input  wire [          12*MSG_W-1:0] cn_conv_addr,
+    output wire [           6*MSG_W-1:0] cn_conv_data,
     input  wire [2*(GF_M_MAX+MSG_W)-1:0] cn_inv_addr,
-    output wire [              2*MSG_W-1:0] cn_inv_data,
-    input  wire [           2*`KL_CH_W-1:0] cn_ch2msg_addr,
-    output wire [              2*MSG_W-1:0] cn_ch2msg_data,
+    output wire [           2*MSG_W-1:0] cn_inv_data,
+    input  wire [        2*`KL_CH_W-1:0] cn_ch2msg_addr,
+    output wire [           2*MSG_W-1:0] cn_ch2msg_data,
 
     // variable-node lookups of the two lanes
     input  wire [2*(`KL_CH_W+MSG_W)-1:0] vn_a_addr,
@@ -38,7 +40,7 @@ module kl_lane_tbl_pair #(
     input  wire [           4*MSG_W-1:0] vn_b_addr,
     output wire [           2*MSG_W-1:0] vn_b_data,
     input  wire [           4*MSG_W-1:0] vn_dec_addr,
-    output wire [       2*GF_M_MAX-1:0] vn_dec_data
+    output wire [        2*GF_M_MAX-1:0] vn_dec_data
 );
 
   `include "kl_params.vh"
@@ -56,6 +58,7 @@ module kl_lane_tbl_pair #(
 
   // word register of this copy
   reg stage_valid_reg;
+  reg stage_set_reg;
   reg stage_bank_reg;
   reg [IDX_W-1:0] stage_index_reg;
   reg [`KL_TBL_DW-1:0] stage_data_reg;
@@ -73,10 +76,13 @@ module kl_lane_tbl_pair #(
     else stage_valid_reg <= word_load;
   end
 
-  // The bank bit stays on the ungated clock, so the proofs of the bank rule
-  // hold whatever model of the clock gate they read.
+  // The set and bank bits stay on the ungated clock, so the proofs of the
+  // bank rule hold whatever model of the clock gate they read.
   always @(posedge clk) begin
-    if (word_load) stage_bank_reg <= word_bank;
+    if (word_load) begin
+      stage_set_reg  <= word_set;
+      stage_bank_reg <= word_bank;
+    end
   end
 
   always @(posedge stage_clk) begin
@@ -103,19 +109,25 @@ module kl_lane_tbl_pair #(
   wire [VNB_WORD_W-1:0] vnb_word = stage_index_reg[VNB_WORD_W-1:0] - VNB_BASE[VNB_WORD_W-1:0];
   wire [DEC_WORD_W-1:0] dec_word = stage_index_reg[DEC_WORD_W-1:0] - DEC_BASE[DEC_WORD_W-1:0];
 
-  wire mul_load = stage_valid_reg && stage_index_reg < CONV_BASE;
-  wire conv_load = stage_valid_reg && stage_index_reg >= CONV_BASE && stage_index_reg < INV_BASE;
-  wire inv_load = stage_valid_reg && stage_index_reg >= INV_BASE && stage_index_reg < CH2MSG_BASE;
-  wire ch2msg_load = stage_valid_reg && stage_index_reg >= CH2MSG_BASE
-      && stage_index_reg < VNA_BASE;
-  wire vna_load = stage_valid_reg && stage_index_reg >= VNA_BASE && stage_index_reg < VNB_BASE;
-  wire vnb_load = stage_valid_reg && stage_index_reg >= VNB_BASE && stage_index_reg < DEC_BASE;
-  wire dec_load = stage_valid_reg && stage_index_reg >= DEC_BASE && stage_index_reg < IMAGE_END;
+  // A table takes a word only while its own set loads.
+  wire cn_write = stage_valid_reg && !stage_set_reg;
+  wire vn_write = stage_valid_reg && stage_set_reg;
+  wire mul_load = cn_write && stage_index_reg < CONV_BASE;
+  wire conv_load = cn_write && stage_index_reg >= CONV_BASE && stage_index_reg < INV_BASE;
+  wire inv_load = cn_write && stage_index_reg >= INV_BASE && stage_index_reg < CH2MSG_BASE;
+  wire ch2msg_load = cn_write && stage_index_reg >= CH2MSG_BASE && stage_index_reg < VNA_BASE;
+  wire vna_load = vn_write && stage_index_reg >= VNA_BASE && stage_index_reg < VNB_BASE;
+  wire vnb_load = vn_write && stage_index_reg >= VNB_BASE && stage_index_reg < DEC_BASE;
+  wire dec_load = vn_write && stage_index_reg >= DEC_BASE && stage_index_reg < IMAGE_END;
 
-  // tables
+  // bank selects, bit 0 check-node set and bit 1 variable-node set
+  wire cn_read_bank = read_bank[0];
+  wire vn_read_bank = read_bank[1];
+
+  // check-node set
   kl_flop_table #(
       .ENTRY_W   (MSG_W),
-      .ENTRIES   (LABEL_N * MSG_N),
+      .ENTRIES   (LABEL_ROWS * MSG_N),
       .READ_PORTS(2)
   ) u_mul (
       .clk      (clk),
@@ -124,7 +136,7 @@ module kl_lane_tbl_pair #(
       .load_bank(stage_bank_reg),
       .load_word(mul_word),
       .load_data(stage_data_reg),
-      .read_bank(read_bank),
+      .read_bank(cn_read_bank),
       .rd_addr  (cn_mul_addr),
       .rd_data  (cn_mul_data)
   );
@@ -140,14 +152,14 @@ module kl_lane_tbl_pair #(
       .load_bank(stage_bank_reg),
       .load_word(conv_word),
       .load_data(stage_data_reg),
-      .read_bank(read_bank),
+      .read_bank(cn_read_bank),
       .rd_addr  (cn_conv_addr),
       .rd_data  (cn_conv_data)
   );
 
   kl_flop_table #(
       .ENTRY_W   (MSG_W),
-      .ENTRIES   (LABEL_N * MSG_N),
+      .ENTRIES   (LABEL_ROWS * MSG_N),
       .READ_PORTS(2)
   ) u_inv (
       .clk      (clk),
@@ -156,7 +168,7 @@ module kl_lane_tbl_pair #(
       .load_bank(stage_bank_reg),
       .load_word(inv_word),
       .load_data(stage_data_reg),
-      .read_bank(read_bank),
+      .read_bank(cn_read_bank),
       .rd_addr  (cn_inv_addr),
       .rd_data  (cn_inv_data)
   );
@@ -172,11 +184,12 @@ module kl_lane_tbl_pair #(
       .load_bank(stage_bank_reg),
       .load_word(ch2msg_word),
       .load_data(stage_data_reg),
-      .read_bank(read_bank),
+      .read_bank(cn_read_bank),
       .rd_addr  (cn_ch2msg_addr),
       .rd_data  (cn_ch2msg_data)
   );
 
+  // variable-node set
   kl_flop_table #(
       .ENTRY_W   (MSG_W),
       .ENTRIES   (CH_N * MSG_N),
@@ -188,7 +201,7 @@ module kl_lane_tbl_pair #(
       .load_bank(stage_bank_reg),
       .load_word(vna_word),
       .load_data(stage_data_reg),
-      .read_bank(read_bank),
+      .read_bank(vn_read_bank),
       .rd_addr  (vn_a_addr),
       .rd_data  (vn_a_data)
   );
@@ -204,7 +217,7 @@ module kl_lane_tbl_pair #(
       .load_bank(stage_bank_reg),
       .load_word(vnb_word),
       .load_data(stage_data_reg),
-      .read_bank(read_bank),
+      .read_bank(vn_read_bank),
       .rd_addr  (vn_b_addr),
       .rd_data  (vn_b_data)
   );
@@ -220,7 +233,7 @@ module kl_lane_tbl_pair #(
       .load_bank(stage_bank_reg),
       .load_word(dec_word),
       .load_data(stage_data_reg),
-      .read_bank(read_bank),
+      .read_bank(vn_read_bank),
       .rd_addr  (vn_dec_addr),
       .rd_data  (vn_dec_data)
   );

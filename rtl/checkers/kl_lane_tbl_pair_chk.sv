@@ -2,10 +2,11 @@
 module kl_lane_tbl_pair_chk (
     input logic       clk,
     input logic       rst_n,
-    input logic       read_bank,
+    input logic [1:0] read_bank,
     input logic       write_valid,
+    input logic       write_set,
     input logic       write_bank,
-    input logic [1:0] loading,
+    input logic [3:0] loading,
     input logic       load_done,
     input logic       word_pending
 );
@@ -15,14 +16,17 @@ module kl_lane_tbl_pair_chk (
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
   wire checked_rst_n = rst_n && reset_seen;
 
-  // A lane never reads a bank that is being loaded, in any copy.
+  // A lane never reads a bank that is being loaded, in any copy and either set.
   a_write_not_selected :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) write_valid |-> write_bank != read_bank)
-  else $error("%m: table word written into the active bank %0d", read_bank);
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      write_valid |-> write_bank != read_bank[write_set])
+  else $error("%m: table word written into the active bank of set %0d", write_set);
 
   a_write_while_loading :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) write_valid |-> loading[write_bank])
-  else $error("%m: table word written into bank %0d after its load ended", write_bank);
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      write_valid |-> loading[{write_set, write_bank}])
+  else $error("%m: table word written into set %0d bank %0d after its load ended", write_set,
+              write_bank);
 
   // the last word is in every copy when load_done rises
   a_done_after_last_write :
@@ -36,6 +40,7 @@ bind kl_lane_tbl_pair kl_lane_tbl_pair_chk u_kl_lane_tbl_pair_chk (
     .rst_n       (rst_n),
     .read_bank   (read_bank),
     .write_valid (stage_valid_reg),
+    .write_set   (stage_set_reg),
     .write_bank  (stage_bank_reg),
     .loading     (kl_lane_tbl.loading),
     .load_done   (kl_lane_tbl.s_load_done),

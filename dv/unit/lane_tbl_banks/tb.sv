@@ -1,5 +1,6 @@
-// Lane table banks: loads, bank switch, every read port of every pair, cancel and tag drop
+// Lane table banks of both sets: loads, bank switch, every read port of every pair, cancel and tag drop
 `timescale 1ns / 1ps
+`include "kl_defs.vh"
 
 module tb;
   import tb_tables_pkg::*;
@@ -10,43 +11,49 @@ module tb;
 
   localparam int PAIRS = LANES / 2;
   localparam int MSG_N = 1 << MSG_W;
-  localparam int CYCLE_LIMIT = 400000;
+  localparam int LABEL_ROWS = (1 << GF_M_MAX) - 1;
+  localparam int MUL_AW = GF_M_MAX + MSG_W;
+  localparam int CYCLE_LIMIT = 1000000;
+  localparam bit CN = 1'b0;
+  localparam bit VN = 1'b1;
 
   logic clk = 0;
   logic rst_n = 0;
   always #1.3 clk = !clk;
 
-  logic sel_bank;
+  logic [1:0] sel_bank;
   logic load_valid;
   logic load_ready;
+  logic load_set;
   logic load_bank;
   logic [1:0] load_slot;
   logic [3:0] load_gen;
   logic [1:0] load_phase;
   logic load_cancel;
   logic load_done;
-  logic [1:0] tag_valid;
-  logic [3:0] tag_slot;
-  logic [7:0] tag_gen;
-  logic [3:0] tag_phase;
-  logic [1:0] loading;
+  logic [3:0] tag_valid;
+  logic [7:0] tag_slot;
+  logic [15:0] tag_gen;
+  logic [7:0] tag_phase;
+  logic [3:0] loading;
   logic [3:0] prof_busy;
   logic load_pulse;
   logic tl_req_valid;
   logic tl_req_ready;
   logic [1:0] tl_req_slot;
   logic [1:0] tl_req_phase;
+  logic tl_req_set;
   logic tl_cancel;
   logic tl_word_valid;
-  logic [8:0] tl_word_index;
+  logic [`KL_PH_IDX_W-1:0] tl_word_index;
   logic [255:0] tl_word_data;
   logic tl_done;
 
-  logic [LANES*(4+MSG_W)-1:0] cn_mul_addr;
+  logic [LANES*MUL_AW-1:0] cn_mul_addr;
   logic [LANES*MSG_W-1:0] cn_mul_data;
   logic [LANES*6*MSG_W-1:0] cn_conv_addr;
   logic [LANES*3*MSG_W-1:0] cn_conv_data;
-  logic [LANES*(4+MSG_W)-1:0] cn_inv_addr;
+  logic [LANES*MUL_AW-1:0] cn_inv_addr;
   logic [LANES*MSG_W-1:0] cn_inv_data;
   logic [LANES*6-1:0] cn_ch2msg_addr;
   logic [LANES*MSG_W-1:0] cn_ch2msg_data;
@@ -55,7 +62,7 @@ module tb;
   logic [LANES*2*MSG_W-1:0] vn_b_addr;
   logic [LANES*MSG_W-1:0] vn_b_data;
   logic [LANES*2*MSG_W-1:0] vn_dec_addr;
-  logic [LANES*4-1:0] vn_dec_data;
+  logic [LANES*GF_M_MAX-1:0] vn_dec_data;
 
   kl_lane_tbl #(
       .LANES(LANES),
@@ -68,6 +75,7 @@ module tb;
       .sel_bank       (sel_bank),
       .s_load_valid   (load_valid),
       .s_load_ready   (load_ready),
+      .s_load_set     (load_set),
       .s_load_bank    (load_bank),
       .s_load_slot    (load_slot),
       .s_load_gen     (load_gen),
@@ -85,6 +93,7 @@ module tb;
       .m_tl_req_ready (tl_req_ready),
       .m_tl_req_slot  (tl_req_slot),
       .m_tl_req_phase (tl_req_phase),
+      .m_tl_req_set   (tl_req_set),
       .m_tl_cancel    (tl_cancel),
       .m_tl_word_valid(tl_word_valid),
       .m_tl_word_index(tl_word_index),
@@ -107,7 +116,9 @@ module tb;
   );
 
   tb_image_source #(
-      .MSG_W(MSG_W)
+      .MSG_W   (MSG_W),
+      .GF_M_MAX(GF_M_MAX),
+      .INDEX_W (`KL_PH_IDX_W)
   ) source (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -115,6 +126,7 @@ module tb;
       .tl_req_ready (tl_req_ready),
       .tl_req_slot  (tl_req_slot),
       .tl_req_phase (tl_req_phase),
+      .tl_req_set   (tl_req_set),
       .tl_cancel    (tl_cancel),
       .tl_word_valid(tl_word_valid),
       .tl_word_index(tl_word_index),
@@ -148,14 +160,17 @@ module tb;
     #1;
   endtask
 
-  // Drive one load and wait for its end. A cancel_after of zero or more cancels
-  // it that many cycles after acceptance. With read_at_done the lanes switch to
-  // the loaded bank in the cycle of load_done and read the last word at once.
-  task automatic load(input bit bank, input int slot, input int gen, input int phase,
-                      input int cancel_after = -1, input int busy_after = -1,
+  // Drive one set load and wait for its end. A cancel_after of zero or more
+  // cancels it that many cycles after acceptance. With read_at_done the lanes
+  // switch to the loaded bank in the cycle of load_done and read the last word
+  // of the set at once.
+  task automatic load(input bit set, input bit bank, input int slot, input int gen,
+                      input int phase, input int cancel_after = -1, input int busy_after = -1,
                       input bit read_at_done = 0);
     int waited = 0;
+    int entry = set * 2 + bank;
     load_valid = 1;
+    load_set   = set;
     load_bank  = bank;
     load_slot  = slot[1:0];
     load_gen   = gen[3:0];
@@ -163,14 +178,15 @@ module tb;
     while (!load_ready) step();
     step();
     load_valid = 0;
-    if (tag_valid[bank] || !loading[bank]) fail("bank not marked loading after acceptance");
+    if (tag_valid[entry] || loading != 4'b0001 << entry)
+      fail("bank not marked loading alone after acceptance");
     while (!load_done) begin
       if (waited == cancel_after) begin
         load_cancel = 1;
         step();
         load_cancel = 0;
         step();
-        if (loading != 2'b00 || tag_valid[bank]) fail("cancelled bank still loading or tagged");
+        if (loading != 4'b0000 || tag_valid[entry]) fail("cancelled bank still loading or tagged");
         return;
       end
       if (waited == busy_after) begin
@@ -180,28 +196,37 @@ module tb;
         waited++;
         continue;
       end
-      if (tag_valid[bank] || !loading[bank]) fail("bank tag valid or loading low during its load");
+      if (tag_valid[entry] || !loading[entry]) fail("bank tag valid or loading low during its load");
       step();
       waited++;
     end
     if (read_at_done) begin
-      sel_bank = bank;
-      check_last_word(slot, phase);
+      sel_bank[set] = bank;
+      check_last_word(set, slot, phase);
     end
     step();
-    if (loading != 2'b00) fail("loading still high after load_done");
+    if (loading != 4'b0000) fail("loading still high after load_done");
   endtask
 
-  task automatic check_tag(input bit bank, input int slot, input int gen, input int phase);
-    if (!tag_valid[bank]) fail($sformatf("bank %0d tag not valid", bank));
-    if (tag_slot[bank*2+:2] != slot[1:0] || tag_gen[bank*4+:4] != gen[3:0]
-        || tag_phase[bank*2+:2] != phase[1:0])
+  // both sets of one phase, check-node set first
+  task automatic load_phase_image(input bit bank, input int slot, input int gen, input int phase);
+    load(CN, bank, slot, gen, phase);
+    load(VN, bank, slot, gen, phase);
+  endtask
+
+  task automatic check_tag(input bit set, input bit bank, input int slot, input int gen,
+                           input int phase);
+    int entry = set * 2 + bank;
+    if (!tag_valid[entry]) fail($sformatf("set %0d bank %0d tag not valid", set, bank));
+    if (tag_slot[entry*2+:2] != slot[1:0] || tag_gen[entry*4+:4] != gen[3:0]
+        || tag_phase[entry*2+:2] != phase[1:0])
       fail($sformatf(
-           "bank %0d tag %0d/%0d/%0d, expected %0d/%0d/%0d",
+           "set %0d bank %0d tag %0d/%0d/%0d, expected %0d/%0d/%0d",
+           set,
            bank,
-           tag_slot[bank*2+:2],
-           tag_gen[bank*4+:4],
-           tag_phase[bank*2+:2],
+           tag_slot[entry*2+:2],
+           tag_gen[entry*4+:4],
+           tag_phase[entry*2+:2],
            slot,
            gen,
            phase
@@ -213,23 +238,25 @@ module tb;
     return $urandom_range(0, entries - 1);
   endfunction
 
-  // Put an address on every port, then compare every port with the image.
-  task automatic check_ports(input int slot, input int phase, input int cycles, input bit sweep);
+  // Put an address on every port, then compare every port with the image of
+  // the check-node set's (cn_slot, cn_phase) and the variable-node set's
+  // (vn_slot, vn_phase).
+  task automatic check_ports(input int cn_slot, input int cn_phase, input int vn_slot,
+                             input int vn_phase, input int cycles, input bit sweep);
     int address;
-    int expected;
     for (int index = 0; index < cycles; index++) begin
       int address_of[LANES][13];
       for (int lane = 0; lane < LANES; lane++) begin
-        address = port_address(sweep, index, lane, 0, 16 * MSG_N);
-        cn_mul_addr[lane*(4+MSG_W)+:4+MSG_W] = address[4+MSG_W-1:0];
+        address = port_address(sweep, index, lane, 0, LABEL_ROWS * MSG_N);
+        cn_mul_addr[lane*MUL_AW+:MUL_AW] = address[MUL_AW-1:0];
         address_of[lane][0] = address;
         for (int port = 0; port < 3; port++) begin
           address = port_address(sweep, index, lane, 1 + port, MSG_N * MSG_N);
           cn_conv_addr[(lane*3+port)*2*MSG_W+:2*MSG_W] = address[2*MSG_W-1:0];
           address_of[lane][1+port] = address;
         end
-        address = port_address(sweep, index, lane, 4, 16 * MSG_N);
-        cn_inv_addr[lane*(4+MSG_W)+:4+MSG_W] = address[4+MSG_W-1:0];
+        address = port_address(sweep, index, lane, 4, LABEL_ROWS * MSG_N);
+        cn_inv_addr[lane*MUL_AW+:MUL_AW] = address[MUL_AW-1:0];
         address_of[lane][4] = address;
         address = port_address(sweep, index, lane, 5, 64);
         cn_ch2msg_addr[lane*6+:6] = address[5:0];
@@ -247,37 +274,51 @@ module tb;
       #0.5;
       for (int lane = 0; lane < LANES; lane++) begin
         compare(lane, "CN_MUL", cn_mul_data[lane*MSG_W+:MSG_W], source.entry(
-                slot, phase, MUL, address_of[lane][0]));
+                cn_slot, cn_phase, MUL, address_of[lane][0]));
         for (int port = 0; port < 3; port++)
         compare(lane, "CN_CONV", cn_conv_data[(lane*3+port)*MSG_W+:MSG_W], source.entry(
-                slot, phase, CONV, address_of[lane][1+port]));
+                cn_slot, cn_phase, CONV, address_of[lane][1+port]));
         compare(lane, "CN_INV", cn_inv_data[lane*MSG_W+:MSG_W], source.entry(
-                slot, phase, INV, address_of[lane][4]));
+                cn_slot, cn_phase, INV, address_of[lane][4]));
         compare(lane, "CH2MSG", cn_ch2msg_data[lane*MSG_W+:MSG_W], source.entry(
-                slot, phase, CH2MSG, address_of[lane][5]));
+                cn_slot, cn_phase, CH2MSG, address_of[lane][5]));
         compare(lane, "VN_A", vn_a_data[lane*MSG_W+:MSG_W], source.entry(
-                slot, phase, VNA, address_of[lane][6]));
+                vn_slot, vn_phase, VNA, address_of[lane][6]));
         compare(lane, "VN_B", vn_b_data[lane*MSG_W+:MSG_W], source.entry(
-                slot, phase, VNB, address_of[lane][7]));
-        compare(lane, "VN_DEC", {28'd0, vn_dec_data[lane*4+:4]}, source.entry(
-                slot, phase, DEC, address_of[lane][8]));
+                vn_slot, vn_phase, VNB, address_of[lane][7]));
+        compare(lane, "VN_DEC", 32'(vn_dec_data[lane*GF_M_MAX+:GF_M_MAX]), source.entry(
+                vn_slot, vn_phase, DEC, address_of[lane][8]));
       end
       step();
     end
   endtask
 
-  // The last image word holds the top entries of VN_DEC. Every lane reads one
-  // of them, so every copy shows whether that word has arrived.
-  task automatic check_last_word(input int slot, input int phase);
+  // The last word of a set holds the top entries of CH2MSG or of VN_DEC. Every
+  // lane reads one of them, so every copy shows whether that word has arrived.
+  localparam int CH2MSG_WORDS = (64 * MSG_W + 255) / 256;
+  localparam int CH2MSG_LAST_FIRST = ((CH2MSG_WORDS - 1) * 256 + MSG_W - 1) / MSG_W;
+  localparam int CH2MSG_LAST_COUNT = 64 - CH2MSG_LAST_FIRST;
+
+  task automatic check_last_word(input bit set, input int slot, input int phase);
     int address_of[LANES];
     for (int lane = 0; lane < LANES; lane++) begin
-      address_of[lane] = MSG_N * MSG_N - 1 - lane;
-      vn_dec_addr[lane*2*MSG_W+:2*MSG_W] = address_of[lane][2*MSG_W-1:0];
+      if (set == CN) begin
+        address_of[lane] = 63 - lane % CH2MSG_LAST_COUNT;
+        cn_ch2msg_addr[lane*6+:6] = address_of[lane][5:0];
+      end else begin
+        address_of[lane] = MSG_N * MSG_N - 1 - lane;
+        vn_dec_addr[lane*2*MSG_W+:2*MSG_W] = address_of[lane][2*MSG_W-1:0];
+      end
     end
     #0.5;
-    for (int lane = 0; lane < LANES; lane++)
-      compare(lane, "VN_DEC at load_done", {28'd0, vn_dec_data[lane*4+:4]}, source.entry(
-              slot, phase, DEC, address_of[lane]));
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (set == CN)
+        compare(lane, "CH2MSG at load_done", 32'(cn_ch2msg_data[lane*MSG_W+:MSG_W]), source.entry(
+                slot, phase, CH2MSG, address_of[lane]));
+      else
+        compare(lane, "VN_DEC at load_done", 32'(vn_dec_data[lane*GF_M_MAX+:GF_M_MAX]),
+                source.entry(slot, phase, DEC, address_of[lane]));
+    end
   endtask
 
   task automatic compare(input int lane, input string name, input logic [31:0] got,
@@ -289,8 +330,10 @@ module tb;
 
   initial begin
     int entries_max;
-    sel_bank = 1;
+    int loads_expected;
+    sel_bank = 2'b11;
     load_valid = 0;
+    load_set = 0;
     load_bank = 0;
     load_slot = 0;
     load_gen = 0;
@@ -311,67 +354,123 @@ module tb;
     repeat (5) step();
     rst_n = 1;
     step();
-    if (tag_valid != 2'b00 || loading != 2'b00 || !load_ready) fail("state after reset");
+    if (tag_valid != 4'b0000 || loading != 4'b0000 || !load_ready) fail("state after reset");
 
-    // first bank while the lanes point at the other one
-    load(0, 1, 3, 2);
-    check_tag(0, 1, 3, 2);
-    if (tag_valid[1]) fail("bank 1 tagged without a load");
+    // bank 0 of both sets while the lanes point at bank 1
+    load(CN, 0, 1, 3, 2);
+    check_tag(CN, 0, 1, 3, 2);
+    if (tag_valid[1] || tag_valid[2] || tag_valid[3]) fail("a bank tagged without its load");
+    load(VN, 0, 1, 3, 2);
+    check_tag(VN, 0, 1, 3, 2);
+    if (source.set_requests[0] != 1 || source.set_requests[1] != 1)
+      fail("broadcast requests do not name the sets loaded");
 
-    // second bank while the first one is read
-    sel_bank = 0;
+    // bank 1 of both sets while bank 0 of both is read
+    sel_bank = 2'b00;
     fork
-      load(1, 2, 5, 0);
-      check_ports(1, 2, 3 * 402 + 40, 0);
+      load_phase_image(1, 2, 5, 0);
+      check_ports(1, 2, 1, 2, source.IMAGE_WORDS * 4 + 40, 0);
     join_any
     wait fork;
-    check_tag(1, 2, 5, 0);
-    check_tag(0, 1, 3, 2);
+    check_tag(CN, 1, 2, 5, 0);
+    check_tag(VN, 1, 2, 5, 0);
+    check_tag(CN, 0, 1, 3, 2);
+    check_tag(VN, 0, 1, 3, 2);
 
-    // every entry of every port in both banks
-    check_ports(1, 2, entries_max, 1);
-    sel_bank = 1;
+    // every entry of every port, in each combination of the two selects
+    check_ports(1, 2, 1, 2, entries_max, 1);
+    sel_bank = 2'b11;
     step();
-    check_ports(2, 0, entries_max, 1);
+    check_ports(2, 0, 2, 0, entries_max, 1);
+    sel_bank = 2'b01;
+    step();
+    check_ports(2, 0, 1, 2, entries_max, 1);
+    sel_bank = 2'b10;
+    step();
+    check_ports(1, 2, 2, 0, entries_max, 1);
     $display("banks checked, %0d reads", checks);
 
-    // cancel right after acceptance, then in the middle of the words
-    load(0, 3, 7, 1, 0);
-    check_tag(1, 2, 5, 0);
-    load(0, 3, 7, 1, 20 + $urandom_range(0, source.IMAGE_WORDS / 2));
-    load(0, 3, 7, 1, source.IMAGE_WORDS / 2 + $urandom_range(0, source.IMAGE_WORDS / 2));
-    if (cancel_pulses != 3) fail($sformatf("%0d tl_cancel pulses, expected 3", cancel_pulses));
-    load(0, 0, 9, 3);
-    check_tag(0, 0, 9, 3);
-    sel_bank = 0;
+    // The variable-node set loads into bank 0 while the lanes read check-node
+    // bank 0, and the check-node set into bank 1 while they read
+    // variable-node bank 0. A store sending the whole image on each request
+    // must not disturb the other set.
+    source.whole_image = 1;
+    sel_bank = 2'b10;
+    fork
+      load(VN, 0, 3, 6, 1);
+      check_ports(1, 2, 2, 0, source.IMAGE_WORDS * 2 + 40, 0);
+    join_any
+    wait fork;
+    check_tag(VN, 0, 3, 6, 1);
+    check_tag(CN, 0, 1, 3, 2);
+    sel_bank = 2'b00;
+    fork
+      load(CN, 1, 3, 6, 1);
+      check_ports(1, 2, 3, 1, source.IMAGE_WORDS * 2 + 40, 0);
+    join_any
+    wait fork;
+    check_tag(CN, 1, 3, 6, 1);
+    check_tag(VN, 1, 2, 5, 0);
+    sel_bank = 2'b01;
     step();
-    check_ports(0, 3, entries_max, 1);
+    check_ports(3, 1, 3, 1, entries_max, 1);
+    source.whole_image = 0;
+    loads_expected = 6;
+
+    // cancel right after acceptance, then early and late in the words, in
+    // each set
+    sel_bank = 2'b00;
+    for (int set = 0; set < 2; set++) begin
+      load(set, 1, 3, 7, 1, 0);
+      load(set, 1, 3, 7, 1, 1 + $urandom_range(0, source.CN_WORDS / 2 - 1));
+      load(set, 1, 3, 7, 1, source.CN_WORDS / 2 + $urandom_range(0, source.CN_WORDS / 2));
+    end
+    if (cancel_pulses != 6) fail($sformatf("%0d tl_cancel pulses, expected 6", cancel_pulses));
+    if (tag_valid != 4'b0101) fail("cancelled banks tagged, or the others dropped");
+    check_tag(CN, 0, 1, 3, 2);
+    check_tag(VN, 0, 3, 6, 1);
+    load_phase_image(1, 0, 9, 3);
+    loads_expected += 2;
+    check_tag(CN, 1, 0, 9, 3);
+    check_tag(VN, 1, 0, 9, 3);
+    sel_bank = 2'b11;
+    step();
+    check_ports(0, 3, 0, 3, entries_max, 1);
 
     // a tag is dropped when its slot becomes busy, and only then
-    prof_busy[1] = 1;
-    step();
-    prof_busy[1] = 0;
-    step();
-    check_tag(0, 0, 9, 3);
-    check_tag(1, 2, 5, 0);
     prof_busy[2] = 1;
     step();
     prof_busy[2] = 0;
-    if (tag_valid[1]) fail("bank 1 tag kept while its slot was busy");
-    check_tag(0, 0, 9, 3);
+    step();
+    if (tag_valid != 4'b1111) fail("a tag dropped for another slot");
+    prof_busy[3] = 1;
+    step();
+    prof_busy[3] = 0;
+    if (tag_valid != 4'b1011) fail("variable-node bank 0 tag kept while its slot was busy");
+    prof_busy[1] = 1;
+    step();
+    prof_busy[1] = 0;
+    if (tag_valid != 4'b1010) fail("check-node bank 0 tag kept while its slot was busy");
+    check_tag(CN, 1, 0, 9, 3);
+    check_tag(VN, 1, 0, 9, 3);
 
     // a slot that turns busy during the load leaves the bank untagged
-    load(1, 2, 6, 1, -1, 30);
-    if (tag_valid[1]) fail("bank 1 tagged after its slot was busy during the load");
-    load(1, 2, 6, 1);
-    check_tag(1, 2, 6, 1);
+    load(CN, 0, 2, 6, 1, -1, source.CN_WORDS / 2);
+    if (tag_valid[0]) fail("check-node bank 0 tagged after its slot was busy during the load");
+    load(VN, 0, 2, 6, 1, -1, source.CN_WORDS / 2);
+    if (tag_valid[2]) fail("variable-node bank 0 tagged after its slot was busy during the load");
+    loads_expected += 2;
+    load_phase_image(0, 2, 6, 1);
+    loads_expected += 2;
+    check_tag(CN, 0, 2, 6, 1);
+    check_tag(VN, 0, 2, 6, 1);
 
     // reset in the middle of a load, and a load in the first cycle after it
-    sel_bank = 1;
+    sel_bank = 2'b11;
     fork
-      load(0, 1, 1, 1);
+      load(VN, 0, 1, 1, 1);
       begin
-        repeat (40) step();
+        repeat (4 + source.CN_WORDS / 2) step();
         rst_n = 0;
       end
     join_any
@@ -380,33 +479,41 @@ module tb;
     step();
     step();
     rst_n = 1;
-    if (tag_valid != 2'b00 || loading != 2'b00) fail("tags or loading after reset");
-    load(0, 3, 2, 3);
-    check_tag(0, 3, 2, 3);
-    sel_bank = 0;
+    if (tag_valid != 4'b0000 || loading != 4'b0000) fail("tags or loading after reset");
+    load_phase_image(0, 3, 2, 3);
+    loads_expected += 2;
+    check_tag(CN, 0, 3, 2, 3);
+    check_tag(VN, 0, 3, 2, 3);
+    sel_bank = 2'b00;
     step();
-    check_ports(3, 3, 2 * MSG_N * MSG_N, 0);
+    check_ports(3, 3, 3, 3, 2 * MSG_N * MSG_N, 0);
 
-    // done in the same cycle as the last word, without gaps, read at load_done
+    // done in the same cycle as the last word, with and without gaps, and the
+    // lanes reading the set at load_done
     source.done_with_last = 1;
     source.gaps = 0;
-    load(1, 1, 4, 0, -1, -1, 1);
-    check_tag(1, 1, 4, 0);
-    check_ports(1, 0, entries_max, 1);
+    for (int set = 0; set < 2; set++) load(set, 1, 1, 4, 0, -1, -1, 1);
+    check_tag(CN, 1, 1, 4, 0);
+    check_tag(VN, 1, 1, 4, 0);
+    check_ports(1, 0, 1, 0, entries_max, 1);
     source.gaps = 1;
-    load(0, 2, 8, 3, -1, -1, 1);
-    check_tag(0, 2, 8, 3);
-    check_ports(2, 3, entries_max, 1);
+    for (int set = 0; set < 2; set++) load(set, 0, 2, 8, 3, -1, -1, 1);
+    check_tag(CN, 0, 2, 8, 3);
+    check_tag(VN, 0, 2, 8, 3);
+    check_ports(2, 3, 2, 3, entries_max, 1);
     source.done_with_last = 0;
     source.gaps = 0;
-    sel_bank = 0;
-    load(1, 0, 11, 2, -1, -1, 1);
-    check_tag(1, 0, 11, 2);
-    check_ports(0, 2, 2 * MSG_N * MSG_N, 0);
+    sel_bank = 2'b00;
+    for (int set = 0; set < 2; set++) load(set, 1, 0, 11, 2, -1, -1, 1);
+    check_tag(CN, 1, 0, 11, 2);
+    check_tag(VN, 1, 0, 11, 2);
+    check_ports(0, 2, 0, 2, 2 * MSG_N * MSG_N, 0);
+    loads_expected += 6;
 
     if (done_pulses != load_pulses) fail("load_done and load_pulse counts differ");
-    if (done_pulses != 9) fail($sformatf("%0d load_done pulses, expected 9", done_pulses));
-    $display("%0d port reads checked, %0d loads done, %0d errors", checks, done_pulses, errors);
+    if (done_pulses != loads_expected)
+      fail($sformatf("%0d load_done pulses, expected %0d", done_pulses, loads_expected));
+    $display("%0d port reads checked, %0d set loads done, %0d errors", checks, done_pulses, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -27,15 +27,16 @@ module tb;
   logic [3:0] load_gen;
   logic [1:0] load_phase;
   logic load_done;
-  logic [1:0] tag_valid;
-  logic [1:0] loading;
+  logic [3:0] tag_valid;
+  logic [3:0] loading;
   logic tl_req_valid;
   logic tl_req_ready;
   logic [1:0] tl_req_slot;
   logic [1:0] tl_req_phase;
   logic tl_cancel;
   logic tl_word_valid;
-  logic [8:0] tl_word_index;
+  logic tl_req_set;
+  logic [9:0] tl_word_index;
   logic [255:0] tl_word_data;
   logic tl_done;
 
@@ -78,9 +79,10 @@ module tb;
       .clk            (clk),
       .test_en        (1'b0),
       .rst_n          (rst_n),
-      .sel_bank       (sel_bank),
+      .sel_bank       ({sel_bank, sel_bank}),
       .s_load_valid   (load_valid),
       .s_load_ready   (load_ready),
+      .s_load_set     (1'b1),
       .s_load_bank    (load_bank),
       .s_load_slot    (load_slot),
       .s_load_gen     (load_gen),
@@ -98,6 +100,7 @@ module tb;
       .m_tl_req_ready (tl_req_ready),
       .m_tl_req_slot  (tl_req_slot),
       .m_tl_req_phase (tl_req_phase),
+      .m_tl_req_set   (tl_req_set),
       .m_tl_cancel    (tl_cancel),
       .m_tl_word_valid(tl_word_valid),
       .m_tl_word_index(tl_word_index),
@@ -152,7 +155,8 @@ module tb;
   );
 
   tb_image_source #(
-      .MSG_W(MSG_W)
+      .MSG_W   (MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) source (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -160,6 +164,7 @@ module tb;
       .tl_req_ready (tl_req_ready),
       .tl_req_slot  (tl_req_slot),
       .tl_req_phase (tl_req_phase),
+      .tl_req_set   (tl_req_set),
       .tl_cancel    (tl_cancel),
       .tl_word_valid(tl_word_valid),
       .tl_word_index(tl_word_index),
