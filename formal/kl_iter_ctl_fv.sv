@@ -36,11 +36,11 @@ module kl_iter_ctl_fv #(
 
     input logic                     tbl_load_ready,
     input logic                     tbl_load_done,
-    input logic [              1:0] tbl_tag_valid,
-    input logic [ 2*`KL_SLOT_W-1:0] tbl_tag_slot,
-    input logic [  2*`KL_GEN_W-1:0] tbl_tag_gen,
-    input logic [2*`KL_PHASE_W-1:0] tbl_tag_phase,
-    input logic [              1:0] tbl_loading,
+    input logic [              3:0] tbl_tag_valid,
+    input logic [ 4*`KL_SLOT_W-1:0] tbl_tag_slot,
+    input logic [  4*`KL_GEN_W-1:0] tbl_tag_gen,
+    input logic [4*`KL_PHASE_W-1:0] tbl_tag_phase,
+    input logic [              3:0] tbl_loading,
 
     input logic             step_ready,
     input logic             mm_idle,
@@ -71,8 +71,9 @@ module kl_iter_ctl_fv #(
   logic                    ch_release_half;
   logic [  `KL_SLOT_W-1:0] list_a_slot;
   logic [  `KL_CIRC_W-1:0] list_a_index;
-  logic                    tbl_sel_bank;
+  logic [             1:0] tbl_sel_bank;
   logic                    tbl_load_valid;
+  logic                    tbl_load_set;
   logic                    tbl_load_bank;
   logic [  `KL_SLOT_W-1:0] tbl_load_slot;
   logic [   `KL_GEN_W-1:0] tbl_load_gen;
@@ -108,8 +109,9 @@ module kl_iter_ctl_fv #(
   kl_iter_ctl #(
       .LANES  (LANES),
       .EDGES  (EDGES),
-      .MSG_W  (MSG_W),
-      .EDGE_AW(EDGE_AW)
+      .MSG_W   (MSG_W),
+      .EDGE_AW (EDGE_AW),
+      .GF_M_MAX(GF_M_MAX)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -143,6 +145,7 @@ module kl_iter_ctl_fv #(
       .tbl_sel_bank        (tbl_sel_bank),
       .m_tbl_load_valid    (tbl_load_valid),
       .m_tbl_load_ready    (tbl_load_ready),
+      .m_tbl_load_set      (tbl_load_set),
       .m_tbl_load_bank     (tbl_load_bank),
       .m_tbl_load_slot     (tbl_load_slot),
       .m_tbl_load_gen      (tbl_load_gen),

@@ -3,14 +3,15 @@
 // Decoder pass sequencer. A job runs check-node and variable-node passes until
 // a check-node pass finds a zero syndrome, or up to its iteration limit and a
 // final syndrome-only check, and then goes to kl_output. Before every pass the
-// lane table bank holding the pass's phase is selected, and the idle bank is
-// loaded ahead with the job's next phase or, when the job needs no other
-// phase, with the first phase of the job waiting at the frontend.
+// lane table bank holding the pass's set of its phase is selected. The idle
+// bank of each set is loaded ahead with the set the job needs next or, once
+// the job needs no other set of that kind, with that set of the first phase of
+// the job waiting at the frontend.
 module kl_iter_ctl #(
     parameter integer LANES   = 16,
     parameter integer EDGES   = 6144,
     parameter integer MSG_W   = 5,
-    parameter integer EDGE_AW = $clog2(EDGES / LANES),
+    parameter integer EDGE_AW  = $clog2(EDGES / LANES),
     parameter integer GF_M_MAX = 4
 ) (
     input wire clk,
@@ -47,21 +48,22 @@ module kl_iter_ctl #(
     input  wire [       `KL_ROW_ENTRY_W-1:0] list_a_row_entry,
     input  wire [       `KL_COL_ENTRY_W-1:0] list_a_col_entry,
 
-    // lane table banks
-    output wire                     tbl_sel_bank,
+    // lane table banks, tag and loading bits at set * 2 + bank
+    output wire [              1:0] tbl_sel_bank,
     output wire                     m_tbl_load_valid,
     input  wire                     m_tbl_load_ready,
+    output wire                     m_tbl_load_set,
     output wire                     m_tbl_load_bank,
     output wire [   `KL_SLOT_W-1:0] m_tbl_load_slot,
     output wire [    `KL_GEN_W-1:0] m_tbl_load_gen,
     output wire [  `KL_PHASE_W-1:0] m_tbl_load_phase,
     output wire                     m_tbl_load_cancel,
     input  wire                     m_tbl_load_done,
-    input  wire [              1:0] tbl_tag_valid,
-    input  wire [ 2*`KL_SLOT_W-1:0] tbl_tag_slot,
-    input  wire [  2*`KL_GEN_W-1:0] tbl_tag_gen,
-    input  wire [2*`KL_PHASE_W-1:0] tbl_tag_phase,
-    input  wire [              1:0] tbl_loading,
+    input  wire [              3:0] tbl_tag_valid,
+    input  wire [ 4*`KL_SLOT_W-1:0] tbl_tag_slot,
+    input  wire [  4*`KL_GEN_W-1:0] tbl_tag_gen,
+    input  wire [4*`KL_PHASE_W-1:0] tbl_tag_phase,
+    input  wire [              3:0] tbl_loading,
 
     // step stream to kl_msgmem_perm, one circulant and one lane group a step
     output wire                   m_step_valid,
@@ -230,18 +232,24 @@ module kl_iter_ctl #(
   // ---------------------------------------------------------------------
   // Lane table banks
 
-  reg                   sel_bank_reg;
-  reg                   job_selected_reg;
-  reg                   load_valid_reg;
-  reg                   load_busy_reg;
-  reg                   load_current_reg;
-  reg                   load_bank_reg;
-  reg [ `KL_SLOT_W-1:0] load_slot_reg;
-  reg [  `KL_GEN_W-1:0] load_gen_reg;
-  reg [`KL_PHASE_W-1:0] load_phase_reg;
-  reg                   cancel_reg;
+  localparam SET_CN = 1'b0;
+  localparam SET_VN = 1'b1;
 
-  // the bank tags packed as {phase, gen, slot, valid} per bank
+  reg  [             1:0] sel_bank_reg;
+  reg  [             1:0] job_selected_reg;
+  reg  [`KL_PHASE_W-1:0] sel_phase_reg     [0:1];
+  reg                     load_valid_reg;
+  reg                     load_busy_reg;
+  reg                     load_next_reg;
+  reg                     load_set_reg;
+  reg                     load_bank_reg;
+  reg  [  `KL_RING_W-1:0] load_ring_reg;
+  reg  [  `KL_SLOT_W-1:0] load_slot_reg;
+  reg  [   `KL_GEN_W-1:0] load_gen_reg;
+  reg  [ `KL_PHASE_W-1:0] load_phase_reg;
+  reg                     cancel_reg;
+
+  // the bank tags packed as {phase, gen, slot, valid}, entry set * 2 + bank
   localparam integer TAG_W = 1 + `KL_SLOT_W + `KL_GEN_W + `KL_PHASE_W;
 
   function [1:0] banks_holding(input [2*TAG_W-1:0] tags, input [`KL_SLOT_W-1:0] slot,
@@ -260,32 +268,48 @@ module kl_iter_ctl #(
     slot_usable = slot_valid[slot] && !slot_busy[slot];
   endfunction
 
-  wire [2*TAG_W-1:0] bank_tags = {
-    tbl_tag_phase[`KL_PHASE_W+:`KL_PHASE_W],
-    tbl_tag_gen[`KL_GEN_W+:`KL_GEN_W],
-    tbl_tag_slot[`KL_SLOT_W+:`KL_SLOT_W],
-    tbl_tag_valid[1],
-    tbl_tag_phase[0+:`KL_PHASE_W],
-    tbl_tag_gen[0+:`KL_GEN_W],
-    tbl_tag_slot[0+:`KL_SLOT_W],
-    tbl_tag_valid[0]
-  };
-  wire [1:0] need_banks = banks_holding(bank_tags, job_slot_reg, job_gen_reg, phase_reg);
-  wire [1:0] next_banks = banks_holding(bank_tags, job_slot_reg, job_gen_reg, next_phase_reg);
-  wire [`KL_PHASE_W-1:0] fe_first_phase = phase_of(fe_starts[`KL_PHASES*8-1:8], 8'd1);
-  wire [1:0] fe_banks = banks_holding(bank_tags, s_fe_job_slot, fe_gen, fe_first_phase);
+  wire [4*TAG_W-1:0] bank_tags;
 
-  // a bank that is the target of a load cannot be selected
+  genvar tag_index;
+  generate
+    for (tag_index = 0; tag_index < 4; tag_index = tag_index + 1) begin : g_tag
+      assign bank_tags[tag_index*TAG_W+:TAG_W] = {
+        tbl_tag_phase[tag_index*`KL_PHASE_W+:`KL_PHASE_W],
+        tbl_tag_gen[tag_index*`KL_GEN_W+:`KL_GEN_W],
+        tbl_tag_slot[tag_index*`KL_SLOT_W+:`KL_SLOT_W],
+        tbl_tag_valid[tag_index]
+      };
+    end
+  endgenerate
+
+  wire [2*TAG_W-1:0] cn_tags = bank_tags[0+:2*TAG_W];
+  wire [2*TAG_W-1:0] vn_tags = bank_tags[2*TAG_W+:2*TAG_W];
+
+  // banks holding what the pass, the job and the next job need
+  wire pass_set = (kind_reg == STEP_VN);
+  wire [1:0] need_banks = banks_holding(
+      pass_set ? vn_tags : cn_tags, job_slot_reg, job_gen_reg, phase_reg
+  );
+  wire [1:0] vn_now_banks = banks_holding(vn_tags, job_slot_reg, job_gen_reg, phase_reg);
+  wire [1:0] cn_next_banks = banks_holding(cn_tags, job_slot_reg, job_gen_reg, next_phase_reg);
+  wire [`KL_PHASE_W-1:0] fe_first_phase = phase_of(fe_starts[`KL_PHASES*8-1:8], 8'd1);
+  wire [1:0] fe_cn_banks = banks_holding(cn_tags, s_fe_job_slot, fe_gen, fe_first_phase);
+  wire [1:0] fe_vn_banks = banks_holding(vn_tags, s_fe_job_slot, fe_gen, fe_first_phase);
+
+  // a bank that is loading or the target of a load cannot be selected
   wire load_open = load_valid_reg || load_busy_reg;
-  wire [1:0] bank_free = ~tbl_loading & {!(load_open && load_bank_reg), !(load_open && !load_bank_reg)};
-  wire [1:0] need_ready = need_banks & bank_free;
-  wire pick_bank = need_ready[sel_bank_reg] ? sel_bank_reg : !sel_bank_reg;
+  wire [3:0] load_target = {4{load_open}} & (4'b0001 << {load_set_reg, load_bank_reg});
+  wire [3:0] bank_busy = tbl_loading | load_target;
+  wire [1:0] need_ready = need_banks & ~(pass_set ? bank_busy[3:2] : bank_busy[1:0]);
+  wire pass_bank = sel_bank_reg[pass_set];
+  wire pick_bank = need_ready[pass_bank] ? pass_bank : !pass_bank;
 
   // ---------------------------------------------------------------------
   // Pass start
 
   wire table_pass = (kind_reg != STEP_CHECK);
   wire dec_wait;
+  wire pass_done;
   wire abort_hit = abort_ring[job_ring_reg];
   reg aborting_reg;
   wire setup_go = (state_reg == ST_SETUP) && !abort_hit &&
@@ -298,63 +322,108 @@ module kl_iter_ctl #(
   // ---------------------------------------------------------------------
   // Load requests
 
-  wire setup_missing = (state_reg == ST_SETUP) && table_pass && (need_banks == 2'b00) && !abort_hit;
-  wire want_next = (state_reg == ST_RUN) && (kind_reg == STEP_VN) && !aborting_reg &&
-      need_next_reg && (iter_byte + 8'd1 == next_start_reg) && (next_banks == 2'b00);
-  wire job_done_with_tables = (state_reg == ST_OUT) ||
-      (job_selected_reg && !need_next_reg && (state_reg == ST_RUN || state_reg == ST_SETTLE));
-  wire want_prefetch = job_done_with_tables && s_fe_job_valid && (s_fe_job_status == STATUS_OK) &&
-      (fe_banks == 2'b00) && slot_usable(
+  wire job_slot_ok = slot_usable(prof_valid, prof_busy, job_slot_reg);
+  wire fe_ok = s_fe_job_valid && (s_fe_job_status == STATUS_OK) && !abort_ring[s_fe_job_ring] &&
+      slot_usable(
       prof_valid, prof_busy, s_fe_job_slot
   );
-  wire load_idle = !load_open && !selecting;
-  wire start_need = load_idle && setup_missing && slot_usable(prof_valid, prof_busy, job_slot_reg);
-  wire start_next = load_idle && !setup_missing && want_next && slot_usable(
-      prof_valid, prof_busy, job_slot_reg
-  );
-  wire start_prefetch = load_idle && !setup_missing && !want_next && want_prefetch;
-  wire load_start = start_need || start_next || start_prefetch;
 
-  // An abort cancels its own job's load, and a slot that starts loading a new
-  // profile cancels any copy still being made of it.
+  // the pass's own set, missing at its start
+  wire want_need = (state_reg == ST_SETUP) && table_pass && (need_banks == 2'b00) && !abort_hit;
+
+  // the variable-node set of the phase, during its check-node passes
+  wire want_vn = (state_reg == ST_RUN) && (kind_reg == STEP_CN) && !aborting_reg && !pass_done &&
+      (vn_now_banks == 2'b00);
+
+  // the check-node set of the next phase, in the variable-node pass before it
+  wire want_next = (state_reg == ST_RUN) && (kind_reg == STEP_VN) && !aborting_reg &&
+      need_next_reg && (iter_byte + 8'd1 == next_start_reg) && (cn_next_banks == 2'b00);
+
+  // A kind is done with once the selected bank holds its set of the job's last
+  // phase, and the idle bank then belongs to the next job.
+  wire job_in_pass = (state_reg == ST_RUN) || (state_reg == ST_SETTLE) || (state_reg == ST_SETUP);
+  wire cn_done = (state_reg == ST_OUT) || (job_in_pass && !need_next_reg &&
+      job_selected_reg[SET_CN] && (sel_phase_reg[SET_CN] == phase_reg));
+  wire vn_done = (state_reg == ST_OUT) || (job_in_pass && !need_next_reg &&
+      job_selected_reg[SET_VN] && (sel_phase_reg[SET_VN] == phase_reg));
+  wire want_fe_cn = cn_done && fe_ok && (fe_cn_banks == 2'b00);
+  wire want_fe_vn = vn_done && fe_ok && (fe_vn_banks == 2'b00);
+
+  wire load_idle = !load_open && !selecting;
+  wire start_need = load_idle && want_need && job_slot_ok;
+  wire start_vn = load_idle && !want_need && want_vn && job_slot_ok;
+  wire start_next = load_idle && !want_need && want_next && job_slot_ok;
+  wire start_current = start_need || start_vn || start_next;
+  wire start_fe_cn = load_idle && !start_current && want_fe_cn;
+  wire start_fe_vn = load_idle && !start_current && !want_fe_cn && want_fe_vn;
+  wire start_fe = start_fe_cn || start_fe_vn;
+  wire load_start = start_current || start_fe;
+  wire start_set = start_need ? pass_set : (start_vn || start_fe_vn);
+
+  // A load is cancelled when its slot starts loading a new profile, when the
+  // job it serves is aborted, and when its job ends without the next job
+  // needing the same set. An abort of the current job leaves a load made for
+  // the next job running, since that job may belong to another ring.
   wire abort_release;
+  wire fe_same = fe_ok && (load_slot_reg == s_fe_job_slot) && (load_gen_reg == fe_gen) &&
+      (load_phase_reg == fe_first_phase);
+  wire end_unneeded = (state_reg == ST_OUT || state_reg == ST_IDLE) && !load_next_reg && !fe_same;
+  wire next_aborted = load_next_reg && abort_ring[load_ring_reg];
   wire cancel_now = load_busy_reg && !m_tbl_load_done &&
-      ((abort_release && load_current_reg) || prof_busy[load_slot_reg]);
+      ((abort_release && !load_next_reg) || next_aborted || end_unneeded ||
+      prof_busy[load_slot_reg]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       load_valid_reg   <= 1'b0;
       load_busy_reg    <= 1'b0;
-      load_current_reg <= 1'b0;
+      load_next_reg    <= 1'b0;
+      load_set_reg     <= 1'b0;
       load_bank_reg    <= 1'b0;
       cancel_reg       <= 1'b0;
-      sel_bank_reg     <= 1'b0;
+      sel_bank_reg     <= 2'b00;
+      job_selected_reg <= 2'b00;
     end else begin
       cancel_reg <= cancel_now;
       if (load_start) begin
-        load_valid_reg   <= 1'b1;
-        load_current_reg <= !start_prefetch;
-        load_bank_reg    <= !sel_bank_reg;
+        load_valid_reg <= 1'b1;
+        load_next_reg  <= start_fe;
+        load_set_reg   <= start_set;
+        load_bank_reg  <= !sel_bank_reg[start_set];
       end else if (load_valid_reg && m_tbl_load_ready) begin
         load_valid_reg <= 1'b0;
         load_busy_reg  <= 1'b1;
       end else if (m_tbl_load_done || cancel_now) begin
         load_busy_reg <= 1'b0;
       end
-      if (selecting) sel_bank_reg <= pick_bank;
+
+      // a load made for the waiting job serves it once it is taken
+      if (job_take) load_next_reg <= 1'b0;
+
+      if (state_reg == ST_IDLE) job_selected_reg <= 2'b00;
+      if (selecting) begin
+        sel_bank_reg[pass_set]     <= pick_bank;
+        job_selected_reg[pass_set] <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
+    if (selecting) sel_phase_reg[pass_set] <= phase_reg;
+  end
+
+  always @(posedge clk) begin
     if (load_start) begin
-      load_slot_reg  <= start_prefetch ? s_fe_job_slot : job_slot_reg;
-      load_gen_reg   <= start_prefetch ? fe_gen : job_gen_reg;
-      load_phase_reg <= start_prefetch ? fe_first_phase : start_next ? next_phase_reg : phase_reg;
+      load_ring_reg  <= start_fe ? s_fe_job_ring : job_ring_reg;
+      load_slot_reg  <= start_fe ? s_fe_job_slot : job_slot_reg;
+      load_gen_reg   <= start_fe ? fe_gen : job_gen_reg;
+      load_phase_reg <= start_fe ? fe_first_phase : start_next ? next_phase_reg : phase_reg;
     end
   end
 
   assign tbl_sel_bank = sel_bank_reg;
   assign m_tbl_load_valid = load_valid_reg;
+  assign m_tbl_load_set = load_set_reg;
   assign m_tbl_load_bank = load_bank_reg;
   assign m_tbl_load_slot = load_slot_reg;
   assign m_tbl_load_gen = load_gen_reg;
@@ -370,8 +439,9 @@ module kl_iter_ctl #(
   wire pass_issued;
 
   kl_iter_ctl_steps #(
-      .LANES  (LANES),
-      .EDGE_AW(EDGE_AW)
+      .LANES   (LANES),
+      .EDGE_AW (EDGE_AW),
+      .GF_M_MAX(GF_M_MAX)
   ) u_steps (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -460,7 +530,7 @@ module kl_iter_ctl #(
   reg                     ch_release_reg;
   reg                     dec_owned_reg;
 
-  wire                    pass_done = pass_issued && mm_idle && syn_idle;
+  assign pass_done = pass_issued && mm_idle && syn_idle;
   wire                    out_take = m_out_job_valid && m_out_job_ready;
   wire                    converged = (weight_reg == {`KL_WEIGHT_W{1'b0}});
   wire                    last_iter = (iter_reg == job_max_iter_reg);
@@ -480,7 +550,6 @@ module kl_iter_ctl #(
       iter_reg          <= ITER_ONE;
       kind_reg          <= STEP_CN;
       aborting_reg      <= 1'b0;
-      job_selected_reg  <= 1'b0;
       build_pending_reg <= 1'b0;
       list_valid_reg    <= 1'b0;
       ch_release_reg    <= 1'b0;
@@ -518,7 +587,6 @@ module kl_iter_ctl #(
         ST_IDLE: begin
           iter_reg         <= ITER_ONE;
           kind_reg         <= STEP_CN;
-          job_selected_reg <= 1'b0;
           if (job_take) begin
             out_iter_reg   <= {`KL_ITER_W{1'b0}};
             out_weight_reg <= {`KL_WEIGHT_W{1'b0}};
@@ -545,10 +613,7 @@ module kl_iter_ctl #(
 
         ST_SETUP: begin
           if (abort_hit) state_reg <= ST_ABORT;
-          else if (setup_go) begin
-            if (table_pass) job_selected_reg <= 1'b1;
-            state_reg <= ST_RUN;
-          end
+          else if (setup_go) state_reg <= ST_RUN;
         end
 
         ST_RUN: begin

@@ -178,6 +178,7 @@ module kl_top #(
   wire                    tl_req_ready;
   wire [  `KL_SLOT_W-1:0] tl_req_slot;
   wire [ `KL_PHASE_W-1:0] tl_req_phase;
+  wire                    tl_req_set;
   wire                    tl_cancel;
   wire                    tl_word_valid;
   wire [`KL_PH_IDX_W-1:0] tl_word_index;
@@ -210,20 +211,21 @@ module kl_top #(
   wire                      ch_release_half;
 
   // lane table control
-  wire                          tbl_sel_bank;
+  wire [                   1:0] tbl_sel_bank;
   wire                          tbl_load_valid;
   wire                          tbl_load_ready;
+  wire                          tbl_load_set;
   wire                          tbl_load_bank;
   wire [        `KL_SLOT_W-1:0] tbl_load_slot;
   wire [         `KL_GEN_W-1:0] tbl_load_gen;
   wire [       `KL_PHASE_W-1:0] tbl_load_phase;
   wire                          tbl_load_cancel;
   wire                          tbl_load_done;
-  wire [                   1:0] tbl_tag_valid;
-  wire [      2*`KL_SLOT_W-1:0] tbl_tag_slot;
-  wire [       2*`KL_GEN_W-1:0] tbl_tag_gen;
-  wire [     2*`KL_PHASE_W-1:0] tbl_tag_phase;
-  wire [                   1:0] tbl_loading;
+  wire [                   3:0] tbl_tag_valid;
+  wire [      4*`KL_SLOT_W-1:0] tbl_tag_slot;
+  wire [       4*`KL_GEN_W-1:0] tbl_tag_gen;
+  wire [     4*`KL_PHASE_W-1:0] tbl_tag_phase;
+  wire [                   3:0] tbl_loading;
   wire                          table_load_pulse;
 
   // step stream
@@ -563,6 +565,7 @@ module kl_top #(
       .s_tl_req_ready    (tl_req_ready),
       .s_tl_req_slot     (tl_req_slot),
       .s_tl_req_phase    (tl_req_phase),
+      .s_tl_req_set      (tl_req_set),
       .s_tl_cancel       (tl_cancel),
       .s_tl_word_valid   (tl_word_valid),
       .s_tl_word_index   (tl_word_index),
@@ -763,6 +766,7 @@ module kl_top #(
       .tbl_sel_bank        (tbl_sel_bank),
       .m_tbl_load_valid    (tbl_load_valid),
       .m_tbl_load_ready    (tbl_load_ready),
+      .m_tbl_load_set      (tbl_load_set),
       .m_tbl_load_bank     (tbl_load_bank),
       .m_tbl_load_slot     (tbl_load_slot),
       .m_tbl_load_gen      (tbl_load_gen),
@@ -886,6 +890,7 @@ module kl_top #(
       .sel_bank       (tbl_sel_bank),
       .s_load_valid   (tbl_load_valid),
       .s_load_ready   (tbl_load_ready),
+      .s_load_set     (tbl_load_set),
       .s_load_bank    (tbl_load_bank),
       .s_load_slot    (tbl_load_slot),
       .s_load_gen     (tbl_load_gen),
@@ -903,6 +908,7 @@ module kl_top #(
       .m_tl_req_ready (tl_req_ready),
       .m_tl_req_slot  (tl_req_slot),
       .m_tl_req_phase (tl_req_phase),
+      .m_tl_req_set   (tl_req_set),
       .m_tl_cancel    (tl_cancel),
       .m_tl_word_valid(tl_word_valid),
       .m_tl_word_index(tl_word_index),

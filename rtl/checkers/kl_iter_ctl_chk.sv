@@ -25,15 +25,22 @@ module kl_iter_ctl_chk #(
     input wire [         `KL_SLOTS-1:0] prof_busy,
     input wire [ `KL_SLOTS*`KL_Z_W-1:0] prof_z,
     input wire [`KL_SLOTS*`KL_MB_W-1:0] prof_mb,
-    input wire                          tbl_sel_bank,
+    input wire [                   1:0] tbl_sel_bank,
     input wire                          m_tbl_load_valid,
     input wire                          m_tbl_load_ready,
+    input wire                          m_tbl_load_set,
     input wire                          m_tbl_load_bank,
     input wire [        `KL_SLOT_W-1:0] m_tbl_load_slot,
     input wire [         `KL_GEN_W-1:0] m_tbl_load_gen,
     input wire [       `KL_PHASE_W-1:0] m_tbl_load_phase,
     input wire                          m_tbl_load_cancel,
-    input wire [                   1:0] tbl_loading,
+    input wire                          m_tbl_load_done,
+    input wire [                   3:0] tbl_tag_valid,
+    input wire [      4*`KL_SLOT_W-1:0] tbl_tag_slot,
+    input wire [       4*`KL_GEN_W-1:0] tbl_tag_gen,
+    input wire [     4*`KL_PHASE_W-1:0] tbl_tag_phase,
+    input wire [                   3:0] tbl_loading,
+    input wire [         `KL_RINGS-1:0] abort_ring,
 
     // steps
     input wire                   m_step_valid,
@@ -68,6 +75,17 @@ module kl_iter_ctl_chk #(
     input wire [`KL_ITER_W-1:0] iter_reg,
     input wire                  dec_owned_reg,
     input wire                  load_busy_reg,
+    input wire                  load_next_reg,
+    input wire [`KL_RING_W-1:0] load_ring_reg,
+    input wire [`KL_SLOT_W-1:0] load_slot_reg,
+    input wire                  cancel_now,
+    input wire                  fe_same,
+    input wire                  selecting,
+    input wire                  pass_set,
+    input wire                  pick_bank,
+    input wire [`KL_SLOT_W-1:0] job_slot_reg,
+    input wire [ `KL_GEN_W-1:0] job_gen_reg,
+    input wire [`KL_PHASE_W-1:0] phase_reg,
     input wire [     SYN_W-1:0] syn_outstanding_reg,
     input wire                  list_valid_reg,
     input wire [`KL_SLOT_W-1:0] list_slot_reg,
@@ -81,8 +99,10 @@ module kl_iter_ctl_chk #(
 
   localparam [1:0] STEP_VN = 2'd1;
   localparam [1:0] STEP_CHECK = 2'd2;
+  localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_ABORT = 3'd5;
+  localparam [2:0] ST_OUT = 3'd6;
   localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
   localparam [`KL_STATUS_W-1:0] STATUS_NOT_CONVERGED = `KL_ST_NOT_CONVERGED;
   localparam [`KL_ITER_W-1:0] ITER_ONE = 1;
@@ -108,7 +128,7 @@ module kl_iter_ctl_chk #(
   assert property (@(posedge clk) disable iff (!checked_rst_n)
       (m_tbl_load_valid && !m_tbl_load_ready) |=> m_tbl_load_valid &&
       $stable(
-      {m_tbl_load_bank, m_tbl_load_slot, m_tbl_load_gen, m_tbl_load_phase}
+      {m_tbl_load_set, m_tbl_load_bank, m_tbl_load_slot, m_tbl_load_gen, m_tbl_load_phase}
   ))
   else $error("kl_iter_ctl: load request changed while waiting");
 
@@ -133,27 +153,35 @@ module kl_iter_ctl_chk #(
   ))
   else $error("kl_iter_ctl: step changed while stalled");
 
-  // lane tables
+  // lane tables, both sets
+  wire step_table = m_step_valid && m_step_kind != STEP_CHECK;
+  wire step_set = (m_step_kind == STEP_VN);
+  wire [1:0] pick_entry = {pass_set, pick_bank};
+
   a_load_not_selected :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tbl_load_valid |-> m_tbl_load_bank != tbl_sel_bank)
-  else $error("kl_iter_ctl: load aimed at the selected bank");
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_tbl_load_valid |-> m_tbl_load_bank != tbl_sel_bank[m_tbl_load_set])
+  else $error("kl_iter_ctl: load aimed at the selected bank of set %0d", m_tbl_load_set);
 
   a_read_not_loading :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (m_step_valid && m_step_kind != STEP_CHECK) |-> !tbl_loading[tbl_sel_bank])
-  else $error("kl_iter_ctl: steps issued while the selected bank loads");
+      step_table |-> !tbl_loading[{step_set, tbl_sel_bank[step_set]}])
+  else $error("kl_iter_ctl: steps issued while the selected bank of set %0d loads", step_set);
+
+  // the bank picked for a pass holds the pass's set of its phase
+  a_selected_tag_matches :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      selecting |-> tbl_tag_valid[pick_entry] && !tbl_loading[pick_entry] &&
+      tbl_tag_slot[pick_entry*`KL_SLOT_W+:`KL_SLOT_W] == job_slot_reg &&
+      tbl_tag_gen[pick_entry*`KL_GEN_W+:`KL_GEN_W] == job_gen_reg &&
+      tbl_tag_phase[pick_entry*`KL_PHASE_W+:`KL_PHASE_W] == phase_reg)
+  else $error("kl_iter_ctl: pass of set %0d started on a bank without its tables", pass_set);
 
   a_load_slot_usable :
   assert property (@(posedge clk) disable iff (!checked_rst_n) $rose(
       m_tbl_load_valid
   ) |-> prof_valid[m_tbl_load_slot] && !prof_busy[m_tbl_load_slot])
   else $error("kl_iter_ctl: load requested from slot %0d while invalid or busy", m_tbl_load_slot);
-
-  // the list copy does not outlive a load of its slot
-  a_list_copy_dropped :
-  assert property (@(posedge clk) disable iff (!checked_rst_n)
-      list_valid_reg && prof_busy[list_slot_reg] && !build_done |=> !list_valid_reg)
-  else $error("kl_iter_ctl: list copy of slot %0d kept across a load", list_slot_reg);
 
   a_one_load :
   assert property (@(posedge clk) disable iff (!checked_rst_n) !(m_tbl_load_valid && load_busy_reg))
@@ -168,6 +196,38 @@ module kl_iter_ctl_chk #(
       tbl_sel_bank
   ))
   else $error("kl_iter_ctl: bank select changed during a pass");
+
+  // A load made for the waiting job stops only for its own ring's abort or
+  // a load of its slot.
+  a_next_load_kept :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cancel_now && load_next_reg |-> abort_ring[load_ring_reg] || prof_busy[load_slot_reg])
+  else $error("kl_iter_ctl: load for the next job cancelled without its ring's abort");
+
+  // a load that no job needs any longer stops within a few cycles
+  localparam integer UNNEEDED_LIMIT = 4;
+  int unneeded_cycles;
+
+  always @(posedge clk) begin
+    if (!checked_rst_n) begin
+      unneeded_cycles <= 0;
+    end else if ((state_reg == ST_OUT || state_reg == ST_IDLE) && load_busy_reg &&
+                 !load_next_reg && !fe_same && !m_tbl_load_done) begin
+      unneeded_cycles <= unneeded_cycles + 1;
+    end else begin
+      unneeded_cycles <= 0;
+    end
+  end
+
+  a_unneeded_load_cancelled :
+  assert property (@(posedge clk) disable iff (!checked_rst_n) unneeded_cycles < UNNEEDED_LIMIT)
+  else $error("kl_iter_ctl: a load no job needs ran on for %0d cycles", unneeded_cycles);
+
+  // the list copy does not outlive a load of its slot
+  a_list_copy_dropped :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      list_valid_reg && prof_busy[list_slot_reg] && !build_done |=> !list_valid_reg)
+  else $error("kl_iter_ctl: list copy of slot %0d kept across a load", list_slot_reg);
 
   // steps
   a_steps_in_pass :
@@ -304,12 +364,19 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .tbl_sel_bank        (tbl_sel_bank),
     .m_tbl_load_valid    (m_tbl_load_valid),
     .m_tbl_load_ready    (m_tbl_load_ready),
+    .m_tbl_load_set      (m_tbl_load_set),
     .m_tbl_load_bank     (m_tbl_load_bank),
     .m_tbl_load_slot     (m_tbl_load_slot),
     .m_tbl_load_gen      (m_tbl_load_gen),
     .m_tbl_load_phase    (m_tbl_load_phase),
     .m_tbl_load_cancel   (m_tbl_load_cancel),
+    .m_tbl_load_done     (m_tbl_load_done),
+    .tbl_tag_valid       (tbl_tag_valid),
+    .tbl_tag_slot        (tbl_tag_slot),
+    .tbl_tag_gen         (tbl_tag_gen),
+    .tbl_tag_phase       (tbl_tag_phase),
     .tbl_loading         (tbl_loading),
+    .abort_ring          (abort_ring),
     .m_step_valid        (m_step_valid),
     .m_step_ready        (m_step_ready),
     .m_step_kind         (m_step_kind),
@@ -338,6 +405,17 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .iter_reg            (iter_reg),
     .dec_owned_reg       (dec_owned_reg),
     .load_busy_reg       (load_busy_reg),
+    .load_next_reg       (load_next_reg),
+    .load_ring_reg       (load_ring_reg),
+    .load_slot_reg       (load_slot_reg),
+    .cancel_now          (cancel_now),
+    .fe_same             (fe_same),
+    .selecting           (selecting),
+    .pass_set            (pass_set),
+    .pick_bank           (pick_bank),
+    .job_slot_reg        (job_slot_reg),
+    .job_gen_reg         (job_gen_reg),
+    .phase_reg           (phase_reg),
     .syn_outstanding_reg (syn_outstanding_reg),
     .list_valid_reg      (list_valid_reg),
     .list_slot_reg       (list_slot_reg),

@@ -50,20 +50,21 @@ module tb;
   wire [            `KL_CIRC_W-1:0] list_a_index;
   reg  [       `KL_ROW_ENTRY_W-1:0] list_a_row_entry;
   reg  [       `KL_COL_ENTRY_W-1:0] list_a_col_entry;
-  wire                              tbl_sel_bank;
+  wire [                       1:0] tbl_sel_bank;
   wire                              tbl_load_valid;
   reg                               tbl_load_ready = 0;
+  wire                              tbl_load_set;
   wire                              tbl_load_bank;
   wire [            `KL_SLOT_W-1:0] tbl_load_slot;
   wire [             `KL_GEN_W-1:0] tbl_load_gen;
   wire [           `KL_PHASE_W-1:0] tbl_load_phase;
   wire                              tbl_load_cancel;
   reg                               tbl_load_done = 0;
-  reg  [                       1:0] tbl_tag_valid = 0;
-  reg  [          2*`KL_SLOT_W-1:0] tbl_tag_slot = 0;
-  reg  [           2*`KL_GEN_W-1:0] tbl_tag_gen = 0;
-  reg  [         2*`KL_PHASE_W-1:0] tbl_tag_phase = 0;
-  reg  [                       1:0] tbl_loading = 0;
+  reg  [                       3:0] tbl_tag_valid = 0;
+  reg  [          4*`KL_SLOT_W-1:0] tbl_tag_slot = 0;
+  reg  [           4*`KL_GEN_W-1:0] tbl_tag_gen = 0;
+  reg  [         4*`KL_PHASE_W-1:0] tbl_tag_phase = 0;
+  reg  [                       3:0] tbl_loading = 0;
   wire                              step_valid;
   reg                               step_ready = 0;
   wire [                       1:0] step_kind;
@@ -135,6 +136,7 @@ module tb;
       .tbl_sel_bank        (tbl_sel_bank),
       .m_tbl_load_valid    (tbl_load_valid),
       .m_tbl_load_ready    (tbl_load_ready),
+      .m_tbl_load_set      (tbl_load_set),
       .m_tbl_load_bank     (tbl_load_bank),
       .m_tbl_load_slot     (tbl_load_slot),
       .m_tbl_load_gen      (tbl_load_gen),
@@ -299,7 +301,13 @@ module tb;
   endfunction
 
   // ---------------------------------------------------------------------
-  // Fake lane tables
+  // Fake lane tables, tag and loading bits at set * 2 + bank
+
+  localparam int SET_CN = 0;
+  localparam int SET_VN = 1;
+
+  longint now = 0;
+  always @(posedge clk) now++;
 
   int current_job = -1;
   int model_iter = 0;
@@ -308,41 +316,45 @@ module tb;
   int load_left = 0;
   int loads_accepted = 0;
   int cancels = 0;
-  int load_log_slot[$], load_log_phase[$], load_log_job[$], load_log_kind[$], load_log_iter[$];
+  longint cancel_time = 0;
+  longint job_end_time = 0;
+  int load_log_slot[$], load_log_phase[$], load_log_set[$], load_log_job[$], load_log_kind[$],
+      load_log_iter[$];
 
   always @(posedge clk) begin
     tbl_load_done <= 1'b0;
     if (!rst_n) begin
-      tbl_tag_valid  <= 2'b00;
-      tbl_loading    <= 2'b00;
+      tbl_tag_valid  <= 4'b0000;
+      tbl_loading    <= 4'b0000;
       tbl_load_ready <= 1'b0;
     end else begin
-      tbl_load_ready <= (tbl_loading == 2'b00);
-      for (int b = 0; b < 2; b++) begin
+      tbl_load_ready <= (tbl_loading == 4'b0000);
+      for (int b = 0; b < 4; b++) begin
         if (tbl_tag_valid[b] && prof_busy[tbl_tag_slot[b*`KL_SLOT_W+:`KL_SLOT_W]])
           tbl_tag_valid[b] <= 1'b0;
       end
       // A cancel can cross the done of its load, and the lane table then
       // ignores it. The load stands.
-      if (tbl_load_cancel && tbl_loading == 2'b00) begin
+      if (tbl_load_cancel && tbl_loading == 4'b0000) begin
         check(tbl_load_done, "cancel without a load");
       end else if (tbl_load_cancel) begin
-        tbl_loading <= 2'b00;
+        tbl_loading <= 4'b0000;
         cancels++;
-      end else if (tbl_loading != 2'b00) begin
+        cancel_time = now;
+      end else if (tbl_loading != 4'b0000) begin
         load_left--;
         if (load_left == 0) begin
           int b;
-          b = tbl_loading[1] ? 1 : 0;
-          tbl_loading <= 2'b00;
+          for (int i = 0; i < 4; i++) if (tbl_loading[i]) b = i;
+          tbl_loading <= 4'b0000;
           tbl_tag_valid[b] <= 1'b1;
           tbl_load_done <= 1'b1;
         end
       end
       if (tbl_load_valid && tbl_load_ready) begin
         int b;
-        b = tbl_load_bank;
-        check(b != tbl_sel_bank, "load into the selected bank");
+        b = tbl_load_set * 2 + tbl_load_bank;
+        check(tbl_load_bank != tbl_sel_bank[tbl_load_set], "load into the selected bank");
         check(prof_valid[tbl_load_slot] && !prof_busy[tbl_load_slot], "load from an unusable slot");
         tbl_loading[b] <= 1'b1;
         tbl_tag_valid[b] <= 1'b0;
@@ -354,10 +366,23 @@ module tb;
         loads_accepted++;
         load_log_slot.push_back(tbl_load_slot);
         load_log_phase.push_back(tbl_load_phase);
+        load_log_set.push_back(tbl_load_set);
         load_log_job.push_back(current_job);
         load_log_kind.push_back(model_kind);
         load_log_iter.push_back(model_iter);
       end
+    end
+  end
+
+  // passes waiting for their set, from the unit's own pass setup
+  int cn_waits = 0;
+  int vn_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.state_reg == 3'd3 && dut.kind_reg != STEP_CHECK && dut.need_ready == 2'b00 &&
+        !dut.abort_hit) begin
+      if (dut.kind_reg == STEP_CN && dut.iter_reg != 1) cn_waits++;
+      if (dut.kind_reg == STEP_VN) vn_waits++;
     end
   end
 
@@ -510,13 +535,10 @@ module tb;
   } flight_t;
 
   flight_t flight[$];
-  longint now = 0;
   int ready_rate = 100;
   int gap_count = 0;
   bit gap_counting = 0;
   int steps_total = 0;
-
-  always @(posedge clk) now++;
 
   // mm_idle and syndrome results as the issued steps drain
   always @(posedge clk) begin
@@ -578,14 +600,15 @@ module tb;
       // tables of the pass
       if (s.kind != STEP_CHECK) begin
         int b;
-        b = tbl_sel_bank;
+        b = (s.kind == STEP_VN) * 2 + tbl_sel_bank[s.kind == STEP_VN];
         check(
             tbl_tag_valid[b] && !tbl_loading[b] &&
                   tbl_tag_slot[b*`KL_SLOT_W+:`KL_SLOT_W] == j.slot &&
                   tbl_tag_gen[b*`KL_GEN_W+:`KL_GEN_W] == p_gen[j.slot] &&
                   tbl_tag_phase[b*`KL_PHASE_W+:`KL_PHASE_W] == phase_of(
             j.slot, model_iter), $sformatf(
-            "selected bank does not hold slot %0d phase %0d", j.slot, phase_of(j.slot, model_iter)
+            "selected bank of set %0d does not hold slot %0d phase %0d", s.kind == STEP_VN, j.slot,
+            phase_of(j.slot, model_iter)
             ));
       end
       if (s.kind == STEP_VN && model_iter == 1)
@@ -712,6 +735,7 @@ module tb;
       check(ch_release_half == j.half, "ch_release half");
       ch_released = 1;
       channel_releases++;
+      job_end_time = now;
     end
     if (rst_n && out_job_valid && out_job_ready) begin
       job_t j;
@@ -868,37 +892,52 @@ module tb;
     begin
       job_t a, b;
       int first;
+      int found[2][2];
       a = make_job(0, 3, 0);
       b = make_job(2, 2, 2);
-      first = load_log_slot.size();
-      // slot 0 phase 0 is resident from the steady state, phase 1 too
       jobs.delete();
       jobs.push_back(make_job(2, 1, 0));
       run_jobs(jobs);
+      new_generation(0);
       first   = load_log_slot.size();
       fe_rate = 100;
       jobs.delete();
       jobs.push_back(a);
       jobs.push_back(b);
       run_jobs(jobs);
-      // job a loads slot 0 phase 0 at its start and phase 1 in its second
-      // variable-node pass, then the idle bank takes slot 2 phase 0
-      check(load_log_slot.size() - first >= 2, "too few loads around the phase switch");
+      // Job a loads the check-node set of phase 1 in its second
+      // variable-node pass and the variable-node set in the check-node pass
+      // of iteration 3. The idle banks then take slot 2 phase 0, each set
+      // once job a has selected its own set of phase 1.
+      foreach (found[i, k]) found[i][k] = 0;
       for (int i = first; i < load_log_slot.size(); i++) begin
-        $display("  load slot %0d phase %0d during job %0d kind %0d iteration %0d",
-                 load_log_slot[i], load_log_phase[i], load_log_job[i], load_log_kind[i],
-                 load_log_iter[i]);
-        if (load_log_slot[i] == 0 && load_log_phase[i] == 1)
-          check(load_log_kind[i] == STEP_VN && load_log_iter[i] == 2,
-                "phase 1 not loaded in the variable-node pass before the switch");
-        if (load_log_slot[i] == 2 && load_log_phase[i] == 0)
+        $display("  load slot %0d phase %0d set %0d during job %0d kind %0d iteration %0d",
+                 load_log_slot[i], load_log_phase[i], load_log_set[i], load_log_job[i],
+                 load_log_kind[i], load_log_iter[i]);
+        if (load_log_slot[i] == 0 && load_log_phase[i] == 1) begin
+          found[0][load_log_set[i]]++;
+          if (load_log_set[i] == SET_CN)
+            check(load_log_kind[i] == STEP_VN && load_log_iter[i] == 2,
+                  "check-node set of phase 1 not loaded in the variable-node pass before the switch");
+          else
+            check(load_log_kind[i] == STEP_CN && load_log_iter[i] == 3,
+                  "variable-node set of phase 1 not loaded in the first check-node pass of phase 1");
+        end
+        if (load_log_slot[i] == 2 && load_log_phase[i] == 0) begin
+          found[1][load_log_set[i]]++;
           check(load_log_job[i] == a.tag && load_log_iter[i] == 3,
                 "next job's first phase not loaded during the last iteration");
+          if (load_log_set[i] == SET_VN)
+            check(load_log_kind[i] != STEP_CN,
+                  "next job's variable-node set loaded before the job's own was selected");
+        end
       end
+      check(found[0][0] == 1 && found[0][1] == 1 && found[1][0] == 1 && found[1][1] == 1,
+            "each set of phase 1 and of the next job's phase not loaded exactly once");
     end
 
     // a profile load accepted for the job's slot stays pending: the next
-    // phase must still load
+    // phase must still load, one set at a time
     $display("pending profile load");
     begin
       job_t d;
@@ -912,13 +951,98 @@ module tb;
       jobs.delete();
       jobs.push_back(d);
       run_jobs(jobs);
-      check(load_log_slot.size() - first == 2, $sformatf(
-            "%0d loads for the pending-load case", load_log_slot.size() - first));
+      check(load_log_slot.size() - first == 4, $sformatf(
+            "%0d set loads for the pending-load case", load_log_slot.size() - first));
       for (int i = first; i < load_log_slot.size(); i++) begin
-        if (load_log_phase[i] == 1)
+        if (load_log_phase[i] == 0 && load_log_set[i] == SET_VN)
+          check(load_log_kind[i] == STEP_CN && load_log_iter[i] == 1,
+                "variable-node set of phase 0 not loaded in the first check-node pass");
+        if (load_log_phase[i] == 1 && load_log_set[i] == SET_CN)
           check(load_log_kind[i] == STEP_VN && load_log_iter[i] == 4,
-                "phase 1 not loaded in iteration 4");
+                "check-node set of phase 1 not loaded in iteration 4");
+        if (load_log_phase[i] == 1 && load_log_set[i] == SET_VN)
+          check(load_log_kind[i] == STEP_CN && load_log_iter[i] == 5,
+                "variable-node set of phase 1 not loaded in iteration 5");
       end
+    end
+
+    // Slow set loads: the check-node pass after a phase switch and the
+    // variable-node passes wait for their sets.
+    $display("passes waiting for their sets");
+    begin
+      int cn_before;
+      int vn_before;
+      cn_before = cn_waits;
+      vn_before = vn_waits;
+      new_generation(1);
+      load_time = 2000;
+      jobs.delete();
+      jobs.push_back(make_job(1, 6, 0));
+      run_jobs(jobs);
+      load_time = 0;
+      check(cn_waits > cn_before, "no check-node pass waited for its set after a phase switch");
+      check(vn_waits > vn_before, "no variable-node pass waited for its set");
+    end
+
+    // A job that converges in the first check-node pass of a new phase ends
+    // while the variable-node set of that phase loads. No job needs it, so it
+    // is cancelled within a few cycles of the job's end.
+    $display("cancel at the end of a job");
+    begin
+      int cancels_before;
+      cancels_before = cancels;
+      new_generation(1);
+      jobs.delete();
+      jobs.push_back(make_job(1, 8, 5));
+      fork
+        run_jobs(jobs);
+        begin
+          wait (model_iter == 5 && model_kind == STEP_CN);
+          load_time = 3000;
+        end
+      join
+      load_time = 0;
+      check(cancels == cancels_before + 1, "load of an ended job not cancelled");
+      check(cancel_time >= job_end_time && cancel_time - job_end_time <= 4, $sformatf(
+            "load cancelled %0d cycles after the job's end", cancel_time - job_end_time));
+      check(load_log_phase[$] == 1 && load_log_set[$] == SET_VN,
+            "the cancelled load was not the variable-node set of phase 1");
+    end
+
+    // An abort of one ring's job leaves running the load made for the next
+    // job, of another ring, and that job then uses it.
+    $display("abort with another ring's load in flight");
+    begin
+      job_t x, y;
+      int cancels_before;
+      int first;
+      int next_loads;
+      cancels_before = cancels;
+      new_generation(2);
+      x = make_job(0, 2, 0);
+      y = make_job(2, 2, 0);
+      check(x.ring != y.ring, "jobs of one ring");
+      first = load_log_slot.size();
+      load_time = 400;
+      jobs.delete();
+      jobs.push_back(x);
+      jobs.push_back(y);
+      fork
+        run_jobs(jobs);
+        begin
+          wait (load_log_slot.size() > first && load_log_slot[$] == 2 && tbl_loading != 4'b0000);
+          check(current_job == x.tag, "next job's load not made during the job before it");
+          repeat (20) @(posedge clk);
+          abort_ring[x.ring] <= 1'b1;
+        end
+      join
+      load_time = 0;
+      check(cancels == cancels_before, "abort of one ring cancelled another ring's load");
+      next_loads = 0;
+      for (int i = first; i < load_log_slot.size(); i++)
+      if (load_log_slot[i] == 2 && load_log_phase[i] == 0 && load_log_set[i] == SET_CN)
+        next_loads++;
+      check(next_loads == 1, $sformatf("%0d check-node set loads for the next job", next_loads));
     end
 
     // abort during a table load
@@ -936,7 +1060,7 @@ module tb;
         run_jobs(jobs);
         begin
           // abort once the load has started
-          wait (tbl_loading != 2'b00);
+          wait (tbl_loading != 4'b0000);
           repeat (20) @(posedge clk);
           abort_ring[e.ring] <= 1'b1;
         end
@@ -986,7 +1110,7 @@ module tb;
       fork
         run_jobs(jobs);
         begin
-          wait (tbl_loading != 2'b00);
+          wait (tbl_loading != 4'b0000);
           repeat (20) @(posedge clk);
           prof_busy[2] <= 1'b1;
           repeat (30) @(posedge clk);
@@ -994,7 +1118,17 @@ module tb;
         end
       join
       load_time = 0;
-      check(cancels == cancels_before + 1, "table load not cancelled by the profile load");
+      for (int i = first; i < load_log_slot.size(); i++)
+        $display("  load slot %0d phase %0d set %0d during job %0d kind %0d iteration %0d",
+                 load_log_slot[i], load_log_phase[i], load_log_set[i], load_log_job[i],
+                 load_log_kind[i], load_log_iter[i]);
+      // The job converges in the first check-node pass of phase 1, so the
+      // variable-node set of phase 1 is cancelled at its end as well.
+      check(cancels == cancels_before + 2, $sformatf(
+            "%0d table loads cancelled, expected the profile load's and the job end's",
+            cancels - cancels_before));
+      check(load_log_phase[$] == 1 && load_log_set[$] == SET_VN,
+            "last load not the variable-node set of phase 1");
       check(load_log_slot.size() - first >= 2, "cancelled table load not made again");
     end
 
