@@ -1,12 +1,12 @@
 // Formal harness for the lane table banks under kl_iter_ctl: no lane of any
-// lane pair reads a bank while it is loaded
+// lane pair reads a bank of either table set while it is loaded
 `include "kl_defs.vh"
 
 module kl_lane_tbl_fv #(
     parameter integer LANES   = 8,
     parameter integer EDGES   = 2048,
     parameter integer MSG_W   = 4,
-    parameter integer EDGE_AW = $clog2(EDGES / LANES),
+    parameter integer EDGE_AW  = $clog2(EDGES / LANES),
     parameter integer GF_M_MAX = 4
 ) (
     input logic clk,
@@ -59,20 +59,21 @@ module kl_lane_tbl_fv #(
 );
 
   // bank control between the two units
-  logic                       sel_bank;
+  logic [                1:0] sel_bank;
   logic                       load_valid;
   logic                       load_ready;
+  logic                       load_set;
   logic                       load_bank;
   logic [     `KL_SLOT_W-1:0] load_slot;
   logic [      `KL_GEN_W-1:0] load_gen;
   logic [    `KL_PHASE_W-1:0] load_phase;
   logic                       load_cancel;
   logic                       load_done;
-  logic [                1:0] tag_valid;
-  logic [   2*`KL_SLOT_W-1:0] tag_slot;
-  logic [    2*`KL_GEN_W-1:0] tag_gen;
-  logic [  2*`KL_PHASE_W-1:0] tag_phase;
-  logic [                1:0] loading;
+  logic [                3:0] tag_valid;
+  logic [   4*`KL_SLOT_W-1:0] tag_slot;
+  logic [    4*`KL_GEN_W-1:0] tag_gen;
+  logic [  4*`KL_PHASE_W-1:0] tag_phase;
+  logic [                3:0] loading;
 
   // outputs left open
   logic                       fe_job_ready;
@@ -110,6 +111,7 @@ module kl_lane_tbl_fv #(
   logic                       tl_req_valid;
   logic [     `KL_SLOT_W-1:0] tl_req_slot;
   logic [    `KL_PHASE_W-1:0] tl_req_phase;
+  logic                       tl_req_set;
   logic                       tl_cancel;
   logic [    LANES*MSG_W-1:0] cn_mul_data;
   logic [  LANES*3*MSG_W-1:0] cn_conv_data;
@@ -122,8 +124,9 @@ module kl_lane_tbl_fv #(
   kl_iter_ctl #(
       .LANES  (LANES),
       .EDGES  (EDGES),
-      .MSG_W  (MSG_W),
-      .EDGE_AW(EDGE_AW)
+      .MSG_W   (MSG_W),
+      .EDGE_AW (EDGE_AW),
+      .GF_M_MAX(GF_M_MAX)
   ) u_iter_ctl (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -157,6 +160,7 @@ module kl_lane_tbl_fv #(
       .tbl_sel_bank        (sel_bank),
       .m_tbl_load_valid    (load_valid),
       .m_tbl_load_ready    (load_ready),
+      .m_tbl_load_set      (load_set),
       .m_tbl_load_bank     (load_bank),
       .m_tbl_load_slot     (load_slot),
       .m_tbl_load_gen      (load_gen),
@@ -214,6 +218,7 @@ module kl_lane_tbl_fv #(
       .sel_bank       (sel_bank),
       .s_load_valid   (load_valid),
       .s_load_ready   (load_ready),
+      .s_load_set     (load_set),
       .s_load_bank    (load_bank),
       .s_load_slot    (load_slot),
       .s_load_gen     (load_gen),
@@ -231,6 +236,7 @@ module kl_lane_tbl_fv #(
       .m_tl_req_ready (tl_req_ready),
       .m_tl_req_slot  (tl_req_slot),
       .m_tl_req_phase (tl_req_phase),
+      .m_tl_req_set   (tl_req_set),
       .m_tl_cancel    (tl_cancel),
       .m_tl_word_valid(tl_word_valid),
       .m_tl_word_index(tl_word_index),
@@ -262,31 +268,55 @@ module kl_lane_tbl_fv #(
 
   // Properties
 
-  // the bank the lanes read is never the one being loaded
-  p_selected_not_loading :
-  assert property (@(posedge clk) !live || !loading[sel_bank]);
+  // the bank the lanes read is never the one being loaded, in either set
+  p_selected_cn_not_loading :
+  assert property (@(posedge clk) !live || !loading[{1'b0, sel_bank[0]}]);
+
+  p_selected_vn_not_loading :
+  assert property (@(posedge clk) !live || !loading[{1'b1, sel_bank[1]}]);
 
   p_load_not_selected :
-  assert property (@(posedge clk) !(live && load_valid) || load_bank != sel_bank);
+  assert property (@(posedge clk) !(live && load_valid) || load_bank != sel_bank[load_set]);
 
-  // a broadcast word is written into the idle bank only
+  // a broadcast word is written into the idle bank of its set only
   p_write_not_selected :
   assert property (@(posedge clk) !(live && u_lane_tbl.word_valid_reg) ||
-                   u_lane_tbl.current_bank_reg != sel_bank);
+                   u_lane_tbl.current_bank_reg != sel_bank[u_lane_tbl.current_set_reg]);
 
-  // every copy writes only into the bank being loaded, and has written the
-  // last word when load_done rises
+  // the bank picked for a pass holds the pass's set of its phase
+  wire [1:0] pick_entry = {u_iter_ctl.pass_set, u_iter_ctl.pick_bank};
+
+  p_selected_tag_matches :
+  assert property (@(posedge clk) !(live && u_iter_ctl.selecting) ||
+                   (tag_valid[pick_entry] && !loading[pick_entry] &&
+                    tag_slot[pick_entry*`KL_SLOT_W+:`KL_SLOT_W] == u_iter_ctl.job_slot_reg &&
+                    tag_gen[pick_entry*`KL_GEN_W+:`KL_GEN_W] == u_iter_ctl.job_gen_reg &&
+                    tag_phase[pick_entry*`KL_PHASE_W+:`KL_PHASE_W] == u_iter_ctl.phase_reg));
+
+  // a cancelled load leaves its bank untagged
+  logic [3:0] cancelled_reg = 4'b0000;
+  always_ff @(posedge clk) begin
+    cancelled_reg <= (load_cancel && rst_n) ? loading : 4'b0000;
+  end
+
+  p_cancel_untagged :
+  assert property (@(posedge clk) !(live && cancelled_reg != 4'b0000) ||
+                   (tag_valid & cancelled_reg) == 4'b0000);
+
+  // every copy writes only into the loading bank of its set, and has written
+  // the last word when load_done rises
   genvar pair;
   generate
     for (pair = 0; pair < LANES / 2; pair = pair + 1) begin : g_pair
       wire write_valid = u_lane_tbl.g_pair[pair].u_pair.stage_valid_reg;
+      wire write_set = u_lane_tbl.g_pair[pair].u_pair.stage_set_reg;
       wire write_bank = u_lane_tbl.g_pair[pair].u_pair.stage_bank_reg;
 
       p_copy_write_not_selected :
-      assert property (@(posedge clk) !(live && write_valid) || write_bank != sel_bank);
+      assert property (@(posedge clk) !(live && write_valid) || write_bank != sel_bank[write_set]);
 
       p_copy_write_loading :
-      assert property (@(posedge clk) !(live && write_valid) || loading[write_bank]);
+      assert property (@(posedge clk) !(live && write_valid) || loading[{write_set, write_bank}]);
 
       p_copy_written_at_done :
       assert property (@(posedge clk) !(live && load_done) ||
@@ -295,14 +325,24 @@ module kl_lane_tbl_fv #(
   endgenerate
 
   // reachability
-  c_load_done :
-  cover property (@(posedge clk) live && load_done);
+  c_load_done_cn :
+  cover property (@(posedge clk) live && load_done && !u_lane_tbl.current_set_reg);
+
+  c_load_done_vn :
+  cover property (@(posedge clk) live && load_done && u_lane_tbl.current_set_reg);
 
   c_cancel :
-  cover property (@(posedge clk) live && load_cancel && loading != 2'b00);
+  cover property (@(posedge clk) live && load_cancel && loading != 4'b0000);
+
+  c_cancel_job_end :
+  cover property (@(posedge clk) live && u_iter_ctl.cancel_now && u_iter_ctl.end_unneeded);
 
   c_load_during_pass :
   cover property (@(posedge clk) live && u_lane_tbl.word_valid_reg && step_valid);
+
+  c_vn_load_during_cn_pass :
+  cover property (@(posedge clk) live && u_lane_tbl.word_valid_reg && u_lane_tbl.current_set_reg &&
+                  step_valid && step_kind == 2'd0);
 
   c_copy_write_during_pass :
   cover property (@(posedge clk) live && g_pair[LANES/2-1].write_valid && step_valid);
