@@ -211,13 +211,14 @@ async def abort_during_preload_of_reloaded_slot(dut):
             await kltb.post_decode(env, loads, 1, code, kltraffic.samples(env, code), max_iter=3,
                                    label=f"round {number} held behind the reload")
             if lead is None:
-                # the second table load of the round is the queued decode's first phase
+                # The running decode loads its two table sets, and the queued
+                # decode's first phase follows as the third and fourth set loads.
                 await env.wait_all()
                 await log.stop()
-                ends = [cycle for cycle, value in log.samples if value >= loaded + 2]
-                check(ends, "fewer than two table loads in the first round")
+                ends = [cycle for cycle, value in log.samples if value >= loaded + 4]
+                check(ends, "fewer than four table set loads in the first round")
                 preload_end = ends[0] - rung
-                env.log.info("second table load of the round ended by %d cycles after the doorbell",
+                env.log.info("fourth table set load of the round ended by %d cycles after the doorbell",
                              preload_end)
                 continue
 
