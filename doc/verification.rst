@@ -132,10 +132,44 @@ Test plan
        ``dma_axi_w_first``
      - a memory that raises AWREADY only while WVALID is high, and in the
        unit one that takes a burst's whole data before its address
+   * - wide fields
+     - top ``wide_fields`` (wide-field build)
+     - load, encode and decode of a GF(32) and a GF(64) profile with every
+       encoder output checked for H c = 0, a GF(4) and a GF(64) profile
+       resident together with jobs alternating between them, Z = 16 with
+       shift 15 at GF(64), rows of degree 12, 4 and 12 at GF(64) with every
+       label of the first row alpha^62, a parity circulant in the puncture
+       mask and P of at least Z at m = 5 and 6, the rate-matching corners of
+       ``rate_match`` with 5-bit and 6-bit symbols, a third HARQ
+       transmission at m = 6 while the memory holds back most R beats and
+       a profile image and an encode are read beside it, CRC-16 and CRC-24
+       over 5-bit and 6-bit symbols with results that end inside a byte
+       (passing, failing and not converged), phase switches on the last
+       iteration at GF(64) and GF(32) while the next job's sets load
+   * - table sets
+     - top ``wide_tables`` (wide-field build)
+     - ABORT in the middle of a 288-word set load of a GF(64) decode, of its
+       own ring (the next decode of the slot must match the model) and of
+       another ring (the load goes on, so the decode matches the model and
+       ``TABLE_LOADS`` ends as in a round without the abort), a Z = 16
+       GF(64) decode that stops in the first check-node pass of phase 1
+       while its variable-node set loads, with ``STATUS.QUIET`` read 16
+       cycles after the record's write response and the next job on
+       another profile checked against the model
+   * - field limit and layout
+     - top ``wide_refusals`` (every shipped build)
+     - ``BUILD_GF``, m = 5 and 6 refused where ``GF_M_MAX`` is 4 and
+       accepted, encoded and decoded on the wide-field build, m = 7 and
+       m = 1 refused, images in the layout of every other shipped build
+       and the build's own image with its message width or field limit
+       byte changed refused, each refusal followed by a DECODE and an
+       ENCODE that answer ``PROFILE_INVALID``, then a good load and a
+       decode
    * - targets
      - top ``targets``
      - latency at 20 iterations, throughput on back-to-back jobs, lane
-       activity, table loads per job
+       activity, table loads per job, and the same figures of a GF(64)
+       profile on the wide-field build
 
 The random test of ``ring_priority`` also watches for starvation. It counts
 a job as possibly active from the AR request of its descriptor until its
@@ -150,7 +184,8 @@ Builds
 ------
 
 Every top-level file runs on the default build, and once more from a random
-register state. The ``_rs`` runs in
+register state, except ``wide_fields`` and ``wide_tables``, which need the
+wide-field build. The ``_rs`` runs in
 ``dv/tests.txt`` start every register of ``kl_top`` from a random two-state
 value (``KL_RANDOM_STATE``), so logic that relies on a value it was never
 reset to shows up as a mismatch with the model.
@@ -169,7 +204,8 @@ until it fits, and random tables.
      - top-level tests
    * - default
      - 16, 6,144, 5
-     - every file, and every file from a random register state
+     - every file but ``wide_fields`` and ``wide_tables``, and each of them
+       again from a random register state
    * - l8
      - 8, 2,048, 4
      - every file except ``targets``, ``races``, ``record_race``,
@@ -183,7 +219,9 @@ until it fits, and random tables.
      - ``registers`` (reset values, access types, first-cycle access),
        ``load_decode``, ``encode_decode``, ``rate_match`` (puncture mask,
        HARQ, invalid fields), ``errors`` (read and write errors, HALT and
-       resume), ``phase_switch``
+       resume), ``phase_switch``, ``wide_fields``, ``wide_tables``,
+       ``wide_refusals`` and ``targets`` (GF(64) figures only), one
+       ``wide_fields`` or ``wide_tables`` test a line
    * - l32
      - 32, 12,288, 6
      - ``registers`` (as on m6), ``profile_order`` (build limits),
@@ -191,6 +229,11 @@ until it fits, and random tables.
        (GF(16)), ``rate_match`` (shortening and puncturing, HARQ, invalid
        fields), ``errors`` (read errors, completion write error, abort),
        ``degree_drop``, ``phase_switch``
+
+``wide_refusals`` runs on every shipped build. The m6 build is the
+wide-field build (``GF_M_MAX`` = 6), and every other build has
+``GF_M_MAX`` = 4. The runner passes ``KL_GF_M_MAX`` with the other
+parameters, and the GF(64) test of ``targets`` is skipped where it is 4.
 
 Profiles that a build must refuse are loaded as refusals and checked for
 ``PROFILE_REFUSED``, followed by jobs on the slot that must complete with
@@ -215,6 +258,13 @@ back-to-back decodes at the Eb/N0 where the model averages at most four
 iterations, the activity counters against 1.05 times edges times iterations,
 and the table loads per job. Each figure is printed with the make target that
 measured it, and the README copies them.
+
+On the wide-field build the same figures are measured for a GF(64) profile
+(4 x 12, Z = 128) and reported with no target: the latency at 20
+iterations, the throughput of eight back-to-back decodes at 6 dB with the
+model's mean iterations, ``CN_ACTIVE``, ``VN_ACTIVE`` and ``SYN_ACTIVE``
+as multiples of edges times iterations, and the table loads per job. The
+report names whether the tables were designed or random.
 
 Mutants, proofs and coverage
 ----------------------------

@@ -146,6 +146,7 @@ class Env:
         self.log = logging.getLogger(f"cocotb.tb.{name}")
         self.log.setLevel(logging.INFO)
         self.lanes, self.edges, self.msg_w = build_parameters()
+        self.gf_m_max = int(os.environ.get("KL_GF_M_MAX", 4))
         self.block = Block(self.lanes, self.edges, self.msg_w)
         self.mirror = Memory()
         self.next_address = MEMORY_BASE

@@ -1,9 +1,12 @@
-"""Latency, throughput, activity and table loads at the default profile."""
+"""Latency, throughput, activity and table loads at the default profile, and at GF(64) on the wide build."""
+
+import os
 
 import cocotb
 import numpy as np
 
 import kltb
+import klwide
 from kltb import check
 from klmodel import decoder, frontend
 
@@ -162,3 +165,79 @@ async def steady_state_table_loads(dut):
         check(steady == 0, f"{steady} table loads over three jobs that stay in phase 0")
 
     await env.run(body(), 200000)
+
+
+# figures of the wide-field build, reported as measured
+def wide_profile(env):
+    """(profile, phase tables, frontend tables, image, tables kind) of the GF(64) figures."""
+    code = klwide.rate_two_thirds(np.random.default_rng(env.seed), 6, z=128)
+    kind = "designed" if klwide.designed_case(env, "gf64") else "random"
+    return (*klwide.image_bytes(env, code, "gf64"), kind)
+
+
+@cocotb.test(skip=int(os.environ.get("KL_GF_M_MAX", 4)) < 6)
+async def gf64_figures(dut):
+    """Latency, throughput, lane activity and table loads of a GF(64) profile, without targets."""
+    env = await klwide.start(dut, "targets_gf64")
+
+    async def body():
+        ring = env.ring(0, size=32, cpl_size=32)
+        await ring.program()
+        profile, phases, fe, data, kind = wide_profile(env)
+        report(env, f"GF(64) figures on {profile.mb} x {profile.nb}, Z = {profile.z}, "
+                    f"{profile.edges} edges, {kind} tables")
+        await klwide.load(env, ring, 0, data)
+        await ring.collect()
+
+        # latency at 20 iterations
+        await env.write(kltb.COUNTER_CLEAR, 1)
+        samples = kltb.random_samples(env.rng, profile.n, profile.m)
+        job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20, label="latency")
+        check(job.expected.record.iterations == 20, "model: the input converged, pick another seed")
+        await ring.collect(poll=16)
+        done = record_cycles(env, ring, [job])[0]
+        address = ring.desc_base + 32 * job.index
+        fetches = [cycle for cycle, start, _, _ in env.reads_seen if start == address]
+        check(fetches, "no descriptor fetch seen")
+        report(env, f"GF(64) latency from descriptor fetch to completion at MAX_ITER 20: "
+                    f"{done - fetches[0]} cycles")
+        values = await counters(env)
+        report_activity(env, values, 20, profile.edges, "GF(64), one decode")
+        report(env, f"GF(64) TABLE_LOADS for one decode of 20 iterations: {values['TABLE_LOADS']}")
+
+        # throughput on back-to-back decodes, at the point where the model averages
+        # about four iterations with designed tables
+        ebn0 = 6.0
+        mean = model_iterations(env, profile, phases, fe, ebn0, frames=50)
+        report(env, f"GF(64) operating point: {ebn0:.2f} dB Eb/N0, model mean {mean:.2f} iterations "
+                    f"on 50 frames")
+        await env.write(kltb.COUNTER_CLEAR, 1)
+        jobs = []
+        for number in range(8):
+            word = klwide.codeword(env, profile)
+            samples = kltb.transmission_samples(env, profile, word, ebn0=ebn0)
+            jobs.append(await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20,
+                                               label=f"decode {number}", doorbell=False))
+        await ring.doorbell()
+        await ring.collect(poll=256)
+        done = sorted(record_cycles(env, ring, jobs))
+        values = await counters(env)
+        iterations = sum(job.record.iterations for job in jobs)
+        bits = (len(jobs) - 1) * profile.k * profile.m
+        cycles = done[-1] - done[0]
+        rate = bits / (cycles / (kltb.CLOCK_MHZ * 1e6)) / 1e6
+        report(env, f"GF(64) throughput on {len(jobs)} back-to-back decodes at {ebn0:.2f} dB: "
+                    f"{rate:.1f} Mb/s ({cycles} cycles for {len(jobs) - 1} jobs, mean "
+                    f"{iterations / len(jobs):.2f} iterations)")
+        report_activity(env, values, iterations, profile.edges, "GF(64), the run")
+        report(env, f"GF(64) TABLE_LOADS per job in the run: {values['TABLE_LOADS'] / len(jobs):.2f}")
+        check(values["CN_ACTIVE"] and values["VN_ACTIVE"], f"activity counters read {values}")
+        await env.finish()
+
+    await env.run(body(), 600000)
+
+
+def report_activity(env, values, iterations, edges, where):
+    for name in ("CN_ACTIVE", "VN_ACTIVE", "SYN_ACTIVE"):
+        report(env, f"{name} for {where}: {values[name]} lane-cycles for {iterations} iterations "
+                    f"({values[name] / max(edges * iterations, 1):.3f} x edges x iterations)")

@@ -1,0 +1,196 @@
+"""GF(32) and GF(64) codes, their images and the H c check for the wide-field tests."""
+
+import galois
+import numpy as np
+
+import kltb
+from kltb import check
+from klmodel import formats, image
+from klmodel.job import Block
+
+# primitive polynomials of the interface specification, written out here so
+# that the H c check does not take the field from the model
+POLYNOMIALS = {2: 0b111, 3: 0b1011, 4: 0b10011, 5: 0b100101, 6: 0b1000011}
+
+# (MSG_W, GF_M_MAX) of the shipped builds
+LAYOUTS = {"default": (5, 4), "l8": (4, 4), "m4": (4, 4), "l32": (6, 4), "m6": (6, 6)}
+
+_FIELDS = {}
+
+
+def field(m):
+    if m not in _FIELDS:
+        _FIELDS[m] = galois.GF(2**m, irreducible_poly=galois.Poly.Int(POLYNOMIALS[m]))
+    return _FIELDS[m]
+
+
+def inverse_alpha(m):
+    """alpha^(q-2), alpha being x."""
+    return int(field(m)(2) ** ((1 << m) - 2))
+
+
+async def start(dut, name, delays=0.0):
+    """kltb.start with the model told the build's field limit."""
+    env = await kltb.start(dut, name, delays=delays)
+    env.block = model_block(env)
+    return env
+
+
+# model calls that know the field limit
+def model_block(env):
+    return Block(env.lanes, env.edges, env.msg_w, gf_m_max=env.gf_m_max)
+
+
+def write_image(profile, phases, fe, msg_w, gf_m_max):
+    return image.write_profile_image(profile, phases, fe, msg_w, gf_m_max=gf_m_max)
+
+
+def image_errors(env, data):
+    return image.image_errors(data, env.lanes, env.edges, msg_w=env.msg_w, gf_m_max=env.gf_m_max)
+
+
+def random_tables(rng, m, msg_w, gf_m_max):
+    phases = [image.random_phase_tables(rng, msg_w, m, gf_m_max=gf_m_max) for _ in range(4)]
+    return phases, image.random_frontend_tables(rng, gf_m_max=gf_m_max)
+
+
+def hard_tables(m, msg_w, gf_m_max):
+    phases = [image.hard_phase_tables(m, msg_w, gf_m_max=gf_m_max)] * 4
+    return phases, image.hard_frontend_tables(gf_m_max=gf_m_max)
+
+
+def image_bytes(env, profile, tables="random", layout=None):
+    """(profile, phase tables, frontend tables, image) of a profile as it is.
+
+    tables is "random", "hard" (a clean codeword converges at iteration 2)
+    or the name of a designed case. layout is (MSG_W, GF_M_MAX) of the
+    tables, the build's own by default.
+    """
+    msg_w, gf_m_max = layout or (env.msg_w, env.gf_m_max)
+    if tables == "hard":
+        phases, fe = hard_tables(profile.m, msg_w, gf_m_max)
+    elif tables == "random":
+        phases, fe = random_tables(env.rng, profile.m, msg_w, gf_m_max)
+    else:
+        return designed(env, tables, profile)
+    return profile, phases, fe, write_image(profile, phases, fe, msg_w, gf_m_max)
+
+
+def designed_case(env, name):
+    """Image bytes of the committed case of a profile name that this build accepts, or None."""
+    for path in sorted(kltb.CASES.glob(f"{name}_w{env.msg_w}f{env.gf_m_max}.img")):
+        data = path.read_bytes()
+        if not image_errors(env, data):
+            return data
+        env.log.warning("case %s is refused on this build", path.name)
+    return None
+
+
+def designed(env, name, profile):
+    """The designed case of a profile name, or random tables on the given profile."""
+    data = designed_case(env, name)
+    if data is None:
+        env.log.warning("no designed case %s for this build, using random tables", name)
+        return image_bytes(env, profile, "random")
+    return (*image.read_profile_image(data, env.msg_w, gf_m_max=env.gf_m_max), data)
+
+
+# codes
+def make_code(rng, m, z, mb, info_rows, labels=None, shifts=None, row_order=None,
+              column_order=None, phase_start=(1, 3, 6, 10), **options):
+    """A legal profile from the rows of each information column.
+
+    Shifts and labels are random unless fixed per (row, column). Parity labels
+    are drawn again until the parity part is solvable, in the field of the
+    specification.
+    """
+    gf = field(m)
+    labels = dict(labels or {})
+    shifts = dict(shifts or {})
+    info_columns = len(info_rows)
+    nb = info_columns + mb
+    value = {}
+    for column, rows in enumerate(info_rows):
+        for row in rows:
+            cell = (row, column)
+            value[cell] = (shifts.get(cell, int(rng.integers(z))),
+                           labels.get(cell, int(rng.integers(1, 1 << m))))
+    parity = [[(j, info_columns + j), ((j + 1) % mb, info_columns + j)] for j in range(mb)]
+    while True:
+        for pair in parity:
+            for cell in pair:
+                value[cell] = (0, labels.get(cell, int(rng.integers(1, 1 << m))))
+        ratio = gf(1)
+        for upper, lower in parity:
+            ratio = ratio * gf(value[lower][1]) / gf(value[upper][1])
+        if ratio != 1:
+            break
+    row_order = row_order if row_order is not None else list(range(mb))
+    column_order = column_order if column_order is not None else list(range(nb))
+    circulants = [(row, column, *value[(row, column)])
+                  for row in row_order for column in range(nb) if (row, column) in value]
+    col_order = [i for column in column_order
+                 for i, entry in enumerate(circulants) if entry[1] == column]
+    options.setdefault("erasure", 0)
+    options.setdefault("known_zero", 63)
+    return image.Profile(m=m, z=z, mb=mb, nb=nb, circulants=circulants, col_order=col_order,
+                         phase_start=tuple(phase_start), **options)
+
+
+def rate_two_thirds(rng, m, z=64, **options):
+    """4 x 12, information degree 3, check degree 8."""
+    info_rows = [sorted(set(range(4)) - {j % 4}) for j in range(8)]
+    return make_code(rng, m, z, 4, info_rows, **options)
+
+
+def small_code(rng, m, z=32, **options):
+    """4 x 8 with information degrees 3, 3, 2, 2."""
+    return make_code(rng, m, z, 4, [[0, 1, 2], [1, 2, 3], [0, 3], [2, 3]], **options)
+
+
+def nonzero_checks(profile, codeword):
+    """Checks of H c that do not sum to zero, with galois."""
+    gf = field(profile.m)
+    z = profile.z
+    c = gf(np.asarray(codeword, dtype=np.int64).reshape(-1))
+    check(c.size == profile.n, f"codeword of {c.size} symbols, expected {profile.n}")
+    sums = gf.Zeros((profile.mb, z))
+    positions = np.arange(z)
+    for row, column, shift, label in profile.circulants:
+        sums[row] = sums[row] + gf(label) * c[column * z + (positions + shift) % z]
+    return int(np.count_nonzero(sums))
+
+
+def transmitted(env, job, profile):
+    """Symbols an ENCODE wrote to DST."""
+    e = job.descriptor.e
+    data = env.ram.read(job.descriptor.dst, formats.packed_length(e, profile.m))
+    return formats.unpack_symbols(data, profile.m, e)
+
+
+async def check_encode(env, ring, job, profile, label):
+    """The model's codeword and the block's full-length transmission satisfy H c = 0."""
+    weight = nonzero_checks(profile, job.expected.codeword)
+    check(weight == 0, f"{label}: model codeword has {weight} nonzero checks of H c")
+    await ring.collect()
+    check(job.record is not None and job.record.status == formats.OK, f"{label}: no OK record")
+    if job.descriptor.e == profile.n and job.descriptor.s == 0 and job.descriptor.p == 0 \
+            and job.descriptor.k0 == 0 and profile.puncture_mask == 0:
+        weight = nonzero_checks(profile, transmitted(env, job, profile))
+        check(weight == 0, f"{label}: the block's codeword has {weight} nonzero checks of H c")
+
+
+def codeword(env, profile, s=0, crc_length=0):
+    """A codeword from the model's encoder, checked with galois."""
+    word = kltb.random_codeword(env, profile, s=s, crc_length=crc_length)
+    weight = nonzero_checks(profile, word)
+    check(weight == 0, f"model codeword has {weight} nonzero checks of H c")
+    return word
+
+
+async def load(env, ring, slot, data, label="load", status=formats.OK):
+    """LOAD_PROFILE whose model status must be status."""
+    job = await kltb.load_profile(env, ring, slot, data, label=label)
+    check(job.expected.record.status == status,
+          f"model: {label} gives status {job.expected.record.status}, expected {status}")
+    return job
