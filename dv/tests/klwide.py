@@ -6,7 +6,6 @@ import numpy as np
 import kltb
 from kltb import check
 from klmodel import formats, image
-from klmodel.job import Block
 
 # primitive polynomials of the interface specification, written out here so
 # that the H c check does not take the field from the model
@@ -29,18 +28,7 @@ def inverse_alpha(m):
     return int(field(m)(2) ** ((1 << m) - 2))
 
 
-async def start(dut, name, delays=0.0):
-    """kltb.start with the model told the build's field limit."""
-    env = await kltb.start(dut, name, delays=delays)
-    env.block = model_block(env)
-    return env
-
-
-# model calls that know the field limit
-def model_block(env):
-    return Block(env.lanes, env.edges, env.msg_w, gf_m_max=env.gf_m_max)
-
-
+# model calls that know the layout
 def write_image(profile, phases, fe, msg_w, gf_m_max):
     return image.write_profile_image(profile, phases, fe, msg_w, gf_m_max=gf_m_max)
 
@@ -78,12 +66,11 @@ def image_bytes(env, profile, tables="random", layout=None):
 
 def designed_case(env, name):
     """Image bytes of the committed case of a profile name that this build accepts, or None."""
-    for path in sorted(kltb.CASES.glob(f"{name}_w{env.msg_w}f{env.gf_m_max}.img")):
-        data = path.read_bytes()
-        if not image_errors(env, data):
-            return data
-        env.log.warning("case %s is refused on this build", path.name)
-    return None
+    data = kltb.designed_image(name, env.msg_w, env.gf_m_max)
+    if data is not None and image_errors(env, data):
+        env.log.warning("case %s is refused on this build", name)
+        return None
+    return data
 
 
 def designed(env, name, profile):

@@ -178,7 +178,7 @@ def wide_profile(env):
 @cocotb.test(skip=int(os.environ.get("KL_GF_M_MAX", 4)) < 6)
 async def gf64_figures(dut):
     """Latency, throughput, lane activity and table loads of a GF(64) profile, without targets."""
-    env = await klwide.start(dut, "targets_gf64")
+    env = await kltb.start(dut, "targets_gf64")
 
     async def body():
         ring = env.ring(0, size=32, cpl_size=32)

@@ -68,20 +68,20 @@ async def load_encode_decode(env, m):
 
 @cocotb.test()
 async def gf32_load_encode_decode(dut):
-    env = await klwide.start(dut, "wide_gf32", delays=0.2)
+    env = await kltb.start(dut, "wide_gf32", delays=0.2)
     await env.run(load_encode_decode(env, 5), 400000)
 
 
 @cocotb.test()
 async def gf64_load_encode_decode(dut):
-    env = await klwide.start(dut, "wide_gf64", delays=0.2)
+    env = await kltb.start(dut, "wide_gf64", delays=0.2)
     await env.run(load_encode_decode(env, 6), 400000)
 
 
 @cocotb.test()
 async def gf4_and_gf64_resident(dut):
     """A GF(4) and a GF(64) profile in two slots, with jobs alternating between them."""
-    env = await klwide.start(dut, "wide_two_fields", delays=0.15)
+    env = await kltb.start(dut, "wide_two_fields", delays=0.15)
 
     async def body():
         ring = env.ring(1, size=32, cpl_size=32)
@@ -121,7 +121,7 @@ async def gf4_and_gf64_resident(dut):
 @cocotb.test()
 async def z16_shift_15_gf64(dut):
     """Z = 16 with an information circulant of shift Z - 1 at GF(64)."""
-    env = await klwide.start(dut, "wide_z16", delays=0.2)
+    env = await kltb.start(dut, "wide_z16", delays=0.2)
 
     async def body():
         ring = env.ring(2)
@@ -152,7 +152,7 @@ async def z16_shift_15_gf64(dut):
 @cocotb.test()
 async def row12_inverse_labels_gf64(dut):
     """Rows of degree 12, 4, 12 at GF(64), every label of the first row alpha^62."""
-    env = await klwide.start(dut, "wide_row12", delays=0.2)
+    env = await kltb.start(dut, "wide_row12", delays=0.2)
 
     async def body():
         ring = env.ring(0)
@@ -193,7 +193,7 @@ async def row12_inverse_labels_gf64(dut):
 @cocotb.test()
 async def punctured_parity_circulant(dut):
     """A parity column in the puncture mask, and tails of P at least Z, at m = 5 and 6."""
-    env = await klwide.start(dut, "wide_punctured_parity", delays=0.2)
+    env = await kltb.start(dut, "wide_punctured_parity", delays=0.2)
 
     async def body():
         ring = env.ring(3)
@@ -224,7 +224,7 @@ async def punctured_parity_circulant(dut):
 @cocotb.test()
 async def rate_match_5_and_6_bit_symbols(dut):
     """The rate-matching corners of top_rate_match with 5-bit and 6-bit symbols."""
-    env = await klwide.start(dut, "wide_rate_match", delays=0.2)
+    env = await kltb.start(dut, "wide_rate_match", delays=0.2)
 
     async def body():
         ring = env.ring(0, size=32, cpl_size=32)
@@ -254,7 +254,7 @@ async def rate_match_5_and_6_bit_symbols(dut):
 @cocotb.test()
 async def harq_third_transmission_busy_reads(dut):
     """Three HARQ transmissions at m = 6 while the read channel stalls and a profile image is read."""
-    env = await klwide.start(dut, "wide_harq", delays=0.3)
+    env = await kltb.start(dut, "wide_harq", delays=0.3)
 
     async def body():
         # the memory holds back R beats most of the time
@@ -294,7 +294,7 @@ async def harq_third_transmission_busy_reads(dut):
 @cocotb.test()
 async def crc_symbols_straddle_bytes(dut):
     """CRC-16 and CRC-24 over 5-bit and 6-bit symbols, passing, failing and not converged."""
-    env = await klwide.start(dut, "wide_crc", delays=0.2)
+    env = await kltb.start(dut, "wide_crc", delays=0.2)
 
     async def body():
         ring = env.ring(0, size=32, cpl_size=32)
@@ -334,7 +334,7 @@ async def crc_symbols_straddle_bytes(dut):
 @cocotb.test()
 async def switch_on_last_iteration_gf64(dut):
     """Phase switches on the last iteration while the next job's sets load, at GF(64) and GF(32)."""
-    env = await klwide.start(dut, "wide_phase_switch", delays=0.15)
+    env = await kltb.start(dut, "wide_phase_switch", delays=0.15)
 
     async def body():
         ring = env.ring(0, size=16, cpl_size=16)

@@ -40,7 +40,7 @@ async def good_load_and_decode(env, ring, slot):
 
 @cocotb.test()
 async def field_limit_register(dut):
-    env = await klwide.start(dut, "refusal_build_gf")
+    env = await kltb.start(dut, "refusal_build_gf")
 
     async def body():
         value = await env.read(BUILD_GF)
@@ -56,7 +56,7 @@ async def field_limit_register(dut):
 @cocotb.test()
 async def wide_fields_refused(dut):
     """GF(32) and GF(64) on a build whose field limit is 4, m = 7 on the wide build, m = 1 on all."""
-    env = await klwide.start(dut, "refusal_fields", delays=0.2)
+    env = await kltb.start(dut, "refusal_fields", delays=0.2)
 
     async def body():
         ring = env.ring(0, size=32, cpl_size=32)
@@ -92,7 +92,7 @@ async def wide_fields_refused(dut):
 @cocotb.test()
 async def foreign_layout_refused(dut):
     """Images made for the layout of another build, whole or by one header byte."""
-    env = await klwide.start(dut, "refusal_layout", delays=0.2)
+    env = await kltb.start(dut, "refusal_layout", delays=0.2)
 
     async def body():
         ring = env.ring(3, size=32, cpl_size=32)

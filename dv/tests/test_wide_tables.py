@@ -42,7 +42,7 @@ async def abort_during_set_load(dut):
     an abort gives the cycles at which the loads end, and the memory has no
     random delays, so that the rounds repeat its timing.
     """
-    env = await klwide.start(dut, "wide_abort_set_load")
+    env = await kltb.start(dut, "wide_abort_set_load")
 
     async def body():
         decodes = env.ring(0)
@@ -147,7 +147,7 @@ async def converge_while_vn_set_loads(dut):
     checkers check every enable), and the next job, on another profile, must
     decode correctly.
     """
-    env = await klwide.start(dut, "wide_converge_in_load", delays=0.1)
+    env = await kltb.start(dut, "wide_converge_in_load", delays=0.1)
 
     async def body():
         responses = kltraffic.WriteResponses(env)
