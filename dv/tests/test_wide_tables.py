@@ -90,6 +90,7 @@ async def abort_during_set_load(dut):
         control = decodes.reg(kltb.RING_CTRL)
         for number, middle in enumerate(middles[:3]):
             await settle()
+            before = await env.read(kltb.TABLE_LOADS)
             job, rung = await decode(f"aborted {number}")
             kltraffic.expect_aborted(job)
             await kltraffic.at_cycle(env, rung + middle)
@@ -97,6 +98,9 @@ async def abort_during_set_load(dut):
             await env.write(control, kltb.RING_ENABLE | kltb.RING_ABORT)
             await kltraffic.poll(env, control, 0x3, 0)
             await env.wait_all()
+            env.log.info("%d set loads counted in the aborted round, %d of the reference ended "
+                         "before the abort", await env.read(kltb.TABLE_LOADS) - before,
+                         len([end for end in ends if end < middle]))
             await env.write(control, kltb.RING_ENABLE)
             await kltb.post_decode(env, decodes, 0, profile, kltraffic.samples(env, profile),
                                    max_iter=6, label=f"decode after abort {number}")
@@ -161,6 +165,7 @@ async def converge_while_vn_set_loads(dut):
         await klwide.load(env, ring, 1, data, label="load GF(32)")
         await ring.collect()
         identifier = responses.record_id(ring)
+        before = await env.read(kltb.TABLE_LOADS)
 
         def records():
             return len([1 for _, bid in responses.seen if bid == identifier])
@@ -178,6 +183,11 @@ async def converge_while_vn_set_loads(dut):
             if round_number == 0:
                 await quiet_after_record(env, ring, responses, identifier, count,
                                          "decode stopping while its variable-node set loads")
+                # both sets of phase 0 and the check-node set of phase 1 complete, and the
+                # variable-node set of phase 1 stops unfinished, so it is not counted
+                loads = await env.read(kltb.TABLE_LOADS) - before
+                check(loads == 3, f"{loads} set loads counted for a first decode that stops in the "
+                                  f"first check-node pass of phase 1, expected 3")
             next_slot = 1 if round_number < 2 else 0
             next_profile = other if next_slot == 1 else profile
             await kltb.post_decode(env, ring, next_slot, next_profile,
