@@ -56,6 +56,9 @@ def image_bytes(env, profile, tables="random", layout=None):
     """
     msg_w, gf_m_max = layout or (env.msg_w, env.gf_m_max)
     if tables == "hard":
+        # every GF(64) index is a hard decision, so the known zero must be index 0
+        if profile.m == 6:
+            profile.known_zero = 0
         phases, fe = hard_tables(profile.m, msg_w, gf_m_max)
     elif tables == "random":
         phases, fe = random_tables(env.rng, profile.m, msg_w, gf_m_max)
