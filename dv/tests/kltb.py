@@ -568,6 +568,10 @@ class Ring:
         self.pending = deque()
         self.done = []
         self.irq_checks = True
+        # CPL_PROD as read just after our last clear of the completion bit
+        self.acknowledged = 0
+        # records whose slots were handed back by a completed CPL_CONS write
+        self.records_freed = 0
 
     def reg(self, offset):
         return ring_register(self.number, offset)
@@ -583,6 +587,7 @@ class Ring:
         await env.write(self.reg(CPL_SIZE), self.cpl_size)
         await env.write(self.reg(CPL_PROD), self.cpl_cons)
         await env.write(self.reg(CPL_CONS), self.cpl_cons)
+        self.acknowledged = self.cpl_cons
         if enable:
             await env.write(self.reg(RING_CTRL), RING_ENABLE)
 
@@ -635,37 +640,48 @@ class Ring:
         self.pending.clear()
         self.prod = 0
         self.cpl_cons = 0
+        self.acknowledged = 0
         self.env.memory_dont_care(self.cpl_base, 16 * self.cpl_size)
 
     async def doorbell(self):
         await self.env.write(self.reg(DESC_PROD), self.prod)
 
     async def collect(self, poll=64, count=None):
-        """Check records as CPL_PROD advances until the pending jobs (or count) are done.
+        """Check records as CPL_PROD advances, until no job is pending or count records are taken.
 
-        The completion bit must be set whenever CPL_PROD moved after our last
-        clear of it. We read CPL_PROD again after each clear, so a record that
-        lands in between is not mistaken for one without its bit.
+        poll is the pause in cycles between reads of CPL_PROD, or a function
+        that returns it. The completion bit must be set whenever CPL_PROD has
+        moved past the index we read just after our last clear of it.
         """
         env = self.env
-        target = len(self.done) + (len(self.pending) if count is None else count)
-        reference = self.cpl_cons
-        while len(self.done) < target:
+        target = None if count is None else len(self.done) + count
+
+        def wanted():
+            return len(self.pending) if target is None else target - len(self.done)
+
+        while wanted() > 0:
             produced = await env.read(self.reg(CPL_PROD))
             check(produced < self.cpl_size, f"ring {self.number} CPL_PROD {produced} out of range")
-            if produced != reference and self.irq_checks:
+            if produced != self.acknowledged and self.irq_checks:
                 status = await env.read(IRQ_STATUS)
                 check(status >> self.number & 1,
                       f"ring {self.number}: CPL_PROD advanced to {produced}, IRQ_STATUS 0x{status:x} "
                       f"lacks the completion bit")
-                await env.write(IRQ_STATUS, 1 << self.number)
-                reference = await env.read(self.reg(CPL_PROD))
-            while self.cpl_cons != produced and len(self.done) < target:
+
+                # A clear also acknowledges records that land while it is on its
+                # way, so we clear only when every pending job's record is ours
+                # to take. A job posted from now on rings its doorbell after the
+                # clear on the same register port, so it cannot land before it.
+                if len(self.pending) <= wanted():
+                    await env.write(IRQ_STATUS, 1 << self.number)
+                    produced = self.acknowledged = await env.read(self.reg(CPL_PROD))
+            while self.cpl_cons != produced and wanted() > 0:
                 self._check_record(self.cpl_cons)
                 self.cpl_cons = (self.cpl_cons + 1) % self.cpl_size
             await env.write(self.reg(CPL_CONS), self.cpl_cons)
-            if len(self.done) < target:
-                await env.cycles(poll)
+            self.records_freed = len(self.done)
+            if wanted() > 0:
+                await env.cycles(poll() if callable(poll) else poll)
 
     def _check_record(self, slot):
         env = self.env

@@ -291,8 +291,7 @@ class FetchWatch:
         self.patience = patience
         self.jobs = {ring.number: [] for ring in rings}  # in post order
         self.announced = {ring.number: 0 for ring in rings}
-        self.taken_before = {ring.number: len(ring.done) for ring in rings}
-        self.consumed = {ring.number: 0 for ring in rings}
+        self.freed_before = {ring.number: ring.records_freed for ring in rings}
         self.fetched = {ring.number: 0 for ring in rings}
         self.written = {ring.number: 0 for ring in rings}
         self.beats = {}  # job id: acknowledged beats of its buffers
@@ -307,9 +306,9 @@ class FetchWatch:
     def post(self, job):
         self.jobs[job.ring.number].append(job)
 
-    def freed(self, ring):
-        """Software has taken the ring's records and written CPL_CONS."""
-        self.consumed[ring.number] = len(ring.done) - self.taken_before[ring.number]
+    def _unfreed(self, ring):
+        """Records of the ring written and not yet freed by software."""
+        return self.written[ring.number] - (ring.records_freed - self.freed_before[ring.number])
 
     def _needed(self, job):
         if job.descriptor.opcode == formats.OP_LOAD_PROFILE or not job.expected.writes:
@@ -354,7 +353,7 @@ class FetchWatch:
             total += flight
             active += sum(not self._unit_done(job)
                           for job in self.jobs[number][self.written[number]:self.fetched[number]])
-            room = ring.cpl_size - 1 - (self.written[number] - self.consumed[number])
+            room = ring.cpl_size - 1 - self._unfreed(ring)
             if self.announced[number] > self.fetched[number] and flight < 4 and room >= flight + 1:
                 ready.append(number)
         self.most_in_flight = max(self.most_in_flight, total)
@@ -368,8 +367,7 @@ class FetchWatch:
             self.failure = (f"from cycle {self.since} to {cycle} rings {ready} could fetch with at "
                             f"most {active} jobs active and none was fetched; in flight by ring "
                             f"{[self.fetched[n] - self.written[n] for n in self.announced]}, "
-                            f"records not taken by ring "
-                            f"{[self.written[n] - self.consumed[n] for n in self.announced]}, "
+                            f"records not freed by ring {[self._unfreed(r) for r in self.rings]}, "
                             f"next jobs {waiting}")
 
 
@@ -446,26 +444,13 @@ async def random_four_rings(dut):
                 watch.announced[ring.number] += size
             posting[ring.number] = False
 
+        def pause():
+            return int(rng.integers(20, 1200))
+
         async def collector(ring):
-            # The completion bit must be set whenever CPL_PROD moved after our
-            # last clear of it, so the reference is the index read after a clear.
-            reference = ring.cpl_cons
             while posting[ring.number] or ring.pending:
-                await env.cycles(int(rng.integers(20, 1200)))
-                produced = await env.read(ring.reg(kltb.CPL_PROD))
-                if produced == reference:
-                    continue
-                status = await env.read(kltb.IRQ_STATUS)
-                check(status >> ring.number & 1,
-                      f"ring {ring.number}: CPL_PROD advanced to {produced}, IRQ_STATUS "
-                      f"0x{status:x} lacks the completion bit")
-                await env.write(kltb.IRQ_STATUS, 1 << ring.number)
-                produced = reference = await env.read(ring.reg(kltb.CPL_PROD))
-                while ring.cpl_cons != produced:
-                    ring._check_record(ring.cpl_cons)
-                    ring.cpl_cons = (ring.cpl_cons + 1) % ring.cpl_size
-                await env.write(ring.reg(kltb.CPL_CONS), ring.cpl_cons)
-                watch.freed(ring)
+                await env.cycles(pause())
+                await ring.collect(poll=pause)
 
         tasks = [cocotb.start_soon(poster(ring, 5)) for ring in rings]
         tasks += [cocotb.start_soon(collector(ring)) for ring in rings]
