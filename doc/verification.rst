@@ -137,14 +137,51 @@ Test plan
      - latency at 20 iterations, throughput on back-to-back jobs, lane
        activity, table loads per job
 
-The random test of ``ring_priority`` also watches for starvation. It counts
-a job as possibly active from the AR request of its descriptor until its
-record's write response, or until every buffer it writes has its write
-responses. While some ring has posted work, fewer than four jobs in flight
-and room for one more record, and fewer than four jobs are possibly active,
-a descriptor fetch must follow within 1,500 cycles. The count is an upper
-bound, so the check never blames the block for jobs that are really active,
-and it misses a stall shorter than that window.
+The random test of ``ring_priority`` also watches for starvation, from the
+ports. We count a job as possibly active from the AR request of its
+descriptor until its record's write response, or until every buffer it
+writes has its write responses. A record counts as written at its write
+response and as freed once our ``CPL_CONS`` write has completed. A ring may
+fetch when it has posted work, fewer than four jobs in flight and room for
+one more record than it has in flight, as in the fetch rule of the interface
+specification. Each of our counts is at or above the block's own, so
+whenever a ring may fetch by them and fewer than four jobs are possibly
+active, the fetch rule holds in the block too. Strict priority only chooses
+among the rings that may fetch, and a record waiting for its ring's order
+holds no active place, so no job of another ring can hold the fetch back.
+
+The interface specification gives no time within which the fetch follows.
+The watch allows 32 cycles from the moment the rule holds in our counts, and
+leaves out the cycles in which the memory holds the block back: an AR
+request waiting for ``ARREADY``, eight read bursts outstanding, or a
+descriptor read still waiting for its last beat. We count the block's fetch
+path at about 22 cycles, and the 32 cycles give it some margin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - the write response or last read beat registered at the port
+     - 1
+   * - the job queue's reaction: a unit's done and its entry freed, the
+       descriptor's acceptance and three settle cycles, or the room test's
+       two register stages
+     - 5
+   * - the fetch request through the DMA split and the AR arbiter
+     - 3
+   * - four other read clients granted first, one AR every second cycle
+     - 8
+   * - the read outstanding count, which sees a burst's end a cycle late,
+       once per other client
+     - 4
+   * - the AR handshake
+     - 1
+   * - total
+     - 22
+
+A descriptor read that waits for its last beat may also be held by the
+block's own read buffer, and the watch does not see such a stall.
 
 Builds
 ------

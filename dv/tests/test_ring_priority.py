@@ -15,13 +15,16 @@ from kltraffic import record_address
 
 PASSING_CYCLES = 30000
 
+# cycles the block may take to fetch once the fetch rule holds at the port
+FETCH_ALLOWANCE = 32
+
 
 def high(signal):
     return str(signal.value) == "1"
 
 
 class Port:
-    """Descriptor fetches and write responses at the memory port, by cycle.
+    """Read requests, read bursts outstanding and write responses at the memory port, by cycle.
 
     A write response is matched to its burst through the AW requests of its
     ID, which the block sees answered in order.
@@ -30,8 +33,10 @@ class Port:
     def __init__(self, env):
         self.env = env
         self.requests = {}  # id: deque of (address, beats)
-        self.reads = []  # (cycle, address)
+        self.reads = []  # (cycle, address, id)
         self.responses = []  # (cycle, address, beats)
+        self.outstanding = {}  # id: read bursts whose last beat has not been taken
+        self.ar_waiting = False  # an AR request held by the memory at this edge
         self.listeners = []
         self.task = cocotb.start_soon(self._watch())
 
@@ -40,8 +45,14 @@ class Port:
         while True:
             await RisingEdge(dut.clk)
             cycle = self.env.cycle()
+            self.ar_waiting = high(dut.m_axi_arvalid) and not high(dut.m_axi_arready)
             if high(dut.m_axi_arvalid) and high(dut.m_axi_arready):
-                self.reads.append((cycle, int(dut.m_axi_araddr.value)))
+                identifier = int(dut.m_axi_arid.value)
+                self.reads.append((cycle, int(dut.m_axi_araddr.value), identifier))
+                self.outstanding[identifier] = self.outstanding.get(identifier, 0) + 1
+            if high(dut.m_axi_rvalid) and high(dut.m_axi_rready) and high(dut.m_axi_rlast):
+                identifier = int(dut.m_axi_rid.value)
+                self.outstanding[identifier] = self.outstanding.get(identifier, 0) - 1
             if high(dut.m_axi_bvalid) and high(dut.m_axi_bready):
                 queue = self.requests.get(int(dut.m_axi_bid.value))
                 if queue:
@@ -60,7 +71,7 @@ class Port:
     def fetches(self, ring, index=None, since=0):
         """Cycles of the descriptor fetches of a ring (of one index when given)."""
         out = []
-        for cycle, address in self.reads:
+        for cycle, address, _ in self.reads:
             offset = address - ring.desc_base
             if cycle >= since and 0 <= offset < 32 * ring.size and offset % 32 == 0:
                 if index is None or offset // 32 == index % ring.size:
@@ -274,15 +285,18 @@ async def four_in_flight_other_rings_pass(dut):
 
 
 class FetchWatch:
-    """Fails a run in which rings could fetch and nothing is fetched for too long.
+    """Fails a run in which some ring could fetch for too long and nothing was fetched.
 
     We count a job as possibly active from the AR request of its descriptor
     until its record's write response, or until every buffer it writes has its
-    write responses. A ring can fetch when it has posted work, fewer than four
-    jobs in flight and room for one more record. While some ring can fetch and
+    write responses, so our count is never below the block's. A ring can fetch
+    when it has posted work, fewer than four jobs in flight and room for one
+    more record, with a record taken as written at its write response and as
+    freed once our CPL_CONS write has completed. While some ring can fetch and
     fewer than four jobs are possibly active, a descriptor fetch must follow
-    within patience cycles. The count is an upper bound, so the watch never
-    blames a design for waiting on jobs that are really active.
+    within patience cycles. Cycles in which the memory holds the block back
+    are not counted: an AR request waiting for ARREADY, eight read bursts
+    outstanding, or a descriptor read whose last beat has not arrived.
     """
 
     def __init__(self, env, port, rings, patience):
@@ -295,7 +309,10 @@ class FetchWatch:
         self.fetched = {ring.number: 0 for ring in rings}
         self.written = {ring.number: 0 for ring in rings}
         self.beats = {}  # job id: acknowledged beats of its buffers
+        self.descriptor_ids = set()
         self.since = None
+        self.waited = 0  # counted cycles since self.since
+        self.longest = 0
         self.failure = None
         self.most_in_flight = 0
         self.cycles_over_four = 0
@@ -305,10 +322,6 @@ class FetchWatch:
 
     def post(self, job):
         self.jobs[job.ring.number].append(job)
-
-    def _unfreed(self, ring):
-        """Records of the ring written and not yet freed by software."""
-        return self.written[ring.number] - (ring.records_freed - self.freed_before[ring.number])
 
     def _needed(self, job):
         if job.descriptor.opcode == formats.OP_LOAD_PROFILE or not job.expected.writes:
@@ -331,18 +344,28 @@ class FetchWatch:
                         self.beats[id(job)] = self.beats.get(id(job), 0) + beats
                         return
 
+    def _unfreed(self, ring):
+        """Records of the ring written and not yet freed by software."""
+        return self.written[ring.number] - (ring.records_freed - self.freed_before[ring.number])
+
+    def _held_by_memory(self):
+        outstanding = self.port.outstanding
+        return (self.port.ar_waiting or sum(outstanding.values()) >= 8
+                or any(outstanding.get(identifier, 0) for identifier in self.descriptor_ids))
+
     def _step(self, cycle, address, beats):
         if address is not None:
             self._response(address, beats)
             return
         fetched_now = False
         while self.reads_seen < len(self.port.reads):
-            _, read = self.port.reads[self.reads_seen]
+            _, read, identifier = self.port.reads[self.reads_seen]
             self.reads_seen += 1
             for ring in self.rings:
                 offset = read - ring.desc_base
                 if 0 <= offset < 32 * ring.size and offset % 32 == 0:
                     self.fetched[ring.number] += 1
+                    self.descriptor_ids.add(identifier)
                     fetched_now = True
         active = 0
         total = 0
@@ -360,12 +383,18 @@ class FetchWatch:
         self.cycles_over_four += total > 4
         if fetched_now or not ready or active >= 4:
             self.since = None
-        elif self.since is None:
+            self.waited = 0
+            return
+        if self.since is None:
             self.since = cycle
-        elif cycle - self.since > self.patience and self.failure is None:
+        if not self._held_by_memory():
+            self.waited += 1
+        self.longest = max(self.longest, self.waited)
+        if self.waited > self.patience and self.failure is None:
             waiting = [self.jobs[number][self.fetched[number]].label for number in ready]
             self.failure = (f"from cycle {self.since} to {cycle} rings {ready} could fetch with at "
-                            f"most {active} jobs active and none was fetched; in flight by ring "
+                            f"most {active} jobs active and none was fetched ({self.waited} "
+                            f"cycles not held by the memory); in flight by ring "
                             f"{[self.fetched[n] - self.written[n] for n in self.announced]}, "
                             f"records not freed by ring {[self._unfreed(r) for r in self.rings]}, "
                             f"next jobs {waiting}")
@@ -386,7 +415,7 @@ async def random_four_rings(dut):
         images = [kltraffic.small_profile(env)[3] for _ in range(3)]
         env.log.info("completion ring sizes %s", [ring.cpl_size for ring in rings])
         port = Port(env)
-        watch = FetchWatch(env, port, rings, patience=1500)
+        watch = FetchWatch(env, port, rings, patience=FETCH_ALLOWANCE)
         loads = {2: None, 3: None}
         posting = [True] * 4
 
@@ -458,9 +487,11 @@ async def random_four_rings(dut):
             await task
 
         env.log.info("jobs per ring %s, most jobs in flight over all rings %d, cycles with more "
-                     "than four %d", [len(ring.done) for ring in rings], watch.most_in_flight,
-                     watch.cycles_over_four)
+                     "than four %d, longest wait for a fetch %d cycles", [len(ring.done) for ring in rings],
+                     watch.most_in_flight, watch.cycles_over_four, watch.longest)
         check(watch.failure is None, f"a ring starved: {watch.failure}")
+        left = {identifier: count for identifier, count in port.outstanding.items() if count}
+        check(not left, f"read bursts outstanding by ID at the end: {left}")
         for ring in rings:
             check_once(env, ring)
         await env.finish()
