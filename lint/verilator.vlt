@@ -38,4 +38,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_encoder.v" -match "*list_b_*_entry*"
 // The reset register can start high at power-up, so the logic may run one
 // edge from random state before its first reset. The checkers start checking
 // at the first reset edge, from a flag that starts at 0.
-lint_off -rule PROCASSINIT -file "*rtl/checkers/*.sv" -match "*reset_seen*"
+lint_off -rule PROCASSINIT -file "*rtl/checkers/kl_chk_start.svh" -match "*reset_seen*"

@@ -1,3 +1,4 @@
++incdir+checkers
 checkers/kl_fifo_chk.sv
 checkers/kl_frontend_chk.sv
 checkers/kl_msgmem_perm_chk.sv

@@ -1,3 +1,4 @@
++incdir+checkers
 checkers/kl_regs_jobq_cov.sv
 checkers/kl_regs_jobq_ring_cov.sv
 checkers/kl_dma_cov.sv

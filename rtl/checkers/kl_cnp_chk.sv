@@ -34,10 +34,7 @@ module kl_cnp_chk #(
     input logic                  syn_held
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANE_CNT_W'(LANES);
 

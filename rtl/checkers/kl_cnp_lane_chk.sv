@@ -27,11 +27,9 @@ module kl_cnp_lane_chk #(
     input wire [`KL_SYM_W-1:0] syn_reg
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
+  // registers hold without their enables
   a_in_msg_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n) !in_msg_en |=> $stable(in_msg_reg))
   else $error("kl_cnp_lane: input message changed without its enable");

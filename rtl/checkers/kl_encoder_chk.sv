@@ -62,10 +62,7 @@ module kl_encoder_chk #(
     input wire out_s_ready
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam integer LANE_CNT_W = $clog2(LANES + 1);
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANES[LANE_CNT_W-1:0];

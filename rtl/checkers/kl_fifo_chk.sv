@@ -14,10 +14,7 @@ module kl_fifo_chk #(
     input [$clog2(DEPTH) : 0] count
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam CW = $clog2(DEPTH) + 1;
   localparam [CW - 1:0] FULL = CW'(DEPTH);

@@ -61,10 +61,7 @@ module kl_frontend_chk #(
     input logic                   beat_room
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam integer LANE_W = $clog2(LANES);
 

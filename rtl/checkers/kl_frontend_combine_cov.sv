@@ -14,10 +14,7 @@ module kl_frontend_combine_cov (
     input logic [3:0] c_bypass_reg
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   default clocking cb @(posedge clk);
   endclocking

@@ -73,10 +73,7 @@ module kl_iter_ctl_chk #(
     input wire                  build_done
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam [1:0] STEP_VN = 2'd1;
   localparam [1:0] STEP_CHECK = 2'd2;

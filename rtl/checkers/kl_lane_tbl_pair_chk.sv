@@ -10,10 +10,7 @@ module kl_lane_tbl_pair_chk (
     input logic       word_pending
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   // A lane never reads a bank that is being loaded, in any copy.
   a_write_not_selected :

@@ -58,10 +58,7 @@ module kl_msgmem_perm_chk #(
     input wire [LANES*EDGE_AW-1:0] edge_wr_addr
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam integer EDGE_DEPTH = EDGES / LANES;
   localparam [1:0] STEP_VN = 2'd1;

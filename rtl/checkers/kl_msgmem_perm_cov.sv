@@ -11,10 +11,7 @@ module kl_msgmem_perm_cov (
     input logic [    `KL_Z_W-1:0] s_step_z
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   default clocking cb @(posedge clk);
   endclocking

@@ -41,10 +41,7 @@ module kl_output_chk (
     input [7:0] beats_out_reg
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_STREAM = 3'd2;

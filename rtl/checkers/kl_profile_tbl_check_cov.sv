@@ -13,10 +13,7 @@ module kl_profile_tbl_check_cov (
     input logic       degree_bad
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   default clocking cb @(posedge clk);
   endclocking

@@ -131,10 +131,7 @@ module kl_regs_jobq_chk (
     input logic [   `KL_RINGS-1:0] ring_fetch_halt
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   default clocking cb @(posedge clk);
   endclocking

@@ -13,10 +13,7 @@ module kl_top_chk #(
     input wire [LANE_CNT_W-1:0] syn_active_count
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam integer QUIET_CYCLES = 16;
 

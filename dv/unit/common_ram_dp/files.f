@@ -1,3 +1,4 @@
++incdir+../../../rtl/checkers
 ../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_ram_dp.v
 ../../../rtl/checkers/kl_ram_dp_chk.sv

@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
++incdir+../../../rtl/checkers
 ../../../rtl/common/kl_fifo.v
 ../../../rtl/common/kl_reset_reg.v
 ../../../rtl/kl_dma_split.v

@@ -1,6 +1,7 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
 +incdir+../profile_tbl_load
++incdir+../../../rtl/checkers
 -F ../../../rtl/models.f
 ../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_fifo.v

@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
++incdir+../../../rtl/checkers
 ../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_ram_flops.v
 ../../../rtl/common/kl_ram_1r1w.v

@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
++incdir+../../../rtl/checkers
 ../../../rtl/common/kl_clock_gate.v
 ../../../rtl/common/kl_flop_table.v
 ../../../rtl/kl_lane_tbl.v

@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 +incdir+../../../rtl/common
++incdir+../../../rtl/checkers
 ../../../rtl/common/kl_fifo.v
 ../../../rtl/kl_output.v
 ../../../rtl/checkers/kl_fifo_chk.sv
