@@ -88,7 +88,8 @@ module kl_cnp_chk #(
   else $error("kl_cnp: degree %0d outside 4 to 12", cn_in_degree);
 
   a_edge_range :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_in_valid |-> cn_in_edge < cn_in_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_in_valid |-> cn_in_edge < cn_in_degree)
   else $error("kl_cnp: edge %0d of degree %0d", cn_in_edge, cn_in_degree);
 
   a_start_flag :

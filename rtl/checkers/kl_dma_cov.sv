@@ -21,7 +21,8 @@ module kl_dma_cov (
   endclocking
   default disable iff (!checked_rst_n);
 
-  wire [`KL_RD_CLIENTS-1:0] read_error = s_rdata_valid & s_rdata_ready & {`KL_RD_CLIENTS{s_rdata_err}};
+  wire [`KL_RD_CLIENTS-1:0] read_error =
+      s_rdata_valid & s_rdata_ready & {`KL_RD_CLIENTS{s_rdata_err}};
   wire [`KL_WR_CLIENTS-1:0] write_error = s_wdone_valid & {`KL_WR_CLIENTS{s_wdone_err}};
 
   // an error response reaches every client

@@ -74,7 +74,8 @@ module kl_encoder_chk #(
   // handshakes hold until taken
   assert_job_hold :
   assert property (s_job_valid && !s_job_ready |=> s_job_valid && $stable(
-      {s_job_tag, s_job_ring, s_job_slot, s_job_e, s_job_k0, s_job_s, s_job_p, s_job_t, s_job_src, s_job_dst}
+      {s_job_tag, s_job_ring, s_job_slot, s_job_e, s_job_k0, s_job_s, s_job_p, s_job_t, s_job_src,
+       s_job_dst}
   ));
   assert_done_hold :
   assert property (m_done_valid && !m_done_ready |=> m_done_valid && $stable(
@@ -133,7 +134,8 @@ module kl_encoder_chk #(
   assert_segment_size :
   assert property (seg_valid |-> seg_count != '0 && seg_count <= ALL_LANES);
   assert_segment_in_column :
-  assert property (seg_valid |-> {1'b0, seg_offset} + {{(`KL_Z_W - LANE_CNT_W) {1'b0}}, seg_count} <= z_reg);
+  assert property (seg_valid |->
+      {1'b0, seg_offset} + {{(`KL_Z_W - LANE_CNT_W) {1'b0}}, seg_count} <= z_reg);
   assert_segments_in_out :
   assert property (seg_accept |-> state_reg == ST_OUT);
   assert_beat_room :

@@ -21,7 +21,8 @@ module kl_fifo_chk #(
 
   // the pointers and the full flag assume a power-of-two depth
   initial begin
-    if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) $fatal(1, "kl_fifo: DEPTH %0d is not a power of two", DEPTH);
+    if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0)
+      $fatal(1, "kl_fifo: DEPTH %0d is not a power of two", DEPTH);
   end
 
   wire push = s_valid && s_ready;
@@ -53,7 +54,8 @@ module kl_fifo_chk #(
   else $error("kl_fifo: count stepped wrongly");
 
   a_ready :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) s_ready == (count != FULL || m_ready))
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      s_ready == (count != FULL || m_ready))
   else $error("kl_fifo: s_ready disagrees with count %0d", count);
 
   // order against a copy of the words pushed

@@ -144,13 +144,15 @@ module kl_frontend_chk #(
 
   // single-expression forms for formal tools
   a_f_decoder_half :
-  assert property (@(posedge clk) !checked_rst_n || !(|ch_rd_en && filling && ch_rd_half == fill_half));
+  assert property (@(posedge clk)
+      !checked_rst_n || !(|ch_rd_en && filling && ch_rd_half == fill_half));
   a_f_harq_order :
   assert property (@(posedge clk) !checked_rst_n || !(m_hrd_rreq_valid && hwr_outstanding));
   a_f_tables :
   assert property (@(posedge clk) !checked_rst_n || !m_smp_rreq_valid || tables_ready);
   a_f_release :
-  assert property (@(posedge clk) !checked_rst_n || !ch_release_valid || decoder_owns[ch_release_half]);
+  assert property (@(posedge clk)
+      !checked_rst_n || !ch_release_valid || decoder_owns[ch_release_half]);
 
   // one combine write per bank and cycle
   function automatic int bank_writes(input logic [3:0] valid, input logic [4*SYM_W-1:0] sym,

@@ -100,7 +100,8 @@ module kl_frontend_cov #(
     end
   end
   c_harq_third :
-  cover property (accept && s_job_harq_in && combined_valid_reg && s_job_harq_addr == combined_addr_reg);
+  cover property (accept && s_job_harq_in && combined_valid_reg &&
+                  s_job_harq_addr == combined_addr_reg);
   c_harq_out_only :
   cover property (accept && s_job_harq_out && !s_job_harq_in);
 

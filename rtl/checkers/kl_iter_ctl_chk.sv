@@ -131,7 +131,8 @@ module kl_iter_ctl_chk #(
 
   // lane tables
   a_load_not_selected :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tbl_load_valid |-> m_tbl_load_bank != tbl_sel_bank)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_tbl_load_valid |-> m_tbl_load_bank != tbl_sel_bank)
   else $error("kl_iter_ctl: load aimed at the selected bank");
 
   a_read_not_loading :
@@ -156,7 +157,8 @@ module kl_iter_ctl_chk #(
   else $error("kl_iter_ctl: second load while one runs");
 
   a_cancel_running :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tbl_load_cancel |-> $past(load_busy_reg))
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_tbl_load_cancel |-> $past(load_busy_reg))
   else $error("kl_iter_ctl: cancel with no load running");
 
   a_bank_stable_in_pass :
@@ -172,7 +174,8 @@ module kl_iter_ctl_chk #(
   else $error("kl_iter_ctl: step outside a pass");
 
   a_step_edge :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) m_step_valid |-> m_step_edge < m_step_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_step_valid |-> m_step_edge < m_step_degree)
   else $error("kl_iter_ctl: step edge outside its degree");
 
   a_decisions_owned :
@@ -182,7 +185,8 @@ module kl_iter_ctl_chk #(
 
   a_syn_expected :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      cn_syn_valid |-> syn_outstanding_reg != '0 || (m_step_valid && m_step_ready && m_step_node_end && m_step_syn))
+      cn_syn_valid |-> syn_outstanding_reg != '0 ||
+      (m_step_valid && m_step_ready && m_step_node_end && m_step_syn))
   else $error("kl_iter_ctl: syndrome result with no row group outstanding");
 
   // success only with a zero syndrome
@@ -246,8 +250,10 @@ module kl_iter_ctl_chk #(
   else $error("kl_iter_ctl: OK before a whole pass with a zero syndrome");
 
   a_weight_of_pass :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) decoded |-> m_out_job_weight == pass_weight_reg)
-  else $error("kl_iter_ctl: weight %0d, last pass summed to %0d", m_out_job_weight, pass_weight_reg);
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      decoded |-> m_out_job_weight == pass_weight_reg)
+  else
+    $error("kl_iter_ctl: weight %0d, last pass summed to %0d", m_out_job_weight, pass_weight_reg);
 
   a_not_converged_nonzero :
   assert property (@(posedge clk) disable iff (!checked_rst_n)

@@ -33,7 +33,8 @@ module kl_lane_tbl_chk (
 
   // A lane never reads a bank that is being loaded.
   a_load_not_active_bank :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) s_load_valid |-> s_load_bank != sel_bank)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      s_load_valid |-> s_load_bank != sel_bank)
   else $error("kl_lane_tbl: load requested into the active bank %0d", sel_bank);
 
   a_word_not_selected :
@@ -45,7 +46,8 @@ module kl_lane_tbl_chk (
   else $error("kl_lane_tbl: active bank %0d is being loaded", sel_bank);
 
   a_load_slot_not_busy :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) s_load_valid |-> !prof_busy[s_load_slot])
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      s_load_valid |-> !prof_busy[s_load_slot])
   else $error("kl_lane_tbl: load requested from busy slot %0d", s_load_slot);
 
   // load request handshake
@@ -65,7 +67,8 @@ module kl_lane_tbl_chk (
   else $error("kl_lane_tbl: broadcast request dropped or changed while waiting");
 
   a_tl_req_slot_not_busy :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tl_req_valid |-> !prof_busy[m_tl_req_slot])
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_tl_req_valid |-> !prof_busy[m_tl_req_slot])
   else $error("kl_lane_tbl: broadcast requested from busy slot %0d", m_tl_req_slot);
 
   a_tl_cancel_only_loading :
@@ -78,7 +81,8 @@ module kl_lane_tbl_chk (
   else $error("kl_lane_tbl: broadcast word with no load");
 
   a_word_index_range :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tl_word_valid |-> m_tl_word_index < image_words)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_tl_word_valid |-> m_tl_word_index < image_words)
   else $error("kl_lane_tbl: broadcast word %0d beyond the image", m_tl_word_index);
 
   a_cancel_ends_load :
@@ -123,7 +127,8 @@ module kl_lane_tbl_chk (
   else $error("kl_lane_tbl: bank 1 tag kept while its slot is busy");
 
   a_reset_state :
-  assert property (@(posedge clk) reset_seen && !rst_n |=> tag_valid == 2'b00 && loading == 2'b00 && !s_load_done)
+  assert property (@(posedge clk)
+      reset_seen && !rst_n |=> tag_valid == 2'b00 && loading == 2'b00 && !s_load_done)
   else $error("kl_lane_tbl: tags, loading or s_load_done after reset");
 
 endmodule

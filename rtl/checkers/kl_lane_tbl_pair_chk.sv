@@ -14,7 +14,8 @@ module kl_lane_tbl_pair_chk (
 
   // A lane never reads a bank that is being loaded, in any copy.
   a_write_not_selected :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) write_valid |-> write_bank != read_bank)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      write_valid |-> write_bank != read_bank)
   else $error("%m: table word written into the active bank %0d", read_bank);
 
   a_write_while_loading :
@@ -23,7 +24,8 @@ module kl_lane_tbl_pair_chk (
 
   // the last word is in every copy when load_done rises
   a_done_after_last_write :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) load_done |-> !write_valid && !word_pending)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      load_done |-> !write_valid && !word_pending)
   else $error("%m: load_done with a table word still on its way");
 
 endmodule

@@ -89,7 +89,8 @@ module kl_msgmem_perm_chk #(
   else $error("kl_msgmem_perm: step changed while stalled");
 
   a_step_edge_range :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) s_step_valid |-> s_step_edge < s_step_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      s_step_valid |-> s_step_edge < s_step_degree)
   else $error("kl_msgmem_perm: step edge %0d not below degree %0d", s_step_edge, s_step_degree);
 
   a_step_shift_range :
@@ -103,11 +104,13 @@ module kl_msgmem_perm_chk #(
   else $error("kl_msgmem_perm: both lane kinds fed in one cycle");
 
   a_cn_in_edge :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_in_valid |-> cn_in_edge < cn_in_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_in_valid |-> cn_in_edge < cn_in_degree)
   else $error("kl_msgmem_perm: check-node edge outside degree");
 
   a_vn_in_edge :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) vn_in_valid |-> vn_in_edge < vn_in_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      vn_in_valid |-> vn_in_edge < vn_in_degree)
   else $error("kl_msgmem_perm: variable-node edge outside degree");
 
   // one write source per bank and cycle
@@ -126,7 +129,8 @@ module kl_msgmem_perm_chk #(
   else $error("kl_msgmem_perm: decision output without a record");
 
   a_ring_bound :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) node_count <= SLOTS && dec_count <= SLOTS)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      node_count <= SLOTS && dec_count <= SLOTS)
   else $error("kl_msgmem_perm: node record ring overflow");
 
   // decision port ownership

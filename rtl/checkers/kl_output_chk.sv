@@ -93,7 +93,8 @@ module kl_output_chk (
   else $error("kl_output: beat pushed into a full FIFO");
 
   a_crc_room :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) (push_beat && crc_on) |-> crc_fifo_ready)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      (push_beat && crc_on) |-> crc_fifo_ready)
   else $error("kl_output: beat pushed into a full CRC FIFO");
 
   // exactly the requested beats
@@ -104,12 +105,14 @@ module kl_output_chk (
 
   // decision reads only while streaming
   a_read_window :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) dec_rd_en |-> (state_reg == ST_STREAM))
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      dec_rd_en |-> (state_reg == ST_STREAM))
   else $error("kl_output: decision read outside a job");
 
   // one release a job, before the next job is taken
   a_release_once :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) dec_release_valid |=> !dec_release_valid)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      dec_release_valid |=> !dec_release_valid)
   else $error("kl_output: release held for two cycles");
 
   a_idle_quiet :

@@ -20,7 +20,8 @@ module kl_ram_dp_chk #(
   else $error("kl_ram_dp: both ports write address %0d", a_addr);
 
   a_address_range :
-  assert property (@(posedge clk) (a_en -> {1'b0, a_addr} < LIMIT) && (b_en -> {1'b0, b_addr} < LIMIT))
+  assert property (@(posedge clk)
+      (a_en -> {1'b0, a_addr} < LIMIT) && (b_en -> {1'b0, b_addr} < LIMIT))
   else $error("kl_ram_dp: address beyond depth %0d", DEPTH);
 
 endmodule

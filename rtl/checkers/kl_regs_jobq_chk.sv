@@ -181,7 +181,8 @@ module kl_regs_jobq_chk (
       m_desc_rreq_addr
   ));
   a_desc_beats :
-  assert property (@(posedge clk) !checked_rst_n || !m_desc_rreq_valid || m_desc_rreq_beats == 16'd2);
+  assert property (@(posedge clk)
+      !checked_rst_n || !m_desc_rreq_valid || m_desc_rreq_beats == 16'd2);
   a_desc_halt :
   assert property ($rose(m_desc_rreq_valid) |-> !$past(halt));
   a_cpl_req_hold :
@@ -228,7 +229,8 @@ module kl_regs_jobq_chk (
   a_job_halt :
   assert property ($rose(m_job_load_valid || m_job_enc_valid || m_job_dec_valid) |-> !$past(halt));
   a_launch_ready :
-  assert property (@(posedge clk) !checked_rst_n || !disp_launch || ((launch_entry & in_ready) != '0));
+  assert property (@(posedge clk)
+      !checked_rst_n || !disp_launch || ((launch_entry & in_ready) != '0));
 
   // A unit keeps ready until it takes a job, and a job goes only to a unit
   // that is ready, so the unit takes it in the cycle it is offered.
@@ -430,8 +432,8 @@ module kl_regs_jobq_chk (
       wire [SLOT_W-1:0] slot = e_store_slot[tag*SLOT_W+:SLOT_W];
       wire [`KL_RING_W-1:0] ring = e_ring[tag];
       wire [SEQ_W-1:0] entry_place = place(slot, recorded_reg[ring][SLOT_W-1:0]);
-      wire unit_done = (load_done && s_load_done_tag == tag) || (enc_done && s_enc_done_tag == tag) ||
-          (dec_done && s_dec_done_tag == tag);
+      wire unit_done = (load_done && s_load_done_tag == tag) ||
+          (enc_done && s_enc_done_tag == tag) || (dec_done && s_dec_done_tag == tag);
 
       a_entry_fields :
       assert property (busy[tag] |->
@@ -482,7 +484,8 @@ module kl_regs_jobq_chk (
 
   a_fetch_owed :
   assert property (fetch_state_reg <= F_SETTLE && rreq_valid_reg == (fetch_state_reg == F_REQ) &&
-                   desc_owed_reg == ((fetch_state_reg == F_DATA) ? (beat_reg ? 3'd1 : 3'd2) : 3'd0) &&
+                   desc_owed_reg ==
+                       ((fetch_state_reg == F_DATA) ? (beat_reg ? 3'd1 : 3'd2) : 3'd0) &&
                    (fetch_state_reg != F_REQ || (!beat_reg && !fetch_err_reg)));
 
   a_fetch_room :
