@@ -201,9 +201,10 @@ none corrupts data or hangs the block.
   checks, rather than running the cocotb test on the netlist, because the
   testbench's simulator interface is too slow on a netlist of this size. The
   full-size netlist is not simulated.
-- The bound checkers check nothing before the logic's first reset edge. The
-  reset register can power up high, so from a random start state the logic
-  may run one edge from random state before its reset, as the interface
+- The bound checkers check nothing before the logic's first reset edge,
+  which every checker takes from `rtl/checkers/kl_chk_start.svh`. The reset
+  register can power up high, so from a random start state the logic may run
+  one edge from random state before its reset, as the interface
   specification allows.
 - Planted fault M31 (the reset value of a job entry's abort flag) is waived,
   the second of the two waivers allowed: the value is never seen at the job
@@ -230,13 +231,17 @@ none corrupts data or hangs the block.
 - The RAM chip select checkers watch the select of each macro row in the
   wrapper, not each macro's own pin, so a wrong port connection on one macro
   is not seen by them. The RAM unit tests' data checks caught such a fault.
-- The top-level starvation watch of `top_ring_priority` fails only on a stall
-  of more than 1,500 cycles, and the testbench's record collector
-  (`Ring.collect` with a count) can clear a ring's completion bit for a
-  record it leaves unread, which the random ring test avoids with its own
-  collector.
-- The table designer's self-check (`dv/tabdesign/check_ib.py`) is not run in
-  CI.
+- The interface specification gives no time within which a ring that may
+  fetch is fetched, so the starvation watch of `top_ring_priority` allows the
+  block 32 cycles, from our count of its fetch path, once the fetch rule
+  holds as seen at the ports (`doc/verification.rst`). Cycles in which a
+  descriptor read lacks its last beat are not counted, and these also hide a
+  stall of the block's own read buffer.
+- The testbench's record collector (`Ring.collect`) clears a ring's
+  completion bit only when it will take the record of every job pending on
+  the ring. A call with a count smaller than that leaves the bit set, and
+  until a later call clears it the bit check cannot see a record that fails
+  to set it.
 - The elaboration checks search for races unit by unit, because the search
   over the whole block exceeds the checker's limit. Every clock gate sits
   inside one unit, and the lane table copies are searched one copy alone.
