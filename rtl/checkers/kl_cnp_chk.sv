@@ -35,10 +35,7 @@ module kl_cnp_chk #(
     input logic                  syn_held
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANE_CNT_W'(LANES);
   localparam [2:0] FIELD_M_MAX = 3'(GF_M_MAX);
@@ -93,7 +90,8 @@ module kl_cnp_chk #(
   else $error("kl_cnp: degree %0d outside 4 to 12", cn_in_degree);
 
   a_edge_range :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_in_valid |-> cn_in_edge < cn_in_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_in_valid |-> cn_in_edge < cn_in_degree)
   else $error("kl_cnp: edge %0d of degree %0d", cn_in_edge, cn_in_degree);
 
   a_start_flag :

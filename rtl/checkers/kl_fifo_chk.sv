@@ -14,17 +14,15 @@ module kl_fifo_chk #(
     input [$clog2(DEPTH) : 0] count
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam CW = $clog2(DEPTH) + 1;
   localparam [CW - 1:0] FULL = CW'(DEPTH);
 
   // the pointers and the full flag assume a power-of-two depth
   initial begin
-    if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) $fatal(1, "kl_fifo: DEPTH %0d is not a power of two", DEPTH);
+    if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0)
+      $fatal(1, "kl_fifo: DEPTH %0d is not a power of two", DEPTH);
   end
 
   wire push = s_valid && s_ready;
@@ -56,7 +54,8 @@ module kl_fifo_chk #(
   else $error("kl_fifo: count stepped wrongly");
 
   a_ready :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) s_ready == (count != FULL || m_ready))
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      s_ready == (count != FULL || m_ready))
   else $error("kl_fifo: s_ready disagrees with count %0d", count);
 
   // order against a copy of the words pushed

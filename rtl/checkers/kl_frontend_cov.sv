@@ -43,10 +43,7 @@ module kl_frontend_cov #(
     input logic                  index_ready
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   default clocking cb @(posedge clk);
   endclocking
@@ -109,7 +106,8 @@ module kl_frontend_cov #(
     end
   end
   c_harq_third :
-  cover property (accept && s_job_harq_in && combined_valid_reg && s_job_harq_addr == combined_addr_reg);
+  cover property (accept && s_job_harq_in && combined_valid_reg &&
+                  s_job_harq_addr == combined_addr_reg);
   c_harq_out_only :
   cover property (accept && s_job_harq_out && !s_job_harq_in);
 

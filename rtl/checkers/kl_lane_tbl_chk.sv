@@ -35,10 +35,7 @@ module kl_lane_tbl_chk (
     input logic [`KL_PH_IDX_W-1:0] image_words
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   wire [1:0] cn_loading = loading[1:0];
   wire [1:0] vn_loading = loading[3:2];
@@ -75,7 +72,8 @@ module kl_lane_tbl_chk (
   else $error("kl_lane_tbl: word on its way to a bank that is not loading");
 
   a_load_slot_not_busy :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) s_load_valid |-> !prof_busy[s_load_slot])
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      s_load_valid |-> !prof_busy[s_load_slot])
   else $error("kl_lane_tbl: load requested from busy slot %0d", s_load_slot);
 
   // load request handshake
@@ -100,7 +98,8 @@ module kl_lane_tbl_chk (
   else $error("kl_lane_tbl: broadcast request for set %0d with no load of it", m_tl_req_set);
 
   a_tl_req_slot_not_busy :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tl_req_valid |-> !prof_busy[m_tl_req_slot])
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_tl_req_valid |-> !prof_busy[m_tl_req_slot])
   else $error("kl_lane_tbl: broadcast requested from busy slot %0d", m_tl_req_slot);
 
   a_tl_cancel_only_loading :
@@ -113,7 +112,8 @@ module kl_lane_tbl_chk (
   else $error("kl_lane_tbl: broadcast word with no load");
 
   a_word_index_range :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tl_word_valid |-> m_tl_word_index < image_words)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_tl_word_valid |-> m_tl_word_index < image_words)
   else $error("kl_lane_tbl: broadcast word %0d beyond the image", m_tl_word_index);
 
   // a cancelled load ends at once and leaves its bank untagged

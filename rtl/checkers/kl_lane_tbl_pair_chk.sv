@@ -11,10 +11,7 @@ module kl_lane_tbl_pair_chk (
     input logic       word_pending
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   // A lane never reads a bank that is being loaded, in any copy and either set.
   a_write_not_selected :
@@ -30,7 +27,8 @@ module kl_lane_tbl_pair_chk (
 
   // the last word is in every copy when load_done rises
   a_done_after_last_write :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) load_done |-> !write_valid && !word_pending)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      load_done |-> !write_valid && !word_pending)
   else $error("%m: load_done with a table word still on its way");
 
 endmodule

@@ -59,10 +59,7 @@ module kl_msgmem_perm_chk #(
     input wire [LANES*EDGE_AW-1:0] edge_wr_addr
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam integer EDGE_DEPTH = EDGES / LANES;
   localparam [1:0] STEP_VN = 2'd1;
@@ -93,7 +90,8 @@ module kl_msgmem_perm_chk #(
   else $error("kl_msgmem_perm: step changed while stalled");
 
   a_step_edge_range :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) s_step_valid |-> s_step_edge < s_step_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      s_step_valid |-> s_step_edge < s_step_degree)
   else $error("kl_msgmem_perm: step edge %0d not below degree %0d", s_step_edge, s_step_degree);
 
   a_step_shift_range :
@@ -107,11 +105,13 @@ module kl_msgmem_perm_chk #(
   else $error("kl_msgmem_perm: both lane kinds fed in one cycle");
 
   a_cn_in_edge :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) cn_in_valid |-> cn_in_edge < cn_in_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_in_valid |-> cn_in_edge < cn_in_degree)
   else $error("kl_msgmem_perm: check-node edge outside degree");
 
   a_vn_in_edge :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) vn_in_valid |-> vn_in_edge < vn_in_degree)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      vn_in_valid |-> vn_in_edge < vn_in_degree)
   else $error("kl_msgmem_perm: variable-node edge outside degree");
 
   // one write source per bank and cycle
@@ -130,7 +130,8 @@ module kl_msgmem_perm_chk #(
   else $error("kl_msgmem_perm: decision output without a record");
 
   a_ring_bound :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) node_count <= SLOTS && dec_count <= SLOTS)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      node_count <= SLOTS && dec_count <= SLOTS)
   else $error("kl_msgmem_perm: node record ring overflow");
 
   // decision port ownership

@@ -41,10 +41,7 @@ module kl_output_chk (
     input [7:0] beats_out_reg
 );
 
-  // checks begin at the first reset edge
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  wire checked_rst_n = rst_n && reset_seen;
+  `include "kl_chk_start.svh"
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_STREAM = 3'd2;
@@ -96,7 +93,8 @@ module kl_output_chk (
   else $error("kl_output: beat pushed into a full FIFO");
 
   a_crc_room :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) (push_beat && crc_on) |-> crc_fifo_ready)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      (push_beat && crc_on) |-> crc_fifo_ready)
   else $error("kl_output: beat pushed into a full CRC FIFO");
 
   // exactly the requested beats
@@ -107,12 +105,14 @@ module kl_output_chk (
 
   // decision reads only while streaming
   a_read_window :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) dec_rd_en |-> (state_reg == ST_STREAM))
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      dec_rd_en |-> (state_reg == ST_STREAM))
   else $error("kl_output: decision read outside a job");
 
   // one release a job, before the next job is taken
   a_release_once :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) dec_release_valid |=> !dec_release_valid)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      dec_release_valid |=> !dec_release_valid)
   else $error("kl_output: release held for two cycles");
 
   a_idle_quiet :
