@@ -340,6 +340,22 @@ def collect():
     return lines
 
 
+def added_lines(rev):
+    """(file, line) of every line of rtl/ that the working tree adds since rev."""
+    diff = subprocess.run(["git", "diff", "-U0", rev, "--", "rtl"], cwd=ROOT, check=True,
+                          capture_output=True, text=True).stdout
+    added = set()
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            added.update((path, first + offset) for offset in range(count))
+    return added
+
+
 def shares(counts, total):
     """Split total over the units in proportion to counts (largest remainder)."""
     whole = sum(counts.values())
@@ -379,9 +395,14 @@ def main():
     parser.add_argument("--control", type=int, help="control rows among them (default half)")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--added-since", metavar="REV",
+                        help="draw only from lines added to rtl/ since this commit")
     args = parser.parse_args()
 
     lines = collect()
+    if args.added_since:
+        added = added_lines(args.added_since)
+        lines = [line for line in lines if (line["file"], line["line"]) in added]
     if args.list:
         for line in lines:
             print(f"{line['file']}:{line['line']}\t{line['kind']}\t{line['text'].strip()}")
