@@ -212,7 +212,8 @@ module tb;
     int count;
     int col_count[16];
     p_z[slot] = z;
-    p_m[slot] = 2 + slot % 3;
+    // fields up to GF(16), and up to GF(64) at a wide field limit
+    p_m[slot] = (GF_M_MAX > 4) ? 3 + slot : 2 + slot % 3;
     for (int p = 0; p < 4; p++) p_start[slot][p] = starts[p];
     count = 0;
     foreach (col_count[j]) col_count[j] = 0;
@@ -224,7 +225,7 @@ module tb;
         re_row[slot][count]   = r;
         re_col[slot][count]   = row_cols[r][e];
         re_shift[slot][count] = $urandom_range(z - 1);
-        re_label[slot][count] = $urandom_range(15, 1);
+        re_label[slot][count] = $urandom_range((1 << p_m[slot]) - 1, 1);
         re_deg[slot][count]   = d;
         re_first[slot][count] = (e == 0);
         re_last[slot][count]  = (e == d - 1);
