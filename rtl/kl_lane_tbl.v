@@ -104,6 +104,7 @@ module kl_lane_tbl #(
   wire load_accept = s_load_valid && s_load_ready;
   wire active = (state_reg == ST_REQ) || (state_reg == ST_RECV);
   wire cancel = s_load_cancel && (state_reg != ST_IDLE);
+
   // Only words of the requested set are taken, so a word of the other set
   // can never reach a bank that the lanes read.
   wire word_in_cn = (m_tl_word_index < CN_END);
