@@ -213,8 +213,9 @@ module kl_frontend_chan #(
       localparam integer END_I = BASE_I + FE_TK_WORDS;
       localparam [`KL_FE_IDX_W-1:0] BASE = BASE_I[`KL_FE_IDX_W-1:0];
       localparam [`KL_FE_IDX_W-1:0] END = END_I[`KL_FE_IDX_W-1:0];
-      localparam [`KL_GF_M_W-1:0] FIELD = stage;
-      localparam [`KL_GF_M_W-1:0] FIELD_LAST = GF_M_MAX;
+      localparam integer FIELD_I = stage;
+      localparam [`KL_GF_M_W-1:0] FIELD = FIELD_I[`KL_GF_M_W-1:0];
+      localparam [`KL_GF_M_W-1:0] FIELD_LAST = GF_M_MAX[`KL_GF_M_W-1:0];
       localparam integer REST_OUT = GF_M_MAX - 1 - stage;
 
       wire table_load = load_en && load_index >= BASE && load_index < END;
@@ -244,7 +245,7 @@ module kl_frontend_chan #(
       if (REST_OUT > 0) begin : g_rest
         reg [SYMS*REST_OUT*NIB_W-1:0] rest_reg;
 
-        for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_sym
+        for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_rest_sym
           always @(posedge clk) begin
             if (stage_load) begin
               rest_reg[sym*REST_OUT*NIB_W+:REST_OUT*NIB_W] <=

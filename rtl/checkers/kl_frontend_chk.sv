@@ -146,7 +146,7 @@ module kl_frontend_chk #(
 
   // m samples a symbol, m of the build, and a sample buffer of 64 nibbles
   a_job_field :
-  assert property (filling |-> job_m >= 3'd2 && 32'(job_m) <= GF_M_MAX);
+  assert property (filling |-> job_m >= 3'd2 && int'(job_m) <= GF_M_MAX);
   a_sample_beats :
   assert property (m_smp_rreq_valid |-> 32'(m_smp_rreq_beats) == (32'(job_e) * 32'(job_m) + 31) / 32);
   a_sample_buffer :

@@ -2,8 +2,7 @@
 `include "kl_defs.vh"
 
 module kl_frontend_cov #(
-    parameter integer LANES = 16,
-    parameter integer GF_M_MAX = 4
+    parameter integer LANES = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -126,7 +125,8 @@ module kl_frontend_cov #(
   always_comb begin
     straddle = 1'b0;
     for (int k = 0; k < 4; k++) begin
-      if (32'(5'(group_offset_reg + 5'(k) * 5'(gf_m_reg))) + 32'(gf_m_reg) > 32) straddle = 1'b1;
+      automatic int start = (int'(group_offset_reg) + k * int'(gf_m_reg)) % 32;
+      if (start + int'(gf_m_reg) > 32) straddle = 1'b1;
     end
   end
 
@@ -152,8 +152,7 @@ module kl_frontend_cov #(
 endmodule
 
 bind kl_frontend kl_frontend_cov #(
-    .LANES   (LANES),
-    .GF_M_MAX(GF_M_MAX)
+    .LANES(LANES)
 ) u_kl_frontend_cov (
     .chan_start(prep_start_reg || flush),
     .chan_pop  (u_chan.pop),

@@ -68,7 +68,6 @@ module kl_profile_tbl_chk #(
     input wire ph_write,
     input wire [STORE_AW-1:0] head_addr,
     input wire [PH_STORE_AW-1:0] tl_rd_addr,
-    input wire [`KL_STATUS_W-1:0] status_reg,
     input wire [7:0] image_m_reg,
     input wire layout_beat,
     input wire layout_bad,
@@ -151,9 +150,9 @@ module kl_profile_tbl_chk #(
 
   // phase store accesses stay inside the store
   assert_phase_write_range :
-  assert property (ph_write |-> head_addr < PH_STORE_DEPTH);
+  assert property (ph_write |-> int'(head_addr) < PH_STORE_DEPTH);
   assert_phase_read_range :
-  assert property (tl_rd_en |-> tl_rd_addr < PH_STORE_DEPTH);
+  assert property (tl_rd_en |-> int'(tl_rd_addr) < PH_STORE_DEPTH);
 
   // a load completes OK only with a field and layout of the build
   reg layout_ok_reg;
@@ -167,7 +166,7 @@ module kl_profile_tbl_chk #(
   assert_ok_field :
   assert property (m_done_valid && m_done_status ==
   `KL_ST_OK
-  |-> image_m_reg >= 8'd2 && image_m_reg <= GF_M_MAX);
+  |-> image_m_reg >= 8'd2 && int'(image_m_reg) <= GF_M_MAX);
 
   // Broadcasts: a set's words in index order from the set's first word, and
   // done right after its last one

@@ -56,12 +56,12 @@ module kl_profile_tbl_cov #(
   c_refused_version_1 :
   cover property (scalar_beat && header_data_reg[15:8] == 8'd1);
   c_refused_m_above_limit :
-  cover property (scalar_beat && header_data_reg[23:16] > GF_M_MAX
+  cover property (scalar_beat && int'(header_data_reg[23:16]) > GF_M_MAX
       && header_data_reg[23:16] < 8'd8);
   c_refused_message_width :
-  cover property (layout_beat && layout_bad && header_data_reg[7:0] != MSG_W);
+  cover property (layout_beat && layout_bad && int'(header_data_reg[7:0]) != MSG_W);
   c_refused_field_limit :
-  cover property (layout_beat && layout_bad && header_data_reg[15:8] != GF_M_MAX);
+  cover property (layout_beat && layout_bad && int'(header_data_reg[15:8]) != GF_M_MAX);
   c_refused_label_gf32 :
   cover property (entry_bad != '0 && image_m_reg == 8'd5);
   c_refused_label_gf64 :
