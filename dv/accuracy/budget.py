@@ -16,7 +16,7 @@ def tables_dict(phase):
 
 
 def channel_joints(profile, fe_tables, sigma):
-    tables = {name: np.asarray(getattr(fe_tables, name)) for name in ("t1", "t2", "t3")}
+    tables = {f"t{k}": np.asarray(getattr(fe_tables, f"t{k}")) for k in range(1, profile.m)}
     fe = channel.Frontend(profile.m, tables, None, None)
     joint = fe.joint_at(sigma)
     return [fe.erasure_joint() if profile.puncture_mask >> j & 1 else joint for j in range(profile.nb)], joint

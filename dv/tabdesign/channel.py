@@ -86,26 +86,40 @@ class Frontend:
         self.channel_joint = channel_joint
 
     def channel_index(self, samples):
-        t1, t2, t3 = self.tables["t1"], self.tables["t2"], self.tables["t3"]
-        index = t1[samples[..., 0], samples[..., 1]]
-        if self.m >= 3:
-            index = t2[index, samples[..., 2]]
-        if self.m >= 4:
-            index = t3[index, samples[..., 3]]
+        index = self.tables["t1"][samples[..., 0], samples[..., 1]]
+        for k in range(2, self.m):
+            index = self.tables[f"t{k}"][index, samples[..., k]]
         return index
 
     def joint_at(self, sigma):
         """p(x, channel index) of these tables at another noise level."""
-        q = 1 << self.m
         likelihood = sample_likelihood(sigma)
         codes = np.arange(SAMPLE_LEVELS)
-        joint = np.zeros((q, CHANNEL_INDICES))
-        grids = np.stack(np.meshgrid(*[codes] * self.m, indexing="ij"), axis=-1).reshape(-1, self.m)
-        index = self.channel_index(grids)
-        for x in range(q):
-            bits = (x >> np.arange(self.m)) & 1
-            weight = np.prod(likelihood[bits[None, :], grids], axis=1)
-            joint[x] = np.bincount(index, weights=weight / q, minlength=CHANNEL_INDICES)
+        if self.m <= 4:
+            # Every sample word, as the committed images were designed. The
+            # stagewise sum below agrees to rounding and avoids 16^6 words at GF(64).
+            q = 1 << self.m
+            joint = np.zeros((q, CHANNEL_INDICES))
+            grids = np.stack(np.meshgrid(*[codes] * self.m, indexing="ij"), axis=-1).reshape(-1, self.m)
+            index = self.channel_index(grids)
+            for x in range(q):
+                bits = (x >> np.arange(self.m)) & 1
+                weight = np.prod(likelihood[bits[None, :], grids], axis=1)
+                joint[x] = np.bincount(index, weights=weight / q, minlength=CHANNEL_INDICES)
+            return joint
+        t1 = self.tables["t1"]
+        joint = np.zeros((4, CHANNEL_INDICES))
+        for x in range(4):
+            weight = np.outer(likelihood[x & 1], likelihood[x >> 1]) / 4
+            joint[x] = np.bincount(t1.reshape(-1), weights=weight.reshape(-1), minlength=CHANNEL_INDICES)
+        for k in range(2, self.m):
+            table = self.tables[f"t{k}"].reshape(-1)
+            stage = np.zeros((2 * joint.shape[0], CHANNEL_INDICES))
+            for bit in (0, 1):
+                weight = 0.5 * joint[:, :, None] * likelihood[bit][None, None, codes]
+                for x in range(joint.shape[0]):
+                    stage[x + bit * joint.shape[0]] = np.bincount(table, weights=weight[x].reshape(-1), minlength=CHANNEL_INDICES)
+            joint = stage
         return joint
 
     def erasure_joint(self):
@@ -152,7 +166,7 @@ def _combined(centroids):
 
 
 def design_frontend(m, sigma, harq_weight=0.2, seed=1):
-    """IB design of T1, T2, T3 and COMB for one field at one noise level.
+    """IB design of T1 to T(m - 1) and COMB for one field at one noise level.
 
     The last stage maps onto the channel alphabet, which holds the erasure
     (uniform) and known-zero (symbol 0) indices and 62 clusters designed on a
@@ -170,12 +184,10 @@ def design_frontend(m, sigma, harq_weight=0.2, seed=1):
     stage_joint = pair.reshape(4, SAMPLE_LEVELS * SAMPLE_LEVELS)
     stage_meaning = stage_joint.T / stage_joint.sum(axis=0)[:, None]
 
-    tables = {
-        "t1": np.zeros((SAMPLE_LEVELS, SAMPLE_LEVELS), dtype=np.int64),
-        "t2": np.zeros((CHANNEL_INDICES, SAMPLE_LEVELS), dtype=np.int64),
-        "t3": np.zeros((CHANNEL_INDICES, SAMPLE_LEVELS), dtype=np.int64),
-    }
-    names = ["t1", "t2", "t3"][: m - 1]
+    tables = {"t1": np.zeros((SAMPLE_LEVELS, SAMPLE_LEVELS), dtype=np.int64)}
+    for k in range(2, max(m, 4)):
+        tables[f"t{k}"] = np.zeros((CHANNEL_INDICES, SAMPLE_LEVELS), dtype=np.int64)
+    names = [f"t{k}" for k in range(1, m)]
     for name in names[:-1]:
         result = ib.cluster(stage_joint, CHANNEL_INDICES, seed=seed, restarts=4)
         table = _table(result, stage_meaning)

@@ -4,7 +4,7 @@ import sys
 
 import numpy as np
 
-from klmodel import decoder, frontend, image
+from klmodel import decoder, frontend, image, ratematch
 
 from . import channel, codes
 from .build_cases import CASES, CASES_DIR, case_file
@@ -37,6 +37,7 @@ def check(case, seed):
     samples, _ = channel.symbol_samples(codewords, profile.m, sigma, rng)
     indices = frontend.channel_indices(samples, fe_tables, profile.m)
     indices[FRAMES // 2 :, profile.k - shortened : profile.k] = profile.known_zero
+    indices[:, ratematch.punctured(profile, 0, 0)] = profile.erasure
     result = decoder.decode(profile, tables, indices, 20)
     wrong = (result.decisions != codewords).any(axis=1)
     if not result.converged.all() or wrong.any():

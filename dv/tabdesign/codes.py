@@ -201,11 +201,56 @@ def z16_profile(seed=14):
     return build_profile(2, 16, 4, info_rows, seed, required={0: 15})
 
 
+def gf32_profile(seed=15):
+    """GF(32), Z = 128, 8 x 16, rate 1/2, information degree 3, check degree 5."""
+    info_rows = [sorted({j % 8, (j + 1) % 8, (j + 3) % 8}) for j in range(8)]
+    return build_profile(5, 128, 8, info_rows, seed)
+
+
+def gf64_profile(seed=16):
+    """GF(64), Z = 128, 4 x 8, rate 1/2, information degree 3, check degree 5."""
+    info_rows = [sorted(set(range(4)) - {j}) for j in range(4)]
+    return build_profile(6, 128, 4, info_rows, seed)
+
+
+def z16_gf64_profile(seed=17):
+    """GF(64), Z = 16, 4 x 8, information degrees 3, 3, 2, 2, one information shift of 15."""
+    info_rows = [[0, 1, 2], [1, 2, 3], [0, 3], [2, 3]]
+    return build_profile(6, 16, 4, info_rows, seed, required={0: 15})
+
+
+def drops_gf64_profile(seed=18):
+    """GF(64), Z = 32, 3 x 13, the rows and columns of drops, parity column 11 punctured.
+
+    Every label of the first degree-12 row is alpha^(q-2).
+    """
+    m = 6
+    field = gf.field(m)
+    info_rows = [[0, 1, 2], [0, 1, 2]] + [[0, 2]] * 8
+    labels = {}
+    index = 0
+    for rows in info_rows:
+        for row in rows:
+            if row == 0:
+                labels[index] = field.power(field.q - 2)
+            index += 1
+    labels[index] = field.power(field.q - 2)  # d_0 in row 0
+    labels[index + 5] = field.power(field.q - 2)  # l_2 in row 0
+    column_degree = [3, 3] + [2] * 11
+    column_order = sorted(range(13), key=lambda c: (-column_degree[c], c))
+    return build_profile(m, 32, 3, info_rows, seed, labels=labels, row_order=[0, 2, 1],
+                         column_order=column_order, puncture_mask=1 << 11)
+
+
 PROFILES = {
     "default": default_profile,
     "gf16": gf16_profile,
     "drops": drops_profile,
     "z16": z16_profile,
+    "gf32": gf32_profile,
+    "gf64": gf64_profile,
+    "z16_gf64": z16_gf64_profile,
+    "drops_gf64": drops_gf64_profile,
 }
 
 
