@@ -143,11 +143,16 @@ module kl_frontend_chan #(
     for (stage = 0; stage <= STAGES; stage = stage + 1) begin : g_handshake
       assign stage_ready[stage] = !stage_valid_reg[stage] || stage_ready[stage+1];
 
-      wire stage_in = (stage == 0) ? pop : stage_valid_reg[(stage>0)?stage-1 : 0];
-
-      always @(posedge clk) begin
-        if (!rst_n || start) stage_valid_reg[stage] <= 1'b0;
-        else if (stage_ready[stage]) stage_valid_reg[stage] <= stage_in;
+      if (stage == 0) begin : g_first
+        always @(posedge clk) begin
+          if (!rst_n || start) stage_valid_reg[stage] <= 1'b0;
+          else if (stage_ready[stage]) stage_valid_reg[stage] <= pop;
+        end
+      end else begin : g_next
+        always @(posedge clk) begin
+          if (!rst_n || start) stage_valid_reg[stage] <= 1'b0;
+          else if (stage_ready[stage]) stage_valid_reg[stage] <= stage_valid_reg[stage-1];
+        end
       end
     end
   endgenerate
