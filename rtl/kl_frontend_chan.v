@@ -143,11 +143,16 @@ module kl_frontend_chan #(
     for (stage = 0; stage <= STAGES; stage = stage + 1) begin : g_handshake
       assign stage_ready[stage] = !stage_valid_reg[stage] || stage_ready[stage+1];
 
-      wire stage_in = (stage == 0) ? pop : stage_valid_reg[(stage>0)?stage-1 : 0];
-
-      always @(posedge clk) begin
-        if (!rst_n || start) stage_valid_reg[stage] <= 1'b0;
-        else if (stage_ready[stage]) stage_valid_reg[stage] <= stage_in;
+      if (stage == 0) begin : g_first
+        always @(posedge clk) begin
+          if (!rst_n || start) stage_valid_reg[stage] <= 1'b0;
+          else if (stage_ready[stage]) stage_valid_reg[stage] <= pop;
+        end
+      end else begin : g_next
+        always @(posedge clk) begin
+          if (!rst_n || start) stage_valid_reg[stage] <= 1'b0;
+          else if (stage_ready[stage]) stage_valid_reg[stage] <= stage_valid_reg[stage-1];
+        end
       end
     end
   endgenerate
@@ -213,8 +218,9 @@ module kl_frontend_chan #(
       localparam integer END_I = BASE_I + FE_TK_WORDS;
       localparam [`KL_FE_IDX_W-1:0] BASE = BASE_I[`KL_FE_IDX_W-1:0];
       localparam [`KL_FE_IDX_W-1:0] END = END_I[`KL_FE_IDX_W-1:0];
-      localparam [`KL_GF_M_W-1:0] FIELD = stage;
-      localparam [`KL_GF_M_W-1:0] FIELD_LAST = GF_M_MAX;
+      localparam integer FIELD_I = stage;
+      localparam [`KL_GF_M_W-1:0] FIELD = FIELD_I[`KL_GF_M_W-1:0];
+      localparam [`KL_GF_M_W-1:0] FIELD_LAST = GF_M_MAX[`KL_GF_M_W-1:0];
       localparam integer REST_OUT = GF_M_MAX - 1 - stage;
 
       wire table_load = load_en && load_index >= BASE && load_index < END;
@@ -244,7 +250,7 @@ module kl_frontend_chan #(
       if (REST_OUT > 0) begin : g_rest
         reg [SYMS*REST_OUT*NIB_W-1:0] rest_reg;
 
-        for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_sym
+        for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_rest_sym
           always @(posedge clk) begin
             if (stage_load) begin
               rest_reg[sym*REST_OUT*NIB_W+:REST_OUT*NIB_W] <=
