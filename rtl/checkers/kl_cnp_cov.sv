@@ -97,6 +97,8 @@ module kl_cnp_cov #(
   cover property (row_edge && cn_in_node_end && row_inverse_now && row_degree_now == 4'd12);
 
   // syndromes reported in GF(32) and GF(64), and the top label of each
+  localparam logic [GF_M_MAX-1:0] LABEL_TOP_32 = GF_M_MAX'(31);
+  localparam logic [GF_M_MAX-1:0] LABEL_TOP_64 = GF_M_MAX'(63);
   wire syn_row_end = cn_in_valid && cn_in_syn_en && cn_in_node_end;
   reg [2:0] syn_field_reg;
   reg [1:0] syn_field_delay_reg;
@@ -110,9 +112,9 @@ module kl_cnp_cov #(
   c_syndrome_gf64 :
   cover property (cn_syn_valid && syn_field_delay_reg[1] && syn_field_reg == 3'd6);
   c_label_31_gf32 :
-  cover property (row_edge && gf_m == 3'd5 && cn_in_label == GF_M_MAX'(31));
+  cover property (row_edge && gf_m == 3'd5 && cn_in_label == LABEL_TOP_32);
   c_label_63_gf64 :
-  cover property (row_edge && gf_m == 3'd6 && cn_in_label == GF_M_MAX'(63));
+  cover property (row_edge && gf_m == 3'd6 && cn_in_label == LABEL_TOP_64);
 
   // a degree drop from one row to the next
   reg [`KL_DEG_W-1:0] last_degree_reg;
