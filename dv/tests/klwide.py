@@ -158,10 +158,17 @@ def transmitted(env, job, profile):
     return formats.unpack_symbols(data, profile.m, e)
 
 
+async def encode(env, ring, slot, profile, information, label="encode", **options):
+    """post_encode whose model codeword must satisfy H c = 0."""
+    job = await kltb.post_encode(env, ring, slot, profile, information, label=label, **options)
+    if job.expected.codeword is not None:
+        weight = nonzero_checks(profile, job.expected.codeword)
+        check(weight == 0, f"{label}: model codeword has {weight} nonzero checks of H c")
+    return job
+
+
 async def check_encode(env, ring, job, profile, label):
-    """The model's codeword and the block's full-length transmission satisfy H c = 0."""
-    weight = nonzero_checks(profile, job.expected.codeword)
-    check(weight == 0, f"{label}: model codeword has {weight} nonzero checks of H c")
+    """The block's full-length transmission satisfies H c = 0."""
     await ring.collect()
     check(job.record is not None and job.record.status == formats.OK, f"{label}: no OK record")
     if job.descriptor.e == profile.n and job.descriptor.s == 0 and job.descriptor.p == 0 \

@@ -1,5 +1,7 @@
 """GF(32) and GF(64) codes on the wide-field build, checked against the model."""
 
+from dataclasses import replace
+
 import cocotb
 import numpy as np
 
@@ -29,7 +31,7 @@ async def load_encode_decode(env, m):
 
     # full-length encode, checked with galois on the block's output
     information = env.rng.integers(0, 1 << m, size=profile.k)
-    job = await kltb.post_encode(env, ring, slot, profile, information, label=f"{name} encode")
+    job = await klwide.encode(env, ring, slot, profile, information, label=f"{name} encode")
     await klwide.check_encode(env, ring, job, profile, f"{name} encode")
     word = job.expected.codeword
 
@@ -47,8 +49,8 @@ async def load_encode_decode(env, m):
     # rate-matched encode and decode
     s, p = 37, 61
     t = profile.n - s - p
-    job = await kltb.post_encode(env, ring, slot, profile, information[: profile.k - s], s=s, p=p,
-                                 k0=t - 9, e=t + 100, label=f"{name} encode rate matched")
+    job = await klwide.encode(env, ring, slot, profile, information[: profile.k - s], s=s, p=p,
+                              k0=t - 9, e=t + 100, label=f"{name} encode rate matched")
     samples = kltb.transmission_samples(env, profile, job.expected.codeword, s, p, t - 9, t + 100,
                                         ebn0=4.0)
     await kltb.post_decode(env, ring, slot, profile, samples, max_iter=6, s=s, p=p, k0=t - 9,
@@ -104,8 +106,8 @@ async def gf4_and_gf64_resident(dut):
                                        label=f"decode {number} on slot {slot}")
             else:
                 information = env.rng.integers(0, 1 << profile.m, size=profile.k)
-                await kltb.post_encode(env, ring, slot, profile, information, doorbell=False,
-                                       label=f"encode {number} on slot {slot}")
+                await klwide.encode(env, ring, slot, profile, information, doorbell=False,
+                                    label=f"encode {number} on slot {slot}")
         await ring.doorbell()
         await ring.collect()
         for job in ring.done:
@@ -126,17 +128,18 @@ async def z16_shift_15_gf64(dut):
     async def body():
         ring = env.ring(2)
         await ring.program()
-        profile = klwide.small_code(env.rng, 6, z=16, shifts={(0, 0): 15, (3, 3): 15},
-                                    phase_start=(1, 2, 4, 8))
+        code = klwide.small_code(env.rng, 6, z=16, shifts={(0, 0): 15, (3, 3): 15},
+                                 phase_start=(1, 2, 4, 8))
+        profile, _, _, data = klwide.image_bytes(env, code, "z16_gf64")
+        check(profile.z == 16 and profile.m == 6, f"Z {profile.z}, m {profile.m}")
         check(any(column < profile.nb - profile.mb and shift == 15
                   for _, column, shift, _ in profile.circulants), "no information shift of 15")
-        _, _, _, data = klwide.image_bytes(env, profile)
         await klwide.load(env, ring, 1, data)
         _, _, _, hard = klwide.image_bytes(env, profile, "hard")
         await klwide.load(env, ring, 2, hard, label="bring-up tables")
         for number in range(3):
             information = env.rng.integers(0, 64, size=profile.k)
-            job = await kltb.post_encode(env, ring, 1, profile, information, label=f"encode {number}")
+            job = await klwide.encode(env, ring, 1, profile, information, label=f"encode {number}")
             await klwide.check_encode(env, ring, job, profile, f"encode {number}")
             samples = kltb.transmission_samples(env, profile, job.expected.codeword, ebn0=4.0 + number)
             await kltb.post_decode(env, ring, 1, profile, samples, max_iter=9,
@@ -165,24 +168,26 @@ async def row12_inverse_labels_gf64(dut):
         labels[(0, 12)] = label  # l_2
         degrees = [3, 3] + [2] * 11
         columns = sorted(range(13), key=lambda c: -degrees[c])
-        profile = klwide.make_code(env.rng, m, 32, 3, info_rows, labels=labels,
-                                   row_order=[0, 1, 2], column_order=columns,
-                                   phase_start=(1, 2, 4, 7))
-        check(profile.row_degrees() == [12, 4, 12], f"row degrees {profile.row_degrees()}")
+        code = klwide.make_code(env.rng, m, 32, 3, info_rows, labels=labels,
+                                row_order=[0, 1, 2], column_order=columns,
+                                phase_start=(1, 2, 4, 7))
+        profile, _, _, data = klwide.image_bytes(env, code, "drops_gf64")
+        check(profile.m == m and profile.row_degrees() == [12, 4, 12],
+              f"m {profile.m}, row degrees {profile.row_degrees()}")
         row = [h for r, _, _, h in profile.circulants if r == 0]
         check(len(row) == 12 and set(row) == {label}, f"labels of row 0: {row}")
-        _, _, _, data = klwide.image_bytes(env, profile)
         await klwide.load(env, ring, 1, data)
-        _, _, _, hard = klwide.image_bytes(env, profile, "hard")
+        # bring-up tables cannot fill an erased column, so their copy sends every column
+        clean, _, _, hard = klwide.image_bytes(env, replace(profile, puncture_mask=0), "hard")
         await klwide.load(env, ring, 3, hard, label="bring-up tables")
         for number in range(3):
             information = env.rng.integers(0, 64, size=profile.k)
-            job = await kltb.post_encode(env, ring, 1, profile, information, label=f"encode {number}")
+            job = await klwide.encode(env, ring, 1, profile, information, label=f"encode {number}")
             await klwide.check_encode(env, ring, job, profile, f"encode {number}")
             samples = kltb.transmission_samples(env, profile, job.expected.codeword, ebn0=3.0 + number)
             await kltb.post_decode(env, ring, 1, profile, samples, max_iter=8, label=f"decode {number}")
-            job = await kltb.post_decode(env, ring, 3, profile,
-                                         kltb.transmission_samples(env, profile, job.expected.codeword),
+            job = await kltb.post_decode(env, ring, 3, clean,
+                                         kltb.transmission_samples(env, clean, job.expected.codeword),
                                          max_iter=6, label=f"clean decode {number}")
             check(job.expected.record.status == formats.OK, "model: clean codeword does not converge")
         await env.finish()
@@ -208,10 +213,8 @@ async def punctured_parity_circulant(dut):
             for s, p, k0, e in ((0, 0, 0, profile.n), (17, 33, 5, 600),
                                 (0, profile.z + 3, 40, 3000), (3, 2 * profile.z, 0, 200)):
                 information = env.rng.integers(0, 1 << m, size=profile.k - s)
-                job = await kltb.post_encode(env, ring, slot, profile, information, s=s, p=p, k0=k0,
-                                             e=e, label=f"{FIELD_NAMES[m]} masked encode S {s} P {p}")
-                check(klwide.nonzero_checks(profile, job.expected.codeword) == 0,
-                      "model codeword fails H c = 0")
+                job = await klwide.encode(env, ring, slot, profile, information, s=s, p=p, k0=k0,
+                                          e=e, label=f"{FIELD_NAMES[m]} masked encode S {s} P {p}")
                 samples = kltb.transmission_samples(env, profile, job.expected.codeword, s, p, k0, e,
                                                     ebn0=4.0)
                 await kltb.post_decode(env, ring, slot, profile, samples, max_iter=4, s=s, p=p,
@@ -238,8 +241,8 @@ async def rate_match_5_and_6_bit_symbols(dut):
                 t = ratematch.circular_buffer(profile, s, p).size
                 check(k0 < t, f"case {label}: K0 {k0} not below T {t}")
                 information = env.rng.integers(0, 1 << m, size=profile.k - s)
-                job = await kltb.post_encode(env, ring, slot, profile, information, s=s, p=p, k0=k0,
-                                             e=e, label=f"encode, {label}")
+                job = await klwide.encode(env, ring, slot, profile, information, s=s, p=p, k0=k0,
+                                          e=e, label=f"encode, {label}")
                 samples = kltb.transmission_samples(env, profile, job.expected.codeword, s, p, k0, e,
                                                     ebn0=4.0)
                 await kltb.post_decode(env, ring, slot, profile, samples, max_iter=3, s=s, p=p,
@@ -280,9 +283,9 @@ async def harq_third_transmission_busy_reads(dut):
             if number == 3:
                 # a competing reader: a profile image and an encode on the other ring
                 await klwide.load(env, other, 0, competing, label="competing image read")
-                await kltb.post_encode(env, other, 2, profile,
-                                       env.rng.integers(0, 64, size=profile.k),
-                                       label="competing information read")
+                await klwide.encode(env, other, 2, profile,
+                                    env.rng.integers(0, 64, size=profile.k),
+                                    label="competing information read")
             await kltb.post_decode(env, ring, 2, profile, samples, max_iter=5, s=s, p=p, k0=k0, e=e,
                                    harq_in=harq_in, harq_out=harq_out, harq=harq,
                                    label=f"transmission {number}")

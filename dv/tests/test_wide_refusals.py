@@ -18,8 +18,8 @@ async def refused_then_invalid(env, ring, slot, profile, data, label):
                                     kltb.random_samples(env.rng, profile.n, profile.m),
                                     max_iter=4, label=f"decode after {label}")
     information = env.rng.integers(0, 1 << min(profile.m, 6), size=profile.k)
-    encode = await kltb.post_encode(env, ring, slot, profile, information,
-                                    label=f"encode after {label}")
+    encode = await klwide.encode(env, ring, slot, profile, information,
+                                 label=f"encode after {label}")
     for job in (decode, encode):
         check(job.expected.record.status == formats.PROFILE_INVALID,
               f"model: {job.label} gives {job.expected.record.status}, expected PROFILE_INVALID")
@@ -73,8 +73,8 @@ async def wide_fields_refused(dut):
             if 2 <= m <= env.gf_m_max:
                 await klwide.load(env, ring, slot, data, label=label)
                 information = env.rng.integers(0, 1 << m, size=profile.k)
-                job = await kltb.post_encode(env, ring, slot, profile, information,
-                                             label=f"encode at m = {m}")
+                job = await klwide.encode(env, ring, slot, profile, information,
+                                          label=f"encode at m = {m}")
                 await klwide.check_encode(env, ring, job, profile, f"encode at m = {m}")
                 await kltb.post_decode(env, ring, slot, profile,
                                        kltb.transmission_samples(env, profile, job.expected.codeword,

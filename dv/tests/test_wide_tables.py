@@ -114,8 +114,8 @@ async def abort_during_set_load(dut):
             job, rung = await decode(f"running beside abort {number}")
             await sample_reads_done(env, job, profile)
             information = env.rng.integers(0, 64, size=encoded.k)
-            encode = await kltb.post_encode(env, others, 1, encoded, information, doorbell=False,
-                                            label=f"held encode {number}")
+            encode = await klwide.encode(env, others, 1, encoded, information, doorbell=False,
+                                         label=f"held encode {number}")
             kltraffic.expect_aborted(encode)
             gate = kltraffic.hold_reads(env, encode.descriptor.src, 16)
             await others.doorbell()
