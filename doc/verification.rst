@@ -259,8 +259,9 @@ iterations, the activity counters against 1.05 times edges times iterations,
 and the table loads per job. Each figure is printed with the make target that
 measured it, and the README copies them.
 
-On the wide-field build the same figures are measured for a GF(64) profile
-(4 x 12, Z = 128) and reported with no target: the latency at 20
+On the wide-field build the same figures are measured for the table
+designer's ``gf64`` profile (GF(64), Z = 128, 4 x 8) and reported with no
+target: the latency at 20
 iterations, the throughput of eight back-to-back decodes at 6 dB with the
 model's mean iterations, ``CN_ACTIVE``, ``VN_ACTIVE`` and ``SYN_ACTIVE``
 as multiples of edges times iterations, and the table loads per job. The

@@ -170,7 +170,7 @@ async def steady_state_table_loads(dut):
 # figures of the wide-field build, reported as measured
 def wide_profile(env):
     """(profile, phase tables, frontend tables, image, tables kind) of the GF(64) figures."""
-    code = klwide.rate_two_thirds(np.random.default_rng(env.seed), 6, z=128)
+    code = kltb.team_profile("gf64")
     kind = "designed" if klwide.designed_case(env, "gf64") else "random"
     return (*klwide.image_bytes(env, code, "gf64"), kind)
 
