@@ -360,17 +360,17 @@ module kl_iter_ctl #(
   wire load_start = start_current || start_fe;
   wire start_set = start_need ? pass_set : (start_vn || start_fe_vn);
 
-  // A load is cancelled when its slot starts loading a new profile, when the
-  // job it serves is aborted, and when its job ends without the next job
-  // needing the same set. An abort of the current job leaves a load made for
-  // the next job running, since that job may belong to another ring.
+  // A load is cancelled when its slot starts loading a new profile, and when
+  // the job it serves is aborted or ends, unless the next job needs the same
+  // set. An abort of the current job leaves a load made for the next job
+  // running, since that job may belong to another ring.
   wire abort_release;
   wire fe_same = fe_ok && (load_slot_reg == s_fe_job_slot) && (load_gen_reg == fe_gen) &&
       (load_phase_reg == fe_first_phase);
   wire end_unneeded = (state_reg == ST_OUT || state_reg == ST_IDLE) && !load_next_reg && !fe_same;
   wire next_aborted = load_next_reg && abort_ring[load_ring_reg];
   wire cancel_now = load_busy_reg && !m_tbl_load_done &&
-      ((abort_release && !load_next_reg) || next_aborted || end_unneeded ||
+      ((abort_release && !load_next_reg && !fe_same) || next_aborted || end_unneeded ||
       prof_busy[load_slot_reg]);
 
   always @(posedge clk) begin
