@@ -314,7 +314,12 @@ fewer than four jobs in flight, and the completion ring has room for one
 more record than the ring has jobs in flight (room is
 ``CPL_SIZE`` - 1 - ((``CPL_PROD`` - ``CPL_CONS``) mod ``CPL_SIZE``)). Among
 rings that can fetch, the lowest ring number wins at every fetch (strict
-priority). A fetched descriptor is accepted, and ``DESC_CONS`` advanced, when
+priority). A ring that can fetch has its fetch issued within 32
+cycles, not counting cycles in which an AR request waits for ``ARREADY``,
+eight read bursts are outstanding or a descriptor read waits for its last
+beat. For this rule a job stops being active at the write response of its
+last data write, or of its record for a job that writes no data, and a
+register write takes effect at its handshake. A fetched descriptor is accepted, and ``DESC_CONS`` advanced, when
 its two beats have arrived. From then on the job is in flight and completes
 exactly once.
 
