@@ -428,18 +428,20 @@ eight nodes of sixteen edges, addressed by node and edge number, and each
 lane bus has its own group parity.
 
 ``kl_lane_tbl`` runs the load sequence and keeps the bank tags and the bank
-select once. The tables themselves are held in one copy of the two banks per
-lane pair (``kl_lane_tbl_pair``, 8 copies at the default build, 4 at 8 lanes
-and 16 at 32). A copy holds seven ``kl_flop_table`` instances with two read
-ports each (six on CN_CONV), serving only its own two lanes, so a stored bit
-feeds 2 or 6 read trees instead of 16 or 48 and the layout can place each copy
-beside its lanes. Each copy stores 60,032 bits at the default build, 480,256
-in all.
+selects once, a tag per bank and a select per table set. The tables
+themselves are held in one copy of the banks per lane pair
+(``kl_lane_tbl_pair``, 8 copies at the default build, 4 at 8 lanes and 16 at
+32). A copy holds seven ``kl_flop_table`` instances, each with the two banks
+of its set, with two read ports each (six on CN_CONV), serving only its own
+two lanes, so a stored bit feeds 2 or 6 read trees instead of 16 or 48 and
+the layout can place each copy beside its lanes. A table takes a broadcast
+word only while its own set loads. Each copy stores 59,392 bits at the
+default build, 475,136 in all.
 
 A broadcast word is taken into the shared word register of ``kl_lane_tbl``
 and, one cycle later, into a word register in every copy, behind a clock gate
-of its own. All copies then write the same word into the idle bank in the
-same cycle, through their own bank and word gates. A load finishes once the
+of its own. All copies then write the same word into the idle bank of the
+loading set in the same cycle, through their own bank and word gates. A load finishes once the
 shared word register is empty, so the copies write the last word on the edge
 that raises ``s_load_done`` and the tag. The profile store sends ``m_tl_done`` a
 cycle after the last word, so ``s_load_done`` still comes three cycles after
