@@ -344,9 +344,10 @@ module kl_top #(
   );
 
   kl_regs_jobq #(
-      .LANES(LANES),
-      .EDGES(EDGES),
-      .MSG_W(MSG_W)
+      .LANES   (LANES),
+      .EDGES   (EDGES),
+      .MSG_W   (MSG_W),
+      .GF_M_MAX(GF_M_MAX)
   ) u_regs_jobq (
       .clk                   (clk),
       .rst_n                 (unit_rst_n),

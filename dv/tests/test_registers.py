@@ -21,7 +21,7 @@ GLOBAL_RESET = {
     kltb.COUNTER_CLEAR: 0,
 }
 RING_OFFSETS = range(0, 0x30, 4)
-UNMAPPED = [0x01C, 0x034, 0x040, 0x0FC, 0x130, 0x13C, 0x200, 0x404, 0xFFC]
+UNMAPPED = [0x034, 0x040, 0x0FC, 0x130, 0x13C, 0x200, 0x404, 0xFFC]
 
 # defined bits of the read-write registers
 RING_RW = {
@@ -45,6 +45,7 @@ async def check_reset_values(env, where):
     """Every register at its reset value; all mismatches are listed at once."""
     wanted = dict(GLOBAL_RESET)
     wanted[kltb.BUILD] = build_value(env)
+    wanted[kltb.BUILD_GF] = env.gf_m_max
     for ring in range(4):
         for offset in RING_OFFSETS:
             wanted[kltb.ring_register(ring, offset)] = 0
