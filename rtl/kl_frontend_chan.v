@@ -71,16 +71,17 @@ module kl_frontend_chan #(
 
   assign s_beat_ready = !all_in_reg && room;
 
-  reg [BUF_NIBS*NIB_W-1:0] shifted;
+  reg [BUF_NIBS*NIB_W-1:0] group_shifted;
   integer shift_field;
   always @(*) begin
-    shifted = buffer_reg >> (4 * GF_M_MAX * NIB_W);
+    group_shifted = buffer_reg >> (4 * GF_M_MAX * NIB_W);
     for (shift_field = 2; shift_field < GF_M_MAX; shift_field = shift_field + 1) begin
       if (gf_m_reg == shift_field[`KL_GF_M_W-1:0])
-        shifted = buffer_reg >> (4 * shift_field * NIB_W);
+        group_shifted = buffer_reg >> (4 * shift_field * NIB_W);
     end
-    if (!pop) shifted = buffer_reg;
   end
+
+  wire [BUF_NIBS*NIB_W-1:0] shifted = !pop ? buffer_reg : group_shifted;
   wire [BUF_NIBS*NIB_W-1:0] beat_placed = {{(BUF_NIBS*NIB_W-`KL_AXI_DW){1'b0}}, s_beat_data} <<
       {count_after_pop, 2'b00};
 
