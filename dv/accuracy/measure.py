@@ -30,8 +30,9 @@ TARGET_REFERENCE = "quantized"
 
 class TableRun:
     def __init__(self, profile_name, msg_w):
-        data = (CASES_DIR / file_name(profile_name, msg_w)).read_bytes()
-        self.profile, self.tables, self.frontend = image.read_profile_image(data, msg_w)
+        gf_m_max = FIELD_LIMIT.get(profile_name, 4)
+        data = (CASES_DIR / file_name(profile_name, msg_w, gf_m_max)).read_bytes()
+        self.profile, self.tables, self.frontend = image.read_profile_image(data, msg_w, gf_m_max)
         self.graph = decoder.Graph(self.profile)
 
     def frames(self, information, codewords, sigma, rng):
@@ -61,6 +62,8 @@ class SumProductRun:
 
 def simulate(run, profile, ebn0_db, seed, min_errors, max_frames, batch):
     rng = np.random.default_rng(seed)
+    # sum-product keeps q probabilities per edge, so wide fields take fewer frames a batch
+    batch = max(1, batch * 16 // max(16, 1 << profile.m))
     sigma = channel.noise_sigma(ebn0_db, profile.k / profile.n)
     errors = frames = 0
     iterations = []
@@ -157,13 +160,22 @@ def _task(job):
 
 
 # first Eb/N0 of each curve (sum-product, tables) and the extra start of some widths
-STARTS = {"default": (1.0, 2.0), "gf16": (1.5, 3.0)}
+STARTS = {"default": (1.0, 2.0), "gf16": (1.5, 3.0), "gf32": (1.0, 3.0), "gf64": (1.0, 4.0)}
 TABLE_OFFSET = {("gf16", 5): 2.0, ("gf16", 4): 4.0}
+
+# The GF(32) and GF(64) profiles exist only at MSG_W = 6 on the wide-field
+# build, and have no target.
+WIDTHS = {"gf32": (6,), "gf64": (6,)}
+FIELD_LIMIT = {"gf32": 6, "gf64": 6}
+
+
+def widths_of(name, args):
+    return [w for w in args.msg_w if w in WIDTHS.get(name, args.msg_w)] or list(WIDTHS.get(name, args.msg_w))
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--profiles", nargs="*", default=["default", "gf16"])
+    parser.add_argument("--profiles", nargs="*", default=["default", "gf16", "gf32", "gf64"])
     parser.add_argument("--msg-w", type=int, nargs="*", default=[5, 6])
     parser.add_argument("--errors", type=int, default=50)
     parser.add_argument("--max-frames", type=int, default=200000)
@@ -180,9 +192,10 @@ def main(argv=None):
     began = time.time()
     jobs = []
     for name in args.profiles:
+        widths = widths_of(name, args)
         if not args.tables_only:
-            jobs += [(reference, name, args.msg_w[0], args) for reference in REFERENCES]
-        jobs += [("tables", name, msg_w, args) for msg_w in args.msg_w]
+            jobs += [(reference, name, widths[0], args) for reference in REFERENCES]
+        jobs += [("tables", name, msg_w, args) for msg_w in widths]
         if name == "default":
             jobs.append(("iterations", name, DEFAULT_MSG_W if DEFAULT_MSG_W in args.msg_w else args.msg_w[0], args))
     with multiprocessing.Pool(max(1, min(args.jobs, len(jobs)))) as pool:
@@ -193,9 +206,10 @@ def main(argv=None):
     summary = []
     failed = False
     for name in args.profiles:
-        references = {r: found.get((r, name, args.msg_w[0]), []) for r in REFERENCES}
+        widths = widths_of(name, args)
+        references = {r: found.get((r, name, widths[0]), []) for r in REFERENCES}
         reference_at = {r: crossing(points) for r, points in references.items()}
-        for msg_w in args.msg_w:
+        for msg_w in widths:
             table_points = found[("tables", name, msg_w)]
             table_at = crossing(table_points)
             gaps = {

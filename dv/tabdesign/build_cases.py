@@ -26,16 +26,25 @@ class Case:
     seed: int = 1
     phase_ebn0: tuple = None
     gf_m_max: int = 4
+    passes: int = 6
+    restarts: int = 10
 
     def design_key(self):
-        return (self.name, self.msg_w, self.ebn0_db, self.phase_start, self.seed, self.phase_ebn0)
+        return (self.name, self.msg_w, self.ebn0_db, self.phase_start, self.seed, self.phase_ebn0, self.passes, self.restarts)
 
 
 # The design Eb/N0, phase starts and seed of default at MSG_W = 5 and the
 # design Eb/N0 of gf16 at MSG_W = 5 were chosen with python3 -m tabdesign.scan,
 # the Eb/N0 of their later phases with python3 -m accuracy.variants. The other
 # points are set by hand. A case at field limit 6 of a profile up to GF(16)
-# holds the tables of the same design point at field limit 4.
+# holds the tables of the same design point at field limit 4. The tables of
+# the first iteration of gf64 began to improve on the channel decisions in
+# density evolution at 10 dB (not at 6 or 8 dB), but designed there gf64 lost
+# 2 of 100 frames at 12 dB, and at 12 dB none. drops_gf64 takes the same
+# point. The
+# GF(32) and GF(64) cases refine each phase in two passes instead of six and
+# keep the best of three starts instead of ten, so that they design in
+# minutes rather than hours.
 CASES = (
     Case("default", 5, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
     Case("default", 6, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
@@ -52,6 +61,10 @@ CASES = (
     Case("z16", 5, 4.0, (1, 2, 4, 8)),
     Case("z16", 6, 4.0, (1, 2, 4, 8)),
     Case("z16", 6, 4.0, (1, 2, 4, 8), gf_m_max=6),
+    Case("gf32", 6, 7.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3),
+    Case("gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3),
+    Case("z16_gf64", 6, 10.0, (1, 2, 4, 8), gf_m_max=6, passes=2, restarts=3),
+    Case("drops_gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3),
 )
 
 # builds each image is checked against: (lanes, edges, MSG_W, GF_M_MAX)
@@ -64,11 +77,11 @@ BUILDS = {
 }
 
 
-def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None):
+def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None, passes=6, restarts=10):
     """Profile, phase tables and frontend tables of one design point, at the profile's smallest field limit."""
     profile, _ = codes.PROFILES[name]()
     profile.phase_start = tuple(phase_start)
-    designer = Designer(profile, msg_w, ebn0_db, seed=seed)
+    designer = Designer(profile, msg_w, ebn0_db, seed=seed, passes=passes, restarts=restarts)
     phase_tables = designer.design(phase_start, phase_ebn0)
     tables = [image.PhaseTables(**t) for t in phase_tables]
     frontend = image.FrontendTables(**designer.frontend.tables)
@@ -76,7 +89,7 @@ def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None):
 
 
 def _design(key):
-    return design_tables(*key)
+    return key, design_tables(*key)
 
 
 def case_image(case, profile, tables, frontend):
@@ -85,7 +98,7 @@ def case_image(case, profile, tables, frontend):
 
 
 def design_image(case):
-    profile, tables, frontend = _design(case.design_key())
+    profile, tables, frontend = design_tables(*case.design_key())
     return profile, case_image(case, profile, tables, frontend)
 
 
@@ -212,6 +225,12 @@ def write_readme(rows):
         "and every label of its first row is alpha^(q-2). ``z16`` has Z = 16 and an",
         "information circulant with shift 15.",
         "",
+        "``gf32`` and ``gf64`` are the GF(32) and GF(64) profiles of the wide-field",
+        "build. ``z16_gf64`` is ``z16`` over GF(64), and ``drops_gf64`` is ``drops``",
+        "over GF(64) with parity column 11 punctured by its puncture mask. These four",
+        "are designed with two refinement passes a phase and the best of three starts,",
+        "where the others take six passes and ten starts.",
+        "",
     ]
     (CASES_DIR / "README.rst").write_text("\n".join(lines))
 
@@ -228,21 +247,28 @@ def main(argv=None):
     args.out.mkdir(parents=True, exist_ok=True)
     rows = []
     cases = [] if args.readme_only else [case for case in CASES if not args.only or case.name in args.only]
-    if args.relayout:
-        designed = [relayout_image(case, CASES_DIR) for case in cases]
-    else:
-        keys = sorted({case.design_key() for case in cases}, key=str)
-        with multiprocessing.Pool(max(1, min(args.jobs, len(keys)))) as pool:
-            tables = dict(zip(keys, pool.map(_design, keys, chunksize=1)))
-        designed = [(tables[case.design_key()][0], case_image(case, *tables[case.design_key()])) for case in cases]
-    for case, (profile, data) in zip(cases, designed):
+    def write(case, data):
         name = case_file(case)
         errors = image.image_errors(data, 16, 12288, case.msg_w, case.gf_m_max)
         if errors:
             print(f"{name}: header breaks {errors}", file=sys.stderr)
-            return 1
+            return False
         (args.out / name).write_bytes(data)
         print(f"{name}: {len(data)} bytes", flush=True)
+        return True
+
+    if args.relayout:
+        for case in cases:
+            if not write(case, relayout_image(case, CASES_DIR)[1]):
+                return 1
+    else:
+        # every design point once, its images written as soon as it is done
+        keys = list(dict.fromkeys(case.design_key() for case in cases))
+        with multiprocessing.Pool(max(1, min(args.jobs, len(keys)))) as pool:
+            for key, designed in pool.imap_unordered(_design, keys):
+                for case in cases:
+                    if case.design_key() == key and not write(case, case_image(case, *designed)):
+                        return 1
 
     # the table lists every case, rebuilt now or before
     if args.out == CASES_DIR:
