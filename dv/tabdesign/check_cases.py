@@ -54,13 +54,23 @@ def check(case, seed):
 
 
 def main():
+    # optional image names: check only these, or with --skip all but these
+    names = sys.argv[1:]
+    skip = bool(names) and names[0] == "--skip"
+    names = set(names[1:] if skip else names)
+    unknown = names - {case_file(case) for case in CASES}
+    if unknown:
+        print(f"no such case: {', '.join(sorted(unknown))}")
+        return 1
+    chosen = [(number, case) for number, case in enumerate(CASES)
+              if not names or (case_file(case) in names) != skip]
     failures = 0
-    for number, case in enumerate(CASES):
+    for number, case in chosen:
         problems = check(case, seed=number * 10 + case.msg_w)
         status = "ok" if not problems else "FAIL " + "; ".join(problems)
         print(f"{case_file(case)}: {status}", flush=True)
         failures += bool(problems)
-    print(f"{len(CASES) - failures} passed, {failures} failed")
+    print(f"{len(chosen) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
 
