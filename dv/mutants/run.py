@@ -125,7 +125,7 @@ def run_row(row, test, args):
         return "timed out", problem, seconds
     where = (folder / "sim" / "sim.log").relative_to(ROOT)
     if passed and row["id"] in args.equivalent:
-        proved, note = prove(row, folder, args.timeout)
+        proved, note = prove(row, folder, args.timeout, args.equivalent[row["id"]])
         return ("equivalent" if proved else "survived"), note, time.monotonic() - start
     return ("survived" if passed else "killed"), f"see {where}", seconds
 

@@ -88,6 +88,7 @@ def read_waivers(path, ids):
         if not text.strip() or text.startswith("#"):
             continue
         name, _, reason = text.partition("\t")
+        reason, _, wires = reason.partition("\t")
         if not reason.strip():
             errors.append(f"{path.name}:{number}: waiver of {name} has no reason")
         elif name not in ids:
@@ -100,7 +101,8 @@ def read_waivers(path, ids):
 
 
 def read_equivalent(path, ids):
-    """Survivors to be proved equivalent: the mutant id, a tab, and why."""
+    """Survivors to be proved equivalent: the mutant id, a tab, and why, then
+    optionally a tab and the internal wires that the proof leaves unmatched."""
     rows = {}
     errors = []
     if not path.exists():
@@ -109,10 +111,11 @@ def read_equivalent(path, ids):
         if not text.strip() or text.startswith("#"):
             continue
         name, _, reason = text.partition("\t")
+        reason, _, wires = reason.partition("\t")
         if not reason.strip():
             errors.append(f"{path.name}:{number}: {name} has no reason")
         elif name not in ids:
             errors.append(f"{path.name}:{number}: no mutant {name} in the table")
         else:
-            rows[name] = reason.strip()
+            rows[name] = wires.split()
     return rows, errors
