@@ -201,7 +201,7 @@ async def punctured_parity_circulant(dut):
     env = await kltb.start(dut, "wide_punctured_parity", delays=0.2)
 
     async def body():
-        ring = env.ring(3)
+        ring = env.ring(3, size=32, cpl_size=32)
         await ring.program()
         for slot, m in ((1, 5), (2, 6)):
             profile = klwide.rate_two_thirds(env.rng, m)
