@@ -37,11 +37,20 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
 # Repairs keep 20 ps of hold slack and a tenth of the slew and load limits in
-# hand. The last repair sees wires estimated from the global route, and
-# nothing repairs after detailed routing.
+# hand. The flow repairs hold after the clock tree and on global route
+# estimates, and nothing after detailed routing, where the release layout
+# lost the margin at BC. The hooks repeat the hold repair at each corner in
+# turn after the clock tree and the global route, mend the slews of the new
+# hold buffers, and after detailed routing extract the wires and, where hold
+# or a limit is missed at any corner, repair once more and route the changes.
+# The route stage drops HOLD_SLACK_MARGIN, so the hooks read a copy.
 export HOLD_SLACK_MARGIN = 20
 export SLEW_MARGIN = 10
 export CAP_MARGIN = 10
+export KL_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
+export POST_CTS_TCL = $(KL_ROOT)/syn/cts_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(KL_ROOT)/syn/grt_hold.tcl
+export POST_DETAIL_ROUTE_TCL = $(KL_ROOT)/syn/route_hold.tcl
 
 # figures for the release check, written after the final extraction
 export POST_FINAL_REPORT_TCL = $(KL_ROOT)/syn/layout_report.tcl
