@@ -37,13 +37,15 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
 # Repairs keep 20 ps of hold slack and a tenth of the slew and load limits in
-# hand. The flow repairs hold after the clock tree and on global route
-# estimates, and nothing after detailed routing, where the release layout
-# lost the margin at BC. The hooks repeat the hold repair at each corner in
-# turn after the clock tree and the global route, mend the slews of the new
-# hold buffers, and after detailed routing extract the wires and, where hold
-# or a limit is missed at any corner, repair once more and route the changes.
-# The route stage drops HOLD_SLACK_MARGIN, so the hooks read a copy.
+# hand. The flow's own hold repair sees both corners, but it leaves BC at
+# exactly the margin on global route estimates, puts in hold buffers after its
+# last slew repair, and repairs nothing after detailed routing, where BC had
+# fallen below zero. The hooks run the hold repair again with each corner in
+# turn as the scene of commands, after the clock tree and after global
+# routing, and repair slews after it. After detailed routing they extract the
+# wires, and where hold or a limit is missed at any corner they repair once
+# more and route the changes. The route stage drops HOLD_SLACK_MARGIN, so the
+# hooks read a copy.
 export HOLD_SLACK_MARGIN = 20
 export SLEW_MARGIN = 10
 export CAP_MARGIN = 10

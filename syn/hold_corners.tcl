@@ -19,10 +19,11 @@ proc kl_report_hold { label } {
     capacitance violations [sta::max_capacitance_violation_count]"
 }
 
-# Each corner is made the scene of commands in turn, so that its hold is
-# repaired to the margin whichever scenes the repair itself looks at. The
-# slew and load repair then mends the inputs of the new hold buffers, and a
-# last hold pass takes back what that cost.
+# The flow's repair leaves the worst ends at exactly the margin, and routing
+# takes part of that at BC. Running the repair again with each corner in turn
+# as the scene of commands buffers more of the ends that meet hold narrowly.
+# The slew and load repair then mends the inputs of the new hold buffers, and
+# a last hold pass takes back what that cost.
 proc kl_repair_hold_corners {} {
   set corners $::env(CORNERS)
   set margin $::env(KL_HOLD_MARGIN)
