@@ -1,7 +1,8 @@
 # Kladno-LDPC
 
 Kladno-LDPC is a non-binary LDPC codec subsystem for quasi-cyclic codes over
-GF(4), GF(8) and GF(16) with up to 2,048 symbols. Its decoder replaces every
+GF(4), GF(8) and GF(16) with up to 2,048 symbols, and also over GF(32) and
+GF(64) on its wide-field build. Its decoder replaces every
 node operation with lookup tables designed by the information bottleneck
 method and passes 5-bit messages between 16 lanes. Software posts decode,
 encode and profile-load jobs as descriptors on four rings in memory, and the
@@ -45,8 +46,13 @@ This is version 1.0, the first release. The `BUILD` register reads version 1.
   ID per client, bursts split at 4 KB, and SLVERR or DECERR returned as a job
   status.
 - Four resident profiles, each validated on load (structure, ranges, cyclic
-  staircase parity and its label ratio), with four iteration phases of tables
+  staircase parity and its label ratio, and the message width and field
+  limit that its tables were made for), with four iteration phases of tables
   in a 64 KB store on SRAM macros.
+- A wide-field build (`GF_M_MAX` = 6, 6-bit messages) that decodes and
+  encodes GF(32) and GF(64) codes beside the smaller fields, with 576-word
+  phase images in a 288 KB store and a frontend chain of up to five channel
+  tables. The other builds keep `GF_M_MAX` = 4.
 - Frontend with chained two-input channel tables at four symbols a cycle,
   shortening, column and tail puncturing, a circular buffer with repetition,
   HARQ combining through two dual-port copies of the combine table, and a
@@ -55,9 +61,13 @@ This is version 1.0, the first release. The `BUILD` register reads version 1.
   staircase solve and rate-matched output.
 - Lookup-table decoder with 16 serial check-node lanes (forward and backward
   chains, two row groups overlapped), 16 variable-node lanes, a
-  wrap-and-rotate edge memory, dual-port ping-pong table banks per lane pair
-  that load the next phase while the current one runs, early stop on a zero
-  syndrome and a final check.
+  wrap-and-rotate edge memory, early stop on a zero syndrome and a final
+  check. Each lane pair holds ping-pong banks of a phase's check-node tables
+  and of its variable-node tables. The check-node set of the next phase loads
+  during the variable-node pass before the switch and the variable-node set
+  during the new phase's first check-node pass, so no table is loaded for a
+  phase that a job does not enter, and a load that no job needs any longer
+  is cancelled.
 - Result packing with a CRC-16 or CRC-24 check, and lane activity counters.
 - Jobs are dispatched only to a unit that can take them, so a long decode
   holds up no encode or profile load queued behind it.
@@ -96,19 +106,24 @@ make accuracy-split  # the default profile's loss by message width and phases, o
 versions, are listed in `tools/README.rst`. Build parameters select the
 shipped builds in `rtl/build_*.f`: the default (16 lanes, 6,144 edges, 5-bit
 messages) and test builds with 8 and 32 lanes, 2,048 and 12,288 edges, and 4-
-and 6-bit messages. Every top-level test file runs on the default build, and
+and 6-bit messages. The 6-bit build with 16 lanes (`rtl/build_m6.f`) is the
+wide-field build, with `GF_M_MAX` = 6. Every other build has `GF_M_MAX` = 4,
+and an illegal pair of `GF_M_MAX` and `MSG_W` stops elaboration. Every top-level test file runs on the default build, and
 also once from a random register state. Each
 other build runs a chosen part of the top-level set (load, encode, decode,
 rate matching with HARQ and the error cases), which `doc/verification.rst`
 lists.
 
-The phase table store and the table load time follow the message width:
+The phase table store and the table load time follow the message width and
+the field limit. A phase image is a check-node set and a variable-node set,
+loaded apart:
 
-| message width | phase image | table store | load of one phase |
-|---|---|---|---|
-| 4 bits | 37 words of 256 bits | 32 KB | 37 cycles |
-| 5 bits (default) | 118 words | 64 KB | 118 cycles |
-| 6 bits | 402 words | 256 KB | 402 cycles |
+| build | phase image (check-node and variable-node set) | table store |
+|---|---|---|
+| 4-bit messages | 37 words of 256 bits (13 and 24) | 32 KB |
+| 5-bit messages (default) | 118 words (42 and 76) | 64 KB |
+| 6-bit messages, 32 lanes, `GF_M_MAX` = 4 | 400 words (144 and 256) | 256 KB |
+| wide-field: 6-bit messages, `GF_M_MAX` = 6 | 576 words (288 and 288) | 288 KB |
 
 ## Measured results
 
@@ -231,12 +246,12 @@ none corrupts data or hangs the block.
 - The RAM chip select checkers watch the select of each macro row in the
   wrapper, not each macro's own pin, so a wrong port connection on one macro
   is not seen by them. The RAM unit tests' data checks caught such a fault.
-- The interface specification gives no time within which a ring that may
-  fetch is fetched, so the starvation watch of `top_ring_priority` allows the
-  block 32 cycles, from our count of its fetch path, once the fetch rule
-  holds as seen at the ports (`doc/verification.rst`). Cycles in which a
-  descriptor read lacks its last beat are not counted, and these also hide a
-  stall of the block's own read buffer.
+- The 32 cycles within which the interface specification has a ring that
+  can fetch fetched come from a count of the block's fetch path (about 22
+  cycles, `doc/verification.rst`), not from a proof, and the starvation
+  watch of `top_ring_priority` checks them. Cycles in which a descriptor read
+  lacks its last beat are not counted, and these also hide a stall of the
+  block's own read buffer.
 - The testbench's record collector (`Ring.collect`) clears a ring's
   completion bit only when it will take the record of every job pending on
   the ring. A call with a count smaller than that leaves the bit set, and
@@ -244,4 +259,37 @@ none corrupts data or hangs the block.
   to set it.
 - The elaboration checks search for races unit by unit, because the search
   over the whole block exceeds the checker's limit. Every clock gate sits
-  inside one unit, and the lane table copies are searched one copy alone.
+  inside one unit. The lane table copies are searched one copy alone with its
+  tables as black boxes, and the flop RAM word store and the table are
+  searched once each at their own defaults, not at every size used.
+- The designed GF(64) tables do not recover the fully punctured parity
+  column of the `drops_gf64` case: about a third of its frames keep one or
+  two wrong symbols in that column at any Eb/N0, in the model and so in the
+  block, while the same tables decode every frame when the column is sent.
+  Its check (`tables_check_drops_gf64`) fails and is listed in
+  `dv/known_failures.txt`. The cause was not found.
+- With a CRC-24 profile of 1,536 GF(64) information symbols, the byte-serial
+  CRC of the output stage takes about 1,150 cycles, so the decision memory is
+  released late and the next job's first variable-node pass waits. This was
+  found by the review of the wide-field change and not measured.
+- A LOAD_PROFILE during a 288-word table set broadcast fills the loader's
+  small buffer and holds the shared read channel, so every reader waits for
+  most of the broadcast.
+- `BUILD` has no free field, so the field limit is read from `BUILD_GF`
+  beside it. A block without that register reads 0 there.
+- `make synth` has not run since the table sets were split, neither on the
+  default build nor on the wide-field build, so the cell counts and slacks
+  in the results table are those of the release RTL. A synthesis of
+  `kl_lane_tbl` alone at the default build after the split, outside
+  `make synth`, met the clock by the layout estimate (+146 ps) but missed it
+  by 50.1 ps with ideal clocks, on the VN_B address to data path whose RTL
+  did not change. Unit syntheses of `kl_cnp_lane` and `kl_encoder` at the
+  wide-field build's parameters gave +476 ps and +363 ps, also outside
+  `make synth`. The wide-field build's lane tables were not synthesized.
+- The GF(64) figures of the wide-field build are measured at 20 iterations a
+  job, because the designed GF(64) tables (designed at 12 dB) do not
+  converge at 6 dB, and no Eb/N0 where the model averages four iterations
+  was searched for them.
+- No `make accuracy` run has measured the GF(32) and GF(64) profiles against
+  sum-product, and `make accuracy-split` has not split the GF(16) rate-2/3
+  loss by message width. The code paths were run on a few frames only.
