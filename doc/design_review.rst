@@ -389,7 +389,7 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - low
      - The wide-field build is synthesized and timed, not laid out, and the
        README says so.
-     - ``make synth`` on the wide-field build.
+     - ``make synth`` on the wide-field build, not run yet.
    * - W8
      - Figures elsewhere in the plan were left at 402 words, 256 KB and 4-bit
        decisions and labels.
@@ -454,15 +454,16 @@ requirements and the changed architecture only, whose rows are X1 to X16.
        preloaded, which loads sets that are never read.
      - low
      - Document fixed: a next job with an error status or from an aborting ring
-       wants nothing.
-     - ``top_errors`` (read errors).
+       wants nothing, as ``kl_iter_ctl`` already built it.
+     - No test of this case yet.
    * - X8
      - An abort of one ring cancels a load that the next job, of another ring,
        needs too, so it loads again.
      - low
-     - Document fixed: an abort cancels a load only when the next job does not
-       need the same set, as at a job's end.
-     - ``top_wide_tables_abort_m6``.
+     - Fixed in ``kl_iter_ctl`` and the document: an abort cancels a load only
+       when the next job does not need the same set, as at a job's end.
+     - No test of this exact case yet. ``top_wide_tables_abort_m6`` covers
+       aborts of the ring that the load serves and of another ring.
    * - X9
      - The fit of a 288-word set in a pass ignored the load's own five cycles,
        and the text understated how often a GF(64) load is longer than a pass.
@@ -484,7 +485,8 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - low
      - Document fixed: the frontend store holds four images of the build's
        size, 4 x 198 words on the wide-field build.
-     - ``top_wide_fields_two_fields_m6`` (profiles in several slots).
+     - ``profile_tbl_load_m6`` and ``top_wide_fields_two_fields_m6`` (two
+       slots). No test fills all four slots with GF(64) images.
    * - X12
      - A build with ``GF_M_MAX`` of 5 or 7 would elaborate, and at 7 the loader
        would accept m = 7 with no reduction for it.
