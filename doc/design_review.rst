@@ -501,7 +501,8 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - low
      - Document fixed: a cancel takes at most four cycles and ``TABLE_LOADS``
        counts completed loads only.
-     - ``top_wide_tables_converge_m6``.
+     - ``top_wide_tables_converge_m6`` (the count, and quiet within 16
+       cycles). The four-cycle bound itself is not checked.
    * - X14
      - With CRC-24 and 1,536 GF(64) information symbols, the byte-serial CRC
        takes about 1,152 cycles, so the decision memory is released late and
