@@ -13,7 +13,8 @@ module kl_frontend_chan_chk #(
   // A table load opens the table's clock gate, so it must name a word of
   // that table, or the gate toggles with nothing written.
   a_t1_word_in_table :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) load_t1 |-> t1_word < T1_WORDS)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      load_t1 |-> int'(t1_word) < T1_WORDS)
   else $error("kl_frontend_chan: T1 load of word %0d, past its %0d words", t1_word, T1_WORDS);
 
 endmodule
