@@ -127,28 +127,28 @@ loaded apart:
 
 ## Measured results
 
-Every figure below was measured on the RTL of commit af7e837, the RTL of
-this release, except the accuracy figures, which come from the reference
-model and the table images (commit 32bcbad, whose model and images this
-release ships unchanged).
+The decoder figures were measured on the RTL of commit 68e231c, which has
+the wide-field build and the split table sets. The synthesis, netlist and
+layout figures are those of the release RTL (commit af7e837, and 34ae319 for
+the layout, whose RTL is the same), because `make synth` and `make netlist`
+have not run since. The accuracy figures come from the reference model and
+the table images of commit 32bcbad.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, descriptor fetch to completion, 20 iterations, default profile | 14,844 cycles | at most 18,500 | `make test` (`top_targets`) |
-| throughput, back-to-back decodes at 5.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer | 339.9 Mb/s at 384 MHz (3.83 iterations a job) | at least 150 Mb/s | `make test` (`top_targets`), point from `make accuracy` |
+| latency, descriptor fetch to completion, 20 iterations, default profile | 14,768 cycles | at most 18,500 | `make test` (`top_targets`) |
+| throughput, back-to-back decodes at 5.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer | 331.1 Mb/s at 384 MHz (4.00 iterations a job) | at least 150 Mb/s | `make test` (`top_targets`), point from `make accuracy` |
 | check-node lane activity | 1.031 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | variable-node lane activity | 1.009 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
-| table loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
-| clock gates at the default build | 18,502 (57 of them in the job queue, 2,008 in the lane table copies), and no other latch | | `make elab` |
-| cells at the default build | 1,666,549, with 659,843 flops (482,689 of them in the lane tables: 60,299 in each of the 8 pair copies and 297 outside them), 18,501 clock gates and 28 SRAM macros | | `make synth` |
+| table set loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
+| GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables, 6.00 dB, 20 iterations a job): latency, throughput, check-node, variable-node and syndrome activity, set loads a job | 9,022 cycles; 147.0 Mb/s; 1.062, 1.019 and 1.006 x edges x iterations; 8 | none | `make test` (`top_targets_m6`) |
+| clock gates | 18,502 at the default build and 25,811 at the wide-field build, and no other latch | | `make elab` |
+| cells at the default build, release RTL | 1,666,549, with 659,843 flops (482,689 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +225 ps by the layout estimate; +48.1 ps with ideal clocks and wires by fan-out alone | 0 or more | `make synth` |
-| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages) | 714,962 cells, every net routed, 0 router violations, 56,774 hold buffers inserted; setup +492.9 ps at WC and +1,191.0 ps at BC; hold +40.4 ps at WC and -3.95 ps at BC (four endpoints, missed), and one pin 5.7 ps over its slew limit | routed and clean, no negative slack at WC and BC | `make pnr` |
-| routed netlist of that layout against its RTL | equivalent, in 721 s (the first run of the check, beside `.ci/run`, ran out of its share of time and memory and ended inconclusive; the same job run again alone proved it) | equivalent | `make pnr` |
-| synthesized netlist of the reduced build: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
+| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
+| synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
-| planted faults | 26 killed, 2 proved equivalent, 2 waived, of 30 | all killed, proved or waived (at most 2) | `make mutants` |
-| line and branch coverage of the unit tests (24 tests under Verilator) | every RTL file and header at 100% of lines and branches, 176 of 176 cover points hit | 90% of lines and branches in every file, every cover point hit | `make coverage` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores, commit be76d6b | passed in 24 min 41 s (test 704 s with 151 tests, lint 253 s, elab 3 s, mutants 46 s, formal 170 s, coverage 284 s), beside the layout's equivalence check | about 30 minutes | `.ci/run` |
+| planted faults (36 rows, six of them drawn on the lines of the wide-field change) | 31 killed, 3 proved equivalent, 2 waived | all killed, proved or waived (at most 2) | `make mutants` |
 
 Accuracy of the table decoder (reference model with the designed tables, 20
 iterations, at least 50 frame errors a point) against double-precision
@@ -190,17 +190,14 @@ none corrupts data or hangs the block.
   within the image layout came near the targets, and meeting them would need
   wider messages and larger tables, a change of the image layout that was
   not made.
-- The layout of the reduced build (`make pnr`, RTL of af7e837) misses hold
-  at BC by 3.95 ps on four endpoints, all write data pins of one phase table
-  SRAM macro fed from the profile unit's load FIFO, and one hold buffer's
-  input is 5.7 ps over its slew limit (325.7 ps against 320 ps). Setup at
-  both corners and hold at WC are met, every net is routed and the router
-  reports no violation. The layout of the RTL of d51f242 (before the job
-  queue's record store and the port renames) met every figure, with hold
-  +0.3 ps at BC. BC hold lands near zero in both layouts while WC hold keeps
-  more than the 20 ps margin given to the repair, which suggests that the
-  repair works at WC only. That reading of the flow was not checked. These
-  were the two layout attempts of this release, and no third was made.
+- The equivalence check of the routed netlist of the new layout (`make pnr`
+  on the release RTL with hold repaired at each corner) had not finished
+  when this README was written (over 2,300 s of its 7,200 s budget), so that
+  layout's equivalence to its RTL is not yet shown. The earlier layout of
+  the same RTL was proved equivalent. The repair now runs at each corner
+  after the clock tree and the global route, and once more on extracted
+  wires after detailed routing (`syn/config.mk`), which lifted BC hold from
+  -3.95 ps to +10.1 ps.
 - The synthesis estimate with ideal clocks moves from run to run by more
   than 100 ps on paths that the RTL did not change: the frontend's group
   symbol sums were at -124.9 ps before their rewrite and are the worst path
