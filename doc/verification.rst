@@ -413,6 +413,25 @@ statements of the ordinary checkers (``c_held`` and ``c_abort`` in
        ``c_halt_idle``, ``c_reset_in_flight``
      - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``, ``kl_dma_cov``,
        ``kl_frontend_cov``, ``kl_iter_ctl_cov``
+   * - table sets
+     - ``c_cn_pass_waits``, ``c_vn_pass_waits`` (a pass waits for its set),
+       ``c_vn_set_during_cn_pass``, ``c_table_load_cancel_job_end`` (a job
+       ends while its variable-node set loads), ``c_abort_keeps_next_load``
+       (an abort leaves a load for another ring's next job running),
+       ``c_broadcast_check_node_set``, ``c_broadcast_variable_node_set``
+     - ``kl_iter_ctl_cov``, ``kl_profile_tbl_cov``
+   * - wide fields (the wide-field unit tests only)
+     - ``c_pass_m5``, ``c_pass_m6``, ``c_loaded_gf32``, ``c_loaded_gf64``,
+       ``c_refused_version_1``, ``c_refused_m_above_limit``,
+       ``c_refused_message_width``, ``c_refused_field_limit``,
+       ``c_refused_label_gf32``, ``c_refused_label_gf64``,
+       ``c_refused_ratio_gf32``, ``c_refused_ratio_gf64``, ``c_chain_gf32``,
+       ``c_chain_gf64``, ``c_straddle_gf32``, ``c_straddle_gf64``,
+       ``c_syndrome_gf32``, ``c_syndrome_gf64``, ``c_label_31_gf32``,
+       ``c_label_63_gf64``, ``c_pack_gf32_crc``, ``c_pack_gf64_crc``,
+       ``cover_encode_gf32``, ``cover_encode_gf64``
+     - ``kl_iter_ctl_cov``, ``kl_profile_tbl_cov``, ``kl_frontend_cov``,
+       ``kl_cnp_cov``, ``kl_output_cov``, ``kl_encoder_chk``
 
 ``c_table_load_cancel_profile`` is reached in the ``iter_ctl_sequence``
 unit test. At the top level it needs a build with messages of 5 bits or
