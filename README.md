@@ -108,11 +108,13 @@ shipped builds in `rtl/build_*.f`: the default (16 lanes, 6,144 edges, 5-bit
 messages) and test builds with 8 and 32 lanes, 2,048 and 12,288 edges, and 4-
 and 6-bit messages. The 6-bit build with 16 lanes (`rtl/build_m6.f`) is the
 wide-field build, with `GF_M_MAX` = 6. Every other build has `GF_M_MAX` = 4,
-and an illegal pair of `GF_M_MAX` and `MSG_W` stops elaboration. Every top-level test file runs on the default build, and
-also once from a random register state. Each
-other build runs a chosen part of the top-level set (load, encode, decode,
-rate matching with HARQ and the error cases), which `doc/verification.rst`
-lists.
+and an illegal pair of `GF_M_MAX` and `MSG_W` stops elaboration. Every
+top-level test file runs on the default build, and also once from a random
+register state, except the two files of GF(32) and GF(64) cases
+(`test_wide_fields.py` and `test_wide_tables.py`), which run on the
+wide-field build only. Each other build runs a chosen part of the top-level
+set (load, encode, decode, rate matching with HARQ and the error cases),
+which `doc/verification.rst` lists.
 
 The phase table store and the table load time follow the message width and
 the field limit. A phase image is a check-node set and a variable-node set,
