@@ -194,13 +194,18 @@ none corrupts data or hangs the block.
   wider messages and larger tables, a change of the image layout that was
   not made.
 - The equivalence check of the routed netlist of the new layout (`make pnr`
-  on the release RTL with hold repaired at each corner) had not finished
-  when this README was written (over 2,300 s of its 7,200 s budget), so that
-  layout's equivalence to its RTL is not yet shown. The earlier layout of
-  the same RTL was proved equivalent. The repair now runs at each corner
-  after the clock tree and the global route, and once more on extracted
-  wires after detailed routing (`syn/config.mk`), which lifted BC hold from
-  -3.95 ps to +10.1 ps.
+  on the release RTL with hold repaired at each corner) ended inconclusive
+  twice (exit 2, after about 3,300 s each, with the machine loaded by other
+  work and short of memory), and a third try had not finished when this
+  README was written, so that layout's equivalence to its RTL is not yet
+  shown. The release layout of the same RTL was proved equivalent in 721 s
+  with the machine to itself. The flow's hold repair does see both corners,
+  but the release's BC slack sat exactly at the 20 ps margin after the clock
+  tree and routing then ate it. The layout hooks now repeat the repair at
+  each corner after the clock tree and the global route and check the
+  extracted wires after detailed routing (`syn/config.mk`), which lifted BC
+  hold from -3.95 ps to +10.1 ps. The post-route repair path found nothing
+  to repair here, so it has only run on a small design.
 - The synthesis estimate with ideal clocks moves from run to run by more
   than 100 ps on paths that the RTL did not change: the frontend's group
   symbol sums were at -124.9 ps before their rewrite and are the worst path
