@@ -47,6 +47,20 @@ def record_cycles(env, ring, jobs):
     return cycles
 
 
+async def latency_decode(env, ring, profile):
+    """Post one decode that runs 20 iterations, and its cycles from descriptor
+    fetch to completion record."""
+    samples = kltb.random_samples(env.rng, profile.n, profile.m)
+    job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20, label="latency")
+    check(job.expected.record.iterations == 20, "model: the input converged, pick another seed")
+    await ring.collect(poll=16)
+    done = record_cycles(env, ring, [job])[0]
+    address = ring.desc_base + 32 * job.index
+    fetches = [cycle for cycle, start, _, _ in env.reads_seen if start == address]
+    check(fetches, "no descriptor fetch seen")
+    return done - fetches[0]
+
+
 async def counters(env):
     names = ("CN_ACTIVE", "VN_ACTIVE", "SYN_ACTIVE", "TABLE_LOADS")
     addresses = (kltb.CN_ACTIVE, kltb.VN_ACTIVE, kltb.SYN_ACTIVE, kltb.TABLE_LOADS)
@@ -73,15 +87,7 @@ async def latency(dut):
         await kltb.load_profile(env, ring, 0, data)
         await ring.collect()
         await env.write(kltb.COUNTER_CLEAR, 1)
-        samples = kltb.random_samples(env.rng, profile.n, profile.m)
-        job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20, label="latency")
-        check(job.expected.record.iterations == 20, "model: the input converged, pick another seed")
-        await ring.collect(poll=16)
-        done = record_cycles(env, ring, [job])[0]
-        address = ring.desc_base + 32 * job.index
-        fetches = [cycle for cycle, start, _, _ in env.reads_seen if start == address]
-        check(fetches, "no descriptor fetch seen")
-        cycles = done - fetches[0]
+        cycles = await latency_decode(env, ring, profile)
         report(env, f"latency from descriptor fetch to completion at MAX_ITER 20: {cycles} cycles, "
                     f"limit {LATENCY_LIMIT}")
         values = await counters(env)
@@ -191,16 +197,9 @@ async def gf64_figures(dut):
 
         # latency at 20 iterations
         await env.write(kltb.COUNTER_CLEAR, 1)
-        samples = kltb.random_samples(env.rng, profile.n, profile.m)
-        job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20, label="latency")
-        check(job.expected.record.iterations == 20, "model: the input converged, pick another seed")
-        await ring.collect(poll=16)
-        done = record_cycles(env, ring, [job])[0]
-        address = ring.desc_base + 32 * job.index
-        fetches = [cycle for cycle, start, _, _ in env.reads_seen if start == address]
-        check(fetches, "no descriptor fetch seen")
+        cycles = await latency_decode(env, ring, profile)
         report(env, f"GF(64) latency from descriptor fetch to completion at MAX_ITER 20: "
-                    f"{done - fetches[0]} cycles")
+                    f"{cycles} cycles")
         values = await counters(env)
         report_activity(env, values, 20, profile.edges, "GF(64), one decode")
         report(env, f"GF(64) TABLE_LOADS for one decode of 20 iterations: {values['TABLE_LOADS']}")
