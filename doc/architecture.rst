@@ -663,8 +663,9 @@ phase that a converging job never reaches. So the phase image is split into
 a check-node set (``CN_MUL``, ``CN_CONV``, ``CN_INV``, ``CH2MSG``, the
 first W_CN words) and a variable-node set (``VN_A``, ``VN_B``, ``VN_DEC``),
 in every build. Each lane pair copy holds two banks of each set, and
-``kl_lane_tbl`` keeps a tag (slot, generation, phase) per bank of each set
-and a bank select per set. One broadcast serves both sets, one set load at a
+``kl_lane_tbl`` keeps a tag (slot, generation, phase) per bank of each set.
+``kl_iter_ctl`` keeps the bank select of each set and hands both selects to
+the lane tables. One broadcast serves both sets, one set load at a
 time, and a load request names the set. The profile store broadcasts only
 that set's words, with their word indices in the phase image.
 
@@ -710,19 +711,23 @@ needs the same slot, generation, phase and set. An abort ends the aborted
 ring's current job at the end of its running pass, or at once while the job
 waits for a set, and it drops an aborted next job in the same way. A
 cancelled load does not count in ``TABLE_LOADS``, which counts loads that
-complete. A bank whose tag is not valid is never selected, and a lane never
-reads a bank of either set while it is being loaded.
+complete. A cancel decided in the cycle in which the load completes comes
+too late. The load then counts and its tag becomes valid, which does no harm
+because the bank holds the whole set (a slot being rewritten still keeps the
+tag invalid). A bank whose tag is not valid is never selected, and a lane
+never reads a bank of either set while it is being loaded.
 
 Back-to-back decodes of one profile still load nothing in steady state: at a
 phase switch the banks freed still hold the first phase's sets, and the
 next job selects them.
 
-A set load takes its word count plus about five cycles (two of store read,
-three to the tag). At the default build the sets are 42 and 76 words, so a
-phase's check-node set loads within the variable-node pass before the switch
-as before. At GF(64) each set is 288 words, about 293 cycles, so it fits in a
-pass of 293 steps or more (4,688 edges or more on 16 lanes). A smaller code
-waits, and a Z = 16 GF(64) code waits in every new phase.
+A set load takes its word count plus six cycles from the accepted request
+to the valid tag, and one more from the decision in ``kl_iter_ctl``. At the
+default build the sets are 42 and 76 words, so a phase's check-node set
+loads within the variable-node pass before the switch as before. At GF(64)
+each set is 288 words, about 295 cycles, so it fits in a pass of 295 steps
+or more (4,720 edges or more on 16 lanes). A smaller code waits, and a
+Z = 16 GF(64) code waits in every new phase.
 
 Frontend, encoder and output at wide fields
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

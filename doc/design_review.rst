@@ -468,8 +468,8 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - The fit of a 288-word set in a pass ignored the load's own five cycles,
        and the text understated how often a GF(64) load is longer than a pass.
      - low
-     - Document fixed: a set load takes about 293 cycles and fits in a pass of
-       293 steps or more.
+     - Document fixed: a set load takes about 295 cycles and fits in a pass of
+       295 steps or more.
      - None needed.
    * - X10
      - The plan's figure of about three symbols a cycle at m = 6 with HARQ
