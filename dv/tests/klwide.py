@@ -191,3 +191,82 @@ async def load(env, ring, slot, data, label="load", status=formats.OK):
     check(job.expected.record.status == status,
           f"model: {label} gives status {job.expected.record.status}, expected {status}")
     return job
+
+
+# table set loads as the load rules of the interface specification give them
+DECODED = (formats.OK, formats.NOT_CONVERGED, formats.CRC_FAIL)
+
+
+class SetBanks:
+    """Expected TABLE_LOADS of a run of decodes, from two banks of each set kind.
+
+    A set is loaded only when no bank of its kind holds it, into the bank that
+    the running job no longer needs. When no job holds a bank, either bank may
+    take the load, so we follow both choices and keep every count they give.
+    A decode whose converged stop may have come in the check-node pass of its
+    last iteration is followed both ways too.
+    """
+
+    KINDS = ("cn", "vn")
+
+    def __init__(self):
+        # per state: banks of each kind, active bank of each kind, loads
+        self.states = {(((None, None), (None, None)), (0, 0), 0)}
+
+    def counts(self):
+        return sorted({loads for _, _, loads in self.states})
+
+    def _use(self, state, kind, tag, free, count=True):
+        banks, active, loads = state
+        k = self.KINDS.index(kind)
+        if tag in banks[k]:
+            if not count:
+                return {state}
+            return {(banks, _put(active, k, banks[k].index(tag)), loads)}
+        targets = (0, 1) if free else (1 - active[k],)
+        out = set()
+        for target in targets:
+            kept = tag if count else None
+            new_banks = _put(banks, k, _put(banks[k], target, kept))
+            new_active = _put(active, k, target) if count else active
+            out.add((new_banks, new_active, loads + int(count)))
+        return out
+
+    def use(self, kind, tag, free=False, count=True):
+        self.states = {new for state in self.states
+                       for new in self._use(state, kind, tag, free, count)}
+
+    def decode(self, slot, generation, profile, max_iter, record, idle=False):
+        """Follow one decode; idle when no other job holds a bank at its start."""
+        if record.status not in DECODED:
+            return
+        iterations = record.iterations
+        converged = record.syndrome_weight == 0
+        before = self.states
+        endings = [True]
+        if converged and iterations == max_iter:
+            endings = [True, False]
+        elif converged:
+            endings = [False]
+        results = set()
+        for ran_last_vn in endings:
+            self.states = before
+            for k in range(1, iterations + 1):
+                phase = profile.phase_of(k)
+                first = k == 1
+                new_phase = first or phase != profile.phase_of(k - 1)
+                tag = (slot, generation, phase)
+                self.use("cn", tag, free=idle and first)
+                if k < iterations or ran_last_vn:
+                    self.use("vn", tag, free=idle and first)
+                elif new_phase:
+                    # the set loading for a pass that never runs is cancelled
+                    self.use("vn", tag, free=idle and first, count=False)
+            results |= self.states
+        self.states = results
+
+
+def _put(items, index, value):
+    items = list(items)
+    items[index] = value
+    return tuple(items)
