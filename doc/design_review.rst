@@ -455,14 +455,18 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - low
      - Document fixed: a next job with an error status or from an aborting ring
        wants nothing, as ``kl_iter_ctl`` already built it.
-     - No test of this case yet.
+     - ``top_review_error_next_job`` and ``top_review_error_next_job_m6``
+       (a sample read error, a HARQ read error and an abort during the
+       fill).
    * - X8
      - An abort of one ring cancels a load that the next job, of another ring,
        needs too, so it loads again.
      - low
      - Fixed in ``kl_iter_ctl`` and the document: an abort cancels a load only
        when the next job does not need the same set, as at a job's end.
-     - No test of this exact case yet. ``top_wide_tables_abort_m6`` covers
+     - ``top_review_abort_keeps_load_m6`` (an abort late in the check-node
+       and in the variable-node set load) and ``top_review_abort_keeps_load``
+       (the variable-node set load). ``top_wide_tables_abort_m6`` covers
        aborts of the ring that the load serves and of another ring.
    * - X9
      - The fit of a 288-word set in a pass ignored the load's own five cycles,
@@ -485,8 +489,9 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - low
      - Document fixed: the frontend store holds four images of the build's
        size, 4 x 198 words on the wide-field build.
-     - ``profile_tbl_load_m6`` and ``top_wide_fields_two_fields_m6`` (two
-       slots). No test fills all four slots with GF(64) images.
+     - ``profile_tbl_load_m6``, ``top_wide_fields_two_fields_m6`` (two
+       slots) and ``top_review_four_gf64_slots_m6`` (four GF(64) slots, then
+       one of them loaded again with GF(4)).
    * - X12
      - A build with ``GF_M_MAX`` of 5 or 7 would elaborate, and at 7 the loader
        would accept m = 7 with no reduction for it.

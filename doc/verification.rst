@@ -156,6 +156,18 @@ Test plan
        while its variable-node set loads, with ``STATUS.QUIET`` read 16
        cycles after the record's write response and the next job on
        another profile checked against the model
+   * - review cases of the table sets
+     - top ``review_cases`` (the GF(64) tests on the wide-field build only)
+     - behind a long decode, a next decode whose sample read or HARQ read
+       fails and one whose ring is aborted during its fill, each on a slot
+       of its own that then loads both sets at its first good decode, an
+       ABORT late in a set load of one ring's decode that the next decode,
+       of another ring, needs too (the load ends before the abort plus its
+       word count, so it was not started again), four GF(64) profiles
+       resident with decodes through all four phases and alternating between
+       slots, then one slot loaded again with GF(4) and every slot decoded
+       again, and the fill rate of a GF(64) decode with and without HARQ
+       input, reported with no target
    * - field limit and layout
      - top ``wide_refusals`` (every shipped build)
      - ``BUILD_GF``, m = 5 and 6 refused where ``GF_M_MAX`` is 4 and
@@ -170,6 +182,26 @@ Test plan
      - latency at 20 iterations, throughput on back-to-back jobs, lane
        activity, table loads per job, and the same figures of a GF(64)
        profile on the wide-field build
+
+In ``review_cases`` every ``TABLE_LOADS`` count is checked against the load
+rules of the interface specification, as ``klwide.SetBanks`` follows them:
+two banks of each set, a set loaded only when no bank holds it, into the
+bank that the running job no longer needs, and a variable-node set whose
+pass never runs cancelled and not counted. When no job holds a bank, either
+bank may take a load, and the check then accepts every count that the two
+choices give. Only the first decode of a batch starts on an idle decoder,
+because every later one runs longer than the fill of the decode behind it,
+which is then handed over while it runs. The abort case needs the next
+decode handed over before the abort, which the ports do not show, so the
+abort comes at least 64 cycles after that decode's 16-symbol sample read.
+At the default build the check-node set load ends sooner than that, and
+only the variable-node set load is aborted there.
+
+The four-cycle bound on a cancelled set load is not checked at the top
+level. The job's end that starts it is not seen at the ports, a cancelled
+load leaves ``TABLE_LOADS`` unchanged, and the activity counters count lane
+datapaths rather than the table broadcast. ``STATUS.QUIET`` within 16 cycles
+of the last record's write response is checked instead.
 
 The random test of ``ring_priority`` also watches for starvation, from the
 ports. We count a job as possibly active from the AR request of its
@@ -221,8 +253,8 @@ Builds
 ------
 
 Every top-level file runs on the default build, and once more from a random
-register state, except ``wide_fields`` and ``wide_tables``, which need the
-wide-field build. The ``_rs`` runs in
+register state, except ``wide_fields``, ``wide_tables`` and the GF(64) tests
+of ``review_cases``, which need the wide-field build. The ``_rs`` runs in
 ``dv/tests.txt`` start every register of ``kl_top`` from a random two-state
 value (``KL_RANDOM_STATE``), so logic that relies on a value it was never
 reset to shows up as a mismatch with the model.
@@ -241,8 +273,9 @@ until it fits, and random tables.
      - top-level tests
    * - default
      - 16, 6,144, 5
-     - every file but ``wide_fields`` and ``wide_tables``, and each of them
-       again from a random register state
+     - every file but ``wide_fields`` and ``wide_tables``, and
+       ``review_cases`` without its GF(64) tests, each of them again from a
+       random register state
    * - l8
      - 8, 2,048, 4
      - every file except ``targets``, ``races``, ``record_race``,
@@ -257,8 +290,9 @@ until it fits, and random tables.
        ``load_decode``, ``encode_decode``, ``rate_match`` (puncture mask,
        HARQ, invalid fields), ``errors`` (read and write errors, HALT and
        resume), ``phase_switch``, ``wide_fields``, ``wide_tables``,
-       ``wide_refusals`` and ``targets`` (GF(64) figures only), one
-       ``wide_fields`` or ``wide_tables`` test a line
+       ``review_cases``, ``wide_refusals`` and ``targets`` (GF(64) figures
+       only), one ``wide_fields``, ``wide_tables`` or ``review_cases`` test
+       a line
    * - l32
      - 32, 12,288, 6
      - ``registers`` (as on m6), ``profile_order`` (build limits),
