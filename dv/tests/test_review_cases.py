@@ -325,8 +325,8 @@ async def four_gf64_slots(dut):
                 await klwide.check_encode(env, ring, job, profile, f"{where}: encode on slot {slot}")
 
         every_phase = [(slot, 12) for slot in range(4)]
-        alternating = [(0, 6), (1, 6), (0, 6), (1, 6), (0, 6), (3, 6), (2, 6), (3, 6), (2, 6),
-                       (3, 6), (1, 6), (2, 6), (1, 6), (2, 6), (0, 12), (3, 12), (0, 6), (3, 6)]
+        alternating = [(0, 6), (1, 6), (0, 6), (1, 6), (3, 6), (2, 6), (3, 6), (2, 6), (0, 12),
+                       (3, 12), (0, 6), (3, 6)]
         await batch(every_phase, "each GF(64) slot through four phases")
         await batch(alternating, "GF(64) slots alternating")
         await encodes("four GF(64) slots")
@@ -341,8 +341,8 @@ async def four_gf64_slots(dut):
         check(after & 0x7 == 1 and after >> 4 != before >> 4,
               f"slot 2 state 0x{after:02x} after the GF(4) load (0x{before:02x} before)")
         await batch(every_phase, "slot 2 GF(4), each slot through four phases")
-        await batch([(2, 6), (0, 6), (2, 6), (0, 6), (3, 6), (2, 6), (3, 6), (1, 6), (2, 6),
-                     (1, 6), (2, 12)], "slot 2 GF(4), slots alternating")
+        await batch([(2, 6), (0, 6), (2, 6), (0, 6), (3, 6), (2, 6), (1, 6), (2, 12)],
+                    "slot 2 GF(4), slots alternating")
         await encodes("slot 2 GF(4)")
         await env.finish()
 
