@@ -14,6 +14,7 @@ module kl_iter_ctl_chk #(
     input wire                    s_fe_job_valid,
     input wire                    s_fe_job_ready,
     input wire [   `KL_TAG_W-1:0] s_fe_job_tag,
+    input wire [  `KL_RING_W-1:0] s_fe_job_ring,
     input wire [  `KL_SLOT_W-1:0] s_fe_job_slot,
     input wire [  `KL_ITER_W-1:0] s_fe_job_max_iter,
     input wire                    s_fe_job_half,
@@ -23,6 +24,8 @@ module kl_iter_ctl_chk #(
     // profiles and lane tables
     input wire [         `KL_SLOTS-1:0] prof_valid,
     input wire [         `KL_SLOTS-1:0] prof_busy,
+    input wire [`KL_SLOTS*`KL_GEN_W-1:0] prof_gen,
+    input wire [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
     input wire [ `KL_SLOTS*`KL_Z_W-1:0] prof_z,
     input wire [`KL_SLOTS*`KL_MB_W-1:0] prof_mb,
     input wire [                   1:0] tbl_sel_bank,
@@ -79,7 +82,6 @@ module kl_iter_ctl_chk #(
     input wire [`KL_RING_W-1:0] load_ring_reg,
     input wire [`KL_SLOT_W-1:0] load_slot_reg,
     input wire                  cancel_now,
-    input wire                  fe_same,
     input wire                  selecting,
     input wire                  pass_set,
     input wire                  pick_bank,
@@ -96,10 +98,8 @@ module kl_iter_ctl_chk #(
 
   localparam [1:0] STEP_VN = 2'd1;
   localparam [1:0] STEP_CHECK = 2'd2;
-  localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_ABORT = 3'd5;
-  localparam [2:0] ST_OUT = 3'd6;
   localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
   localparam [`KL_STATUS_W-1:0] STATUS_NOT_CONVERGED = `KL_ST_NOT_CONVERGED;
   localparam [`KL_ITER_W-1:0] ITER_ONE = 1;
@@ -202,24 +202,137 @@ module kl_iter_ctl_chk #(
       cancel_now && load_next_reg |-> abort_ring[load_ring_reg] || prof_busy[load_slot_reg])
   else $error("kl_iter_ctl: load for the next job cancelled without its ring's abort");
 
-  // a load that no job needs any longer stops within a few cycles
-  localparam integer UNNEEDED_LIMIT = 4;
-  int unneeded_cycles;
+  // A set load that no job in the decoder needs any longer must be over four
+  // cycles on. The current job needs every set of its slot from its present
+  // phase to the phase of its iteration limit until it goes to kl_output, also
+  // while it is being aborted. The waiting job needs both sets of its first
+  // phase unless it carries an error status or its ring is being aborted. We
+  // give the cancel two of the four cycles to reach the lane tables.
+  localparam logic [2:0] CANCEL_SEND = 3'd2;
+  localparam logic [2:0] CANCEL_CYCLES = 3'd4;
+
+  function automatic logic [`KL_PHASE_W-1:0] phase_at(input logic [`KL_PHASES*8-1:0] starts,
+                                                      input logic [7:0] iteration);
+    phase_at = '0;
+    for (int p = 1; p < `KL_PHASES; p++)
+      if (starts[p*8+:8] <= iteration) phase_at = `KL_PHASE_W'(unsigned'(p));
+  endfunction
+
+  logic load_open_reg;
+  logic [1:0] load_entry_reg;
+  logic [`KL_SLOT_W-1:0] load_slot_seen_reg;
+  logic [`KL_GEN_W-1:0] load_gen_seen_reg;
+  logic [`KL_PHASE_W-1:0] load_phase_seen_reg;
+
+  logic job_live_reg;
+  logic [`KL_SLOT_W-1:0] live_slot_reg;
+  logic [`KL_GEN_W-1:0] live_gen_reg;
+  logic [`KL_ITER_W-1:0] live_max_iter_reg;
+  logic [`KL_PHASES*8-1:0] live_starts_reg;
+
+  wire load_accept = m_tbl_load_valid && m_tbl_load_ready;
+  wire [`KL_GEN_W-1:0] fe_gen = prof_gen[s_fe_job_slot*`KL_GEN_W+:`KL_GEN_W];
+  wire [`KL_PHASES*8-1:0] fe_starts = prof_phase_start[s_fe_job_slot*`KL_PHASES*8+:`KL_PHASES*8];
 
   always @(posedge clk) begin
     if (!checked_rst_n) begin
-      unneeded_cycles <= 0;
-    end else if ((state_reg == ST_OUT || state_reg == ST_IDLE) && load_busy_reg &&
-                 !load_next_reg && !fe_same && !m_tbl_load_done) begin
-      unneeded_cycles <= unneeded_cycles + 1;
+      load_open_reg <= 1'b0;
+      job_live_reg  <= 1'b0;
     end else begin
-      unneeded_cycles <= 0;
+      if (load_accept) load_open_reg <= 1'b1;
+      else if (m_tbl_load_done || m_tbl_load_cancel) load_open_reg <= 1'b0;
+      if (s_fe_job_valid && s_fe_job_ready) job_live_reg <= (s_fe_job_status == STATUS_OK);
+      else if (m_out_job_valid) job_live_reg <= 1'b0;
     end
   end
 
-  a_unneeded_load_cancelled :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) unneeded_cycles < UNNEEDED_LIMIT)
-  else $error("kl_iter_ctl: a load no job needs ran on for %0d cycles", unneeded_cycles);
+  always @(posedge clk) begin
+    if (load_accept) begin
+      load_entry_reg      <= {m_tbl_load_set, m_tbl_load_bank};
+      load_slot_seen_reg  <= m_tbl_load_slot;
+      load_gen_seen_reg   <= m_tbl_load_gen;
+      load_phase_seen_reg <= m_tbl_load_phase;
+    end
+    if (s_fe_job_valid && s_fe_job_ready) begin
+      live_slot_reg     <= s_fe_job_slot;
+      live_gen_reg      <= fe_gen;
+      live_max_iter_reg <= s_fe_job_max_iter;
+      live_starts_reg   <= fe_starts;
+    end
+  end
+
+  wire [`KL_PHASE_W-1:0] live_phase_now = phase_at(live_starts_reg, 8'(iter_reg));
+  wire [`KL_PHASE_W-1:0] live_phase_last = phase_at(live_starts_reg, 8'(live_max_iter_reg));
+  wire current_needs = job_live_reg && !m_out_job_valid &&
+      load_slot_seen_reg == live_slot_reg && load_gen_seen_reg == live_gen_reg &&
+      load_phase_seen_reg >= live_phase_now && load_phase_seen_reg <= live_phase_last;
+  wire waiting_needs = s_fe_job_valid && s_fe_job_status == STATUS_OK &&
+      !abort_ring[s_fe_job_ring] && load_slot_seen_reg == s_fe_job_slot &&
+      load_gen_seen_reg == fe_gen && load_phase_seen_reg == phase_at(fe_starts, 8'd1);
+  wire unneeded = load_open_reg && !m_tbl_load_done && !current_needs && !waiting_needs;
+
+  // Cycles since the condition arose, saturating. A done in the next cycle is
+  // a load that finished as the condition arose, and it stands.
+  logic cancel_due_reg;
+  logic [2:0] unneeded_age_reg;
+  logic cancel_sent_reg;
+  logic finished_reg;
+  logic [1:0] cancelled_entry_reg;
+
+  always @(posedge clk) begin
+    if (!checked_rst_n || load_accept) begin
+      cancel_due_reg   <= 1'b0;
+      unneeded_age_reg <= '0;
+      cancel_sent_reg  <= 1'b0;
+      finished_reg     <= 1'b0;
+    end else if (cancel_due_reg) begin
+      if (unneeded_age_reg != 3'd7) unneeded_age_reg <= unneeded_age_reg + 3'd1;
+      if (m_tbl_load_cancel) cancel_sent_reg <= 1'b1;
+      if (m_tbl_load_done && unneeded_age_reg == 3'd1) finished_reg <= 1'b1;
+    end else if (unneeded) begin
+      cancel_due_reg      <= 1'b1;
+      unneeded_age_reg    <= 3'd1;
+      cancel_sent_reg     <= m_tbl_load_cancel;
+      cancelled_entry_reg <= load_entry_reg;
+    end
+  end
+
+  wire cancelling = cancel_due_reg && !finished_reg &&
+      !(m_tbl_load_done && unneeded_age_reg == 3'd1);
+
+  // read by the top-level checker
+  wire cancel_overdue = cancelling && unneeded_age_reg >= CANCEL_CYCLES;
+
+  a_unneeded_cancel_sent :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cancelling && unneeded_age_reg > CANCEL_SEND |-> cancel_sent_reg)
+  else $error("kl_iter_ctl: no cancel %0d cycles after no job needed the loading set", CANCEL_SEND);
+
+  a_unneeded_not_counted :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cancelling && unneeded_age_reg >= 3'd1 |-> !m_tbl_load_done)
+  else $error("kl_iter_ctl: a load that no job needed completed %0d cycles later", unneeded_age_reg);
+
+  a_unneeded_tag_cleared :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cancel_overdue |-> !tbl_tag_valid[cancelled_entry_reg] && !tbl_loading[cancelled_entry_reg])
+  else $error("kl_iter_ctl: set %0d bank %0d still tagged or loading %0d cycles after its cancel",
+              cancelled_entry_reg[1], cancelled_entry_reg[0], CANCEL_CYCLES);
+
+  // the condition arising at a job's end, at an abort and for an aborted waiting job
+  wire unneeded_first = unneeded && !cancel_due_reg;
+  wire waiting_match = s_fe_job_valid && load_slot_seen_reg == s_fe_job_slot &&
+      load_gen_seen_reg == fe_gen && load_phase_seen_reg == phase_at(fe_starts, 8'd1);
+
+  c_unneeded_at_job_end :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      unneeded_first && m_out_job_valid && m_out_job_status != `KL_ST_ABORTED);
+  c_unneeded_at_abort :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      unneeded_first && m_out_job_valid && m_out_job_status == `KL_ST_ABORTED);
+  c_unneeded_waiting_aborted :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      unneeded_first && waiting_match && abort_ring[s_fe_job_ring]);
 
   // the list copy does not outlive a load of its slot
   a_list_copy_dropped :
@@ -354,6 +467,7 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .s_fe_job_valid      (s_fe_job_valid),
     .s_fe_job_ready      (s_fe_job_ready),
     .s_fe_job_tag        (s_fe_job_tag),
+    .s_fe_job_ring       (s_fe_job_ring),
     .s_fe_job_slot       (s_fe_job_slot),
     .s_fe_job_max_iter   (s_fe_job_max_iter),
     .s_fe_job_half       (s_fe_job_half),
@@ -361,6 +475,8 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .ch_release_valid    (ch_release_valid),
     .prof_valid          (prof_valid),
     .prof_busy           (prof_busy),
+    .prof_gen            (prof_gen),
+    .prof_phase_start    (prof_phase_start),
     .prof_z              (prof_z),
     .prof_mb             (prof_mb),
     .tbl_sel_bank        (tbl_sel_bank),
@@ -411,7 +527,6 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .load_ring_reg       (load_ring_reg),
     .load_slot_reg       (load_slot_reg),
     .cancel_now          (cancel_now),
-    .fe_same             (fe_same),
     .selecting           (selecting),
     .pass_set            (pass_set),
     .pick_bank           (pick_bank),

@@ -702,9 +702,9 @@ module tb;
     end
   endtask
 
-  // abort raised by the step checker: the model stops expecting steps
+  // abort of the decoding job's ring: the model stops expecting steps
   always @(posedge clk) begin
-    if (rst_n && model_active && abort_ring != 0 && !aborting) begin
+    if (rst_n && model_active && abort_ring[model_job().ring] && !aborting) begin
       aborting = 1;
       exp_status.push_back(ST_ABORTED);
       exp_iter.push_back(0);
@@ -1044,6 +1044,41 @@ module tb;
       if (load_log_slot[i] == 2 && load_log_phase[i] == 0 && load_log_set[i] == SET_CN)
         next_loads++;
       check(next_loads == 1, $sformatf("%0d check-node set loads for the next job", next_loads));
+    end
+
+    // An abort of the next job's ring cancels the load made for it, while the
+    // job before it, of another ring, runs on.
+    $display("abort of the next job during its load");
+    begin
+      job_t x, y;
+      int cancels_before;
+      int aborted_before;
+      int first;
+      cancels_before = cancels;
+      aborted_before = status_count[ST_ABORTED];
+      new_generation(2);
+      x = make_job(0, 2, 0);
+      y = make_job(2, 2, 0);
+      check(x.ring != y.ring, "jobs of one ring");
+      first = load_log_slot.size();
+      load_time = 400;
+      jobs.delete();
+      jobs.push_back(x);
+      jobs.push_back(y);
+      fork
+        run_jobs(jobs);
+        begin
+          wait (load_log_slot.size() > first && load_log_slot[$] == 2 && tbl_loading != 4'b0000);
+          check(current_job == x.tag, "next job's load not made during the job before it");
+          repeat (20) @(posedge clk);
+          check(current_job == x.tag && tbl_loading != 4'b0000,
+                "the job before it ended or the load finished before the abort");
+          abort_ring[y.ring] <= 1'b1;
+        end
+      join
+      load_time = 0;
+      check(cancels == cancels_before + 1, "load for an aborted next job not cancelled");
+      check(status_count[ST_ABORTED] == aborted_before + 1, "next job not aborted alone");
     end
 
     // abort during a table load
