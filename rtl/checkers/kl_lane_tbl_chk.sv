@@ -31,6 +31,7 @@ module kl_lane_tbl_chk (
     input logic                    word_set,
     input logic                    word_bank,
     input logic [`KL_PH_IDX_W-1:0] word_index,
+    input logic                    word_load,
     input logic [`KL_PH_IDX_W-1:0] cn_words,
     input logic [`KL_PH_IDX_W-1:0] image_words
 );
@@ -127,6 +128,62 @@ module kl_lane_tbl_chk (
       s_load_cancel && loading != 4'b0000 |=> (tag_valid & $past(loading)) == 4'b0000)
   else $error("kl_lane_tbl: a cancelled bank has a valid tag");
 
+  // After a cancel the lane tables have two cycles to go quiet, the other two
+  // of the four being the decoder control's. From then on the copies take no
+  // word, the store sends none until a new broadcast is requested, and the
+  // bank stays untagged and the load uncounted until the next load request.
+  wire load_accept = s_load_valid && s_load_ready;
+  wire cancel_taken = s_load_cancel && loading != 4'b0000;
+
+  logic cancel_words_reg;
+  logic cancel_load_reg;
+  logic [1:0] cancel_age_reg;
+  logic [1:0] cancel_entry_reg;
+
+  always @(posedge clk) begin
+    if (!checked_rst_n) begin
+      cancel_words_reg <= 1'b0;
+      cancel_load_reg  <= 1'b0;
+      cancel_age_reg   <= '0;
+    end else if (cancel_taken) begin
+      cancel_words_reg <= 1'b1;
+      cancel_load_reg  <= 1'b1;
+      cancel_age_reg   <= 2'd1;
+      cancel_entry_reg <= loading[3] ? 2'd3 : loading[2] ? 2'd2 : loading[1] ? 2'd1 : 2'd0;
+    end else begin
+      if (m_tl_req_valid && m_tl_req_ready) cancel_words_reg <= 1'b0;
+      if (load_accept) cancel_load_reg <= 1'b0;
+      if (cancel_age_reg != 2'd3) cancel_age_reg <= cancel_age_reg + 2'd1;
+    end
+  end
+
+  // read by the copies' checkers
+  wire copies_closed = cancel_words_reg && cancel_age_reg >= 2'd2;
+
+  a_cancel_stops_copies :
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cancel_words_reg |-> !word_load)
+  else $error("kl_lane_tbl: a word of a cancelled load went on to the copies");
+
+  a_cancel_stops_broadcast :
+  assert property (@(posedge clk) disable iff (!checked_rst_n) copies_closed |-> !m_tl_word_valid)
+  else $error("kl_lane_tbl: broadcast word %0d two cycles after a cancel", m_tl_word_index);
+
+  a_cancel_withdraws_request :
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cancel_load_reg |-> !m_tl_req_valid)
+  else $error("kl_lane_tbl: broadcast requested for a cancelled load");
+
+  a_cancel_not_counted :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cancel_load_reg |-> !s_load_done && !load_pulse)
+  else $error("kl_lane_tbl: a cancelled load reported done");
+
+  a_cancel_tag_cleared :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cancel_load_reg && cancel_age_reg >= 2'd2 |->
+      !tag_valid[cancel_entry_reg] && !loading[cancel_entry_reg])
+  else $error("kl_lane_tbl: set %0d bank %0d tagged or loading two cycles after its cancel",
+              cancel_entry_reg[1], cancel_entry_reg[0]);
+
   a_done_only_loading :
   assert property (@(posedge clk) disable iff (!checked_rst_n) m_tl_done |-> loading != 4'b0000)
   else $error("kl_lane_tbl: m_tl_done with no load");
@@ -200,6 +257,7 @@ bind kl_lane_tbl kl_lane_tbl_chk u_kl_lane_tbl_chk (
     .word_set       (current_set_reg),
     .word_bank      (current_bank_reg),
     .word_index     (word_index_reg),
+    .word_load      (word_load),
     .cn_words       (CN_END),
     .image_words    (IMAGE_END)
 );

@@ -8,7 +8,8 @@ module kl_lane_tbl_pair_chk (
     input logic       write_bank,
     input logic [3:0] loading,
     input logic       load_done,
-    input logic       word_pending
+    input logic       word_pending,
+    input logic       cancel_closed
 );
 
   `include "kl_chk_start.svh"
@@ -25,6 +26,11 @@ module kl_lane_tbl_pair_chk (
   else $error("%m: table word written into set %0d bank %0d after its load ended", write_set,
               write_bank);
 
+  a_no_write_after_cancel :
+  assert property (@(posedge clk) disable iff (!checked_rst_n) cancel_closed |-> !write_valid)
+  else $error("%m: table word of a cancelled load written into set %0d bank %0d", write_set,
+              write_bank);
+
   // the last word is in every copy when load_done rises
   a_done_after_last_write :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
@@ -34,13 +40,14 @@ module kl_lane_tbl_pair_chk (
 endmodule
 
 bind kl_lane_tbl_pair kl_lane_tbl_pair_chk u_kl_lane_tbl_pair_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .read_bank   (read_bank),
-    .write_valid (stage_valid_reg),
-    .write_set   (stage_set_reg),
-    .write_bank  (stage_bank_reg),
-    .loading     (kl_lane_tbl.loading),
-    .load_done   (kl_lane_tbl.s_load_done),
-    .word_pending(word_load)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_bank    (read_bank),
+    .write_valid  (stage_valid_reg),
+    .write_set    (stage_set_reg),
+    .write_bank   (stage_bank_reg),
+    .loading      (kl_lane_tbl.loading),
+    .load_done    (kl_lane_tbl.s_load_done),
+    .word_pending (word_load),
+    .cancel_closed(kl_lane_tbl.u_kl_lane_tbl_chk.copies_closed)
 );

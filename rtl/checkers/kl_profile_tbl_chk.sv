@@ -198,7 +198,7 @@ module kl_profile_tbl_chk #(
   assert_ft_words_active :
   assert property (s_ft_word_valid |-> ft_active);
   assert_tl_after_cancel :
-  assert property (s_tl_cancel |=> !s_tl_word_valid && !s_tl_done && !tl_active);
+  assert property (s_tl_cancel |=> !s_tl_word_valid && !s_tl_done && !tl_active && !tl_rd_en);
 
   // single-expression forms for the formal flow
   formal_valid_or_busy :
