@@ -1,4 +1,5 @@
-// Quiescing of the whole block once the job queue is empty
+// Quiescing of the whole block once the job queue is empty, and the stop of
+// set loads that no job needs
 module kl_top_chk #(
     parameter integer LANE_CNT_W = 5
 ) (
@@ -10,7 +11,19 @@ module kl_top_chk #(
     input wire                  status_quiet,
     input wire [LANE_CNT_W-1:0] cn_active_count,
     input wire [LANE_CNT_W-1:0] vn_active_count,
-    input wire [LANE_CNT_W-1:0] syn_active_count
+    input wire [LANE_CNT_W-1:0] syn_active_count,
+
+    // set load cancel, from the decoder control's checker
+    input wire        unneeded_first,
+    input wire        cancel_overdue,
+    input wire        tl_req_taken,
+    input wire        tl_active,
+    input wire        tl_word_valid,
+    input wire        lane_word_valid,
+    input wire        copy_write,
+    input wire        table_load_pulse,
+    input wire        counter_clear,
+    input wire [31:0] table_loads
 );
 
   `include "kl_chk_start.svh"
@@ -44,6 +57,31 @@ module kl_top_chk #(
       quiet_due |-> cn_active_count == '0 && vn_active_count == '0 && syn_active_count == '0)
   else $error("kl_top: lanes active 16 cycles after the queue emptied");
 
+  // A set load that no job needs any longer is over, at the store and in the
+  // lane tables, four cycles after the condition arose, unless the store has
+  // begun a new broadcast since.
+  reg restarted_reg;
+
+  always @(posedge clk) begin
+    if (!checked_rst_n || unneeded_first) restarted_reg <= 1'b0;
+    else if (tl_req_taken) restarted_reg <= 1'b1;
+  end
+
+  a_cancel_within_four :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cancel_overdue && !restarted_reg |->
+      !tl_active && !tl_word_valid && !lane_word_valid && !copy_write)
+  else $error("kl_top: a set load that no job needs still runs four cycles on");
+
+  // TABLE_LOADS moves only for a completed load. A reset of one edge clears
+  // the count, so the cycle after a reset is left out.
+  a_table_loads_completed :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      $past(checked_rst_n) && !$past(counter_clear) && table_loads != $past(table_loads) |->
+      table_loads == $past(table_loads) + 32'd1 && $past(table_load_pulse, 2) &&
+      !$past(counter_clear, 2))
+  else $error("kl_top: TABLE_LOADS moved without a completed set load");
+
 endmodule
 
 bind kl_top kl_top_chk #(
@@ -57,7 +95,17 @@ bind kl_top kl_top_chk #(
     .status_quiet    (u_regs_jobq.status_quiet),
     .cn_active_count (cn_active_count),
     .vn_active_count (vn_active_count),
-    .syn_active_count(syn_active_count)
+    .syn_active_count(syn_active_count),
+    .unneeded_first  (u_iter_ctl.u_kl_iter_ctl_chk.unneeded_first),
+    .cancel_overdue  (u_iter_ctl.u_kl_iter_ctl_chk.cancel_overdue),
+    .tl_req_taken    (tl_req_valid && tl_req_ready),
+    .tl_active       (u_profile_tbl.tl_active),
+    .tl_word_valid   (tl_word_valid),
+    .lane_word_valid (u_lane_tbl.word_valid_reg),
+    .copy_write      (u_lane_tbl.g_pair[0].u_pair.stage_valid_reg),  // the copies are identical
+    .table_load_pulse(table_load_pulse),
+    .counter_clear   (u_regs_jobq.counter_clear),
+    .table_loads     (u_regs_jobq.table_loads_reg)
 );
 
 // The checkers in the gates, RAM wrappers and lanes read the flag of
