@@ -502,7 +502,11 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - Document fixed: a cancel takes at most four cycles and ``TABLE_LOADS``
        counts completed loads only.
      - ``top_wide_tables_converge_m6`` (the count, and quiet within 16
-       cycles). The four-cycle bound itself is not checked.
+       cycles), and the bound checkers of the decoder control, the lane
+       tables and the top level, which time the cancel from the cycle in
+       which no job needs the set and check that the load is not counted, in
+       ``iter_ctl_sequence``, ``lane_tbl_banks``,
+       ``top_wide_tables_converge_m6`` and ``top_wide_tables_abort_m6``.
    * - X14
      - With CRC-24 and 1,536 GF(64) information symbols, the byte-serial CRC
        takes about 1,152 cycles, so the decision memory is released late and

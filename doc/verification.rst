@@ -335,7 +335,8 @@ covergroups in the bound modules ``rtl/checkers/kl_*_cov.sv``, listed in
 Verilator counts them. Every covergroup bin is named after its value, so the
 report reads, for example, ``cg_rows.cp_degree.d12``. The cover
 statements of the ordinary checkers (``c_held`` and ``c_abort`` in
-``kl_regs_jobq_chk``, two burst covers in ``kl_dma_chk``) are counted too.
+``kl_regs_jobq_chk``, two burst covers in ``kl_dma_chk``, three set load
+cancels in ``kl_iter_ctl_chk``) are counted too.
 
 .. list-table::
    :header-rows: 1
@@ -418,8 +419,12 @@ statements of the ordinary checkers (``c_held`` and ``c_abort`` in
        ``c_vn_set_during_cn_pass``, ``c_table_load_cancel_job_end`` (a job
        ends while its variable-node set loads), ``c_abort_keeps_next_load``
        (an abort leaves a load for another ring's next job running),
-       ``c_broadcast_check_node_set``, ``c_broadcast_variable_node_set``
-     - ``kl_iter_ctl_cov``, ``kl_profile_tbl_cov``
+       ``c_broadcast_check_node_set``, ``c_broadcast_variable_node_set``,
+       ``c_unneeded_at_job_end``, ``c_unneeded_at_abort`` (no job needs the
+       loading set any longer once a job has converged or has been aborted),
+       ``c_unneeded_waiting_aborted`` (the waiting job's ring is aborted
+       while its first set loads)
+     - ``kl_iter_ctl_cov``, ``kl_profile_tbl_cov``, ``kl_iter_ctl_chk``
    * - wide fields (the wide-field unit tests only)
      - ``c_pass_m5``, ``c_pass_m6``, ``c_loaded_gf32``, ``c_loaded_gf64``,
        ``c_refused_version_1``, ``c_refused_m_above_limit``,
@@ -438,3 +443,23 @@ unit test. At the top level it needs a build with messages of 5 bits or
 more, because a 4-bit phase load ends before an abort lets a profile load
 start, and the coverage run measures unit tests only (``dv/linecov/README.rst``
 names them).
+
+The three ``c_unneeded_*`` points mark the cycle in which the bound checkers
+start the four-cycle cancel bound of the interface specification. The
+decoder control's checker decides itself which jobs need the loading set.
+The current job needs every set of its slot and generation from the phase of
+its present iteration to the phase of its iteration limit, until it is handed
+to the output stage, also while it is being aborted. The waiting job needs
+both sets of its first phase, unless it carries an error status or its ring
+is being aborted.
+
+Take the first cycle in which neither job needs the set as cycle 0. The
+cancel must reach the lane tables by cycle 2, and two cycles after it the
+lane tables must be quiet. So from cycle 4 on the store sends no word of the
+load and reads no more of it, no lane pair copy writes one, and the bank is
+neither tagged nor loading. The load never raises ``s_load_done``, which is
+what ``TABLE_LOADS`` counts, unless it completes at the edge that ends cycle
+0, and such a load stands and is counted. The top-level checker checks the
+four cycles as a whole as well, and that ``TABLE_LOADS`` moves only two
+cycles after a completed load. The RTL sends the cancel in cycle 1 at the
+latest and is quiet one cycle later.
