@@ -1,4 +1,5 @@
 `include "kl_defs.vh"
+`include "kl_sym_bits.vh"
 
 // ENCODE jobs. The information symbols are unpacked into a banked codeword
 // buffer, partial syndromes are summed LANES checks a cycle along the
@@ -267,35 +268,15 @@ module kl_encoder #(
     else setup_done_reg <= (state_reg == ST_SETUP_D);
   end
 
-  // information read, ceil((K - S) m / 128) beats
+  // information read, ceil((K - S) m / 128) beats, 2,048 x 6 bits at most
   wire [IDX_W+1:0] info_end_wide = {2'b00, info_end_reg};
-  wire [IDX_W+1:0] info_bits;
+  wire [IDX_W+1:0] info_bits = `KL_SYM_BITS(gf_m_reg, info_end_wide);
   wire [IDX_W+1:0] info_beats = (info_bits + {{(IDX_W - 5) {1'b0}}, 7'd127}) >> 7;
 
-  // transmission write, ceil(E m / 128) beats
+  // transmission write, ceil(E m / 128) beats, 8,192 x 6 bits at most
   wire [`KL_LEN_W+1:0] e_wide = {2'b00, e_reg};
-  wire [`KL_LEN_W+1:0] out_bits;
+  wire [`KL_LEN_W+1:0] out_bits = `KL_SYM_BITS(gf_m_reg, e_wide);
   wire [`KL_LEN_W+1:0] out_beats = (out_bits + {{(`KL_LEN_W - 5) {1'b0}}, 7'd127}) >> 7;
-
-  // m bits a symbol, at most 2,048 x 6 information and 8,192 x 6 transmission bits
-  generate
-    if (GF_M_MAX > 4) begin : g_bits_wide
-      assign info_bits = (gf_m_reg == 3'd2) ? (info_end_wide << 1) :
-          (gf_m_reg == 3'd3) ? ((info_end_wide << 1) + info_end_wide) :
-          (gf_m_reg == 3'd5) ? ((info_end_wide << 2) + info_end_wide) :
-          (gf_m_reg == 3'd6) ? ((info_end_wide << 2) + (info_end_wide << 1)) :
-          (info_end_wide << 2);
-      assign out_bits = (gf_m_reg == 3'd2) ? (e_wide << 1) :
-          (gf_m_reg == 3'd3) ? ((e_wide << 1) + e_wide) :
-          (gf_m_reg == 3'd5) ? ((e_wide << 2) + e_wide) :
-          (gf_m_reg == 3'd6) ? ((e_wide << 2) + (e_wide << 1)) : (e_wide << 2);
-    end else begin : g_bits
-      assign info_bits = (gf_m_reg == 3'd2) ? (info_end_wide << 1) :
-          (gf_m_reg == 3'd3) ? ((info_end_wide << 1) + info_end_wide) : (info_end_wide << 2);
-      assign out_bits = (gf_m_reg == 3'd2) ? (e_wide << 1) :
-          (gf_m_reg == 3'd3) ? ((e_wide << 1) + e_wide) : (e_wide << 2);
-    end
-  endgenerate
 
   // ---------------------------------------------------------------------------
   // Codeword buffer, symbol j Z + z of base column j in bank z mod LANES at

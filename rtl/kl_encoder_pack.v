@@ -1,4 +1,5 @@
 `include "kl_defs.vh"
+`include "kl_sym_bits.vh"
 
 // Symbol segments to transmission beats
 //
@@ -39,6 +40,11 @@ module kl_encoder_pack #(
   localparam integer LANE_CNT_W = $clog2(LANES + 1);
   localparam [FILL_W-1:0] BEAT_BITS = BEAT_W[FILL_W-1:0];
 
+  // GF(32) and GF(64) symbol widths, held at GF_M_MAX on a build without
+  // those fields, so that the selects of their dead arms stay in range
+  localparam integer SYM_W_5 = (SYM_W < 5) ? SYM_W : 5;
+  localparam integer SYM_W_6 = (SYM_W < 6) ? SYM_W : 6;
+
   reg [ACC_W-1:0] acc_reg;
   reg [FILL_W-1:0] fill_reg;
   reg flush_reg;
@@ -49,41 +55,21 @@ module kl_encoder_pack #(
   wire [FILL_W-1:0] count_wide = {{(FILL_W - LANE_CNT_W) {1'b0}}, in_count};
   integer lane;
 
-  generate
-    if (GF_M_MAX > 4) begin : g_pack_wide
-      always @(*) begin
-        packed_bits = {GROUP_BITS{1'b0}};
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          case (gf_m)
-            3'd2: packed_bits[2*lane+:2] = in_symbols[SYM_W*lane+:2];
-            3'd3: packed_bits[3*lane+:3] = in_symbols[SYM_W*lane+:3];
-            3'd5: packed_bits[5*lane+:5] = in_symbols[SYM_W*lane+:5];
-            3'd6: packed_bits[6*lane+:6] = in_symbols[SYM_W*lane+:6];
-            default: packed_bits[4*lane+:4] = in_symbols[SYM_W*lane+:4];
-          endcase
-        end
-      end
-
-      assign bits = (gf_m == 3'd2) ? (count_wide << 1) :
-          (gf_m == 3'd3) ? ((count_wide << 1) + count_wide) :
-          (gf_m == 3'd5) ? ((count_wide << 2) + count_wide) :
-          (gf_m == 3'd6) ? ((count_wide << 2) + (count_wide << 1)) : (count_wide << 2);
-    end else begin : g_pack
-      always @(*) begin
-        packed_bits = {GROUP_BITS{1'b0}};
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          case (gf_m)
-            3'd2: packed_bits[2*lane+:2] = in_symbols[SYM_W*lane+:2];
-            3'd3: packed_bits[3*lane+:3] = in_symbols[SYM_W*lane+:3];
-            default: packed_bits[4*lane+:4] = in_symbols[SYM_W*lane+:4];
-          endcase
-        end
-      end
-
-      assign bits = (gf_m == 3'd2) ? (count_wide << 1) :
-          (gf_m == 3'd3) ? ((count_wide << 1) + count_wide) : (count_wide << 2);
+  always @(*) begin
+    packed_bits = {GROUP_BITS{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (gf_m == 3'd2) packed_bits[2*lane+:2] = in_symbols[SYM_W*lane+:2];
+      else if (gf_m == 3'd3) packed_bits[3*lane+:3] = in_symbols[SYM_W*lane+:3];
+      else if (GF_M_MAX >= 5 && gf_m == 3'd5)
+        packed_bits[SYM_W_5*lane+:SYM_W_5] = in_symbols[SYM_W*lane+:SYM_W_5];
+      else if (GF_M_MAX >= 6 && gf_m == 3'd6)
+        packed_bits[SYM_W_6*lane+:SYM_W_6] = in_symbols[SYM_W*lane+:SYM_W_6];
+      else packed_bits[4*lane+:4] = in_symbols[SYM_W*lane+:4];
     end
-  endgenerate
+  end
+
+  assign bits = `KL_SYM_BITS(gf_m, count_wide);
+
   wire [GROUP_BITS-1:0] bit_mask = ~({GROUP_BITS{1'b1}} << bits);
   wire [ACC_W-1:0] merged = acc_reg | ({{BEAT_W{1'b0}}, packed_bits & bit_mask} << fill_reg);
   wire [FILL_W-1:0] total = fill_reg + bits;

@@ -1,4 +1,5 @@
 `include "kl_defs.vh"
+`include "kl_sym_bits.vh"
 
 // Information stream to symbol groups
 //
@@ -35,6 +36,11 @@ module kl_encoder_unpack #(
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANES[LANE_CNT_W-1:0];
   localparam [FILL_W-1:0] ACCEPT_LIMIT = GROUP_BITS[FILL_W-1:0];
   localparam [FILL_W-1:0] BEAT_BITS = `KL_AXI_DW;
+
+  // GF(32) and GF(64) symbol widths, held at GF_M_MAX on a build without
+  // those fields, so that the selects of their dead arms stay in range
+  localparam integer SYM_W_5 = (SYM_W < 5) ? SYM_W : 5;
+  localparam integer SYM_W_6 = (SYM_W < 6) ? SYM_W : 6;
 
   reg [ACC_W-1:0] acc_reg;
   reg [FILL_W-1:0] fill_reg;
@@ -100,17 +106,7 @@ module kl_encoder_unpack #(
   end
 
   // bits of a group, m a symbol
-  generate
-    if (GF_M_MAX > 4) begin : g_need_wide
-      assign need_next = (gf_m == 3'd2) ? (symbols_wide << 1) :
-          (gf_m == 3'd3) ? ((symbols_wide << 1) + symbols_wide) :
-          (gf_m == 3'd5) ? ((symbols_wide << 2) + symbols_wide) :
-          (gf_m == 3'd6) ? ((symbols_wide << 2) + (symbols_wide << 1)) : (symbols_wide << 2);
-    end else begin : g_need
-      assign need_next = (gf_m == 3'd2) ? (symbols_wide << 1) :
-          (gf_m == 3'd3) ? ((symbols_wide << 1) + symbols_wide) : (symbols_wide << 2);
-    end
-  endgenerate
+  assign need_next = `KL_SYM_BITS(gf_m, symbols_wide);
 
   // lane i takes bits i m to i m + m - 1, lanes past the last symbol are zero
   genvar lane;
@@ -118,22 +114,15 @@ module kl_encoder_unpack #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       localparam [LANE_CNT_W-1:0] LANE_ID = lane;
       wire used = (LANE_ID < group_symbols_reg);
-      if (GF_M_MAX > 4) begin : g_wide
-        wire [SYM_W-1:0] symbol_2 = {{(SYM_W - 2) {1'b0}}, acc_reg[2*lane+:2]};
-        wire [SYM_W-1:0] symbol_3 = {{(SYM_W - 3) {1'b0}}, acc_reg[3*lane+:3]};
-        wire [SYM_W-1:0] symbol_4 = {{(SYM_W - 4) {1'b0}}, acc_reg[4*lane+:4]};
-        wire [SYM_W-1:0] symbol_5 = {{(SYM_W - 5) {1'b0}}, acc_reg[5*lane+:5]};
-        wire [SYM_W-1:0] symbol_6 = acc_reg[6*lane+:6];
-        assign group_data[lane*SYM_W+:SYM_W] = !used ? {SYM_W{1'b0}} :
-            (gf_m == 3'd2) ? symbol_2 : (gf_m == 3'd3) ? symbol_3 :
-            (gf_m == 3'd5) ? symbol_5 : (gf_m == 3'd6) ? symbol_6 : symbol_4;
-      end else begin : g_narrow
-        wire [SYM_W-1:0] symbol_2 = {2'b00, acc_reg[2*lane+:2]};
-        wire [SYM_W-1:0] symbol_3 = {1'b0, acc_reg[3*lane+:3]};
-        wire [SYM_W-1:0] symbol_4 = acc_reg[4*lane+:4];
-        assign group_data[lane*SYM_W+:SYM_W] = !used ? {SYM_W{1'b0}} :
-            (gf_m == 3'd2) ? symbol_2 : (gf_m == 3'd3) ? symbol_3 : symbol_4;
-      end
+      wire [SYM_W-1:0] symbol_2 = {{(SYM_W - 2) {1'b0}}, acc_reg[2*lane+:2]};
+      wire [SYM_W-1:0] symbol_3 = {{(SYM_W - 3) {1'b0}}, acc_reg[3*lane+:3]};
+      wire [SYM_W-1:0] symbol_4 = {{(SYM_W - 4) {1'b0}}, acc_reg[4*lane+:4]};
+      wire [SYM_W-1:0] symbol_5 = {{(SYM_W - SYM_W_5) {1'b0}}, acc_reg[SYM_W_5*lane+:SYM_W_5]};
+      wire [SYM_W-1:0] symbol_6 = {{(SYM_W - SYM_W_6) {1'b0}}, acc_reg[SYM_W_6*lane+:SYM_W_6]};
+      assign group_data[lane*SYM_W+:SYM_W] = !used ? {SYM_W{1'b0}} :
+          (gf_m == 3'd2) ? symbol_2 : (gf_m == 3'd3) ? symbol_3 :
+          (GF_M_MAX >= 5 && gf_m == 3'd5) ? symbol_5 :
+          (GF_M_MAX >= 6 && gf_m == 3'd6) ? symbol_6 : symbol_4;
     end
   endgenerate
 

@@ -1,4 +1,5 @@
 `include "kl_defs.vh"
+`include "kl_sym_bits.vh"
 
 // Result stage of the decode pipeline. For each decoded job we read the
 // information symbols from the decision memory one aligned word a cycle, pack
@@ -81,18 +82,14 @@ module kl_output #(
   localparam integer FIFO_CNT_W = $clog2(FIFO_DEPTH) + 1;
   localparam integer ROOM_MAX_INT = FIFO_DEPTH - 3;
   localparam integer LANES_M1_INT = LANES - 1;
-  localparam integer WIDTH_M2_INT = 2 * LANES;
-  localparam integer WIDTH_M3_INT = 3 * LANES;
-  localparam integer WIDTH_M4_INT = 4 * LANES;
-  localparam integer WIDTH_M5_INT = 5 * LANES;
-  localparam integer WIDTH_M6_INT = 6 * LANES;
   localparam [FIFO_CNT_W-1:0] ROOM_MAX = ROOM_MAX_INT[FIFO_CNT_W-1:0];
   localparam [BITS_W-1:0] LANES_M1 = LANES_M1_INT[BITS_W-1:0];
-  localparam [7:0] WIDTH_M2 = WIDTH_M2_INT[7:0];
-  localparam [7:0] WIDTH_M3 = WIDTH_M3_INT[7:0];
-  localparam [7:0] WIDTH_M4 = WIDTH_M4_INT[7:0];
-  localparam [7:0] WIDTH_M5 = WIDTH_M5_INT[7:0];
-  localparam [7:0] WIDTH_M6 = WIDTH_M6_INT[7:0];
+  localparam [7:0] LANE_COUNT = LANES[7:0];
+
+  // GF(32) and GF(64) symbol widths, held at GF_M_MAX on a build without
+  // those fields, so that the selects of their dead arms stay in range
+  localparam integer SYM_W_5 = (GF_M_MAX < 5) ? GF_M_MAX : 5;
+  localparam integer SYM_W_6 = (GF_M_MAX < 6) ? GF_M_MAX : 6;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SETUP = 3'd1;
@@ -169,20 +166,7 @@ module kl_output #(
 
   assign info_cols = job_nb_reg - {1'b0, job_mb_reg};
   assign k_syms = {{(BITS_W - `KL_NB_W) {1'b0}}, info_cols} * {{(BITS_W - `KL_Z_W) {1'b0}}, job_z_reg};
-  generate
-    if (GF_M_MAX > 4) begin : g_bits_wide
-      assign sym_bits = (gf_m_reg == 3'd2) ? {info_syms_reg[BITS_W-2:0], 1'b0} :
-          (gf_m_reg == 3'd3) ? ({info_syms_reg[BITS_W-2:0], 1'b0} + info_syms_reg) :
-          (gf_m_reg == 3'd5) ? ({info_syms_reg[BITS_W-3:0], 2'b00} + info_syms_reg) :
-          (gf_m_reg == 3'd6) ? ({info_syms_reg[BITS_W-3:0], 2'b00} +
-                                {info_syms_reg[BITS_W-2:0], 1'b0}) :
-                               {info_syms_reg[BITS_W-3:0], 2'b00};
-    end else begin : g_bits
-      assign sym_bits = (gf_m_reg == 3'd2) ? {info_syms_reg[BITS_W-2:0], 1'b0} :
-          (gf_m_reg == 3'd3) ? ({info_syms_reg[BITS_W-2:0], 1'b0} + info_syms_reg) :
-                               {info_syms_reg[BITS_W-3:0], 2'b00};
-    end
-  endgenerate
+  assign sym_bits = `KL_SYM_BITS(gf_m_reg, info_syms_reg);
   assign payload_bits = total_bits_reg - ((crc_type_reg == CRC_16) ? 14'd16 : 14'd24);
   assign total_bytes = (total_bits_reg + 14'd7) >> 3;
 
@@ -306,45 +290,21 @@ module kl_output #(
 
   assign word_first_sym = {{(BITS_W - WORDS_W - LANE_W) {1'b0}}, pack_word_reg, {LANE_W{1'b0}}};
 
-  generate
-    if (GF_M_MAX > 4) begin : g_pack_wide
-      always @(*) begin
-        packed_bits = {PACK_MAX{1'b0}};
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          if (word_first_sym + lane[BITS_W-1:0] < info_syms_reg) begin
-            case (gf_m_reg)
-              3'd2: packed_bits[lane*2+:2] = dec_rd_data[lane*GF_M_MAX+:2];
-              3'd3: packed_bits[lane*3+:3] = dec_rd_data[lane*GF_M_MAX+:3];
-              3'd5: packed_bits[lane*5+:5] = dec_rd_data[lane*GF_M_MAX+:5];
-              3'd6: packed_bits[lane*6+:6] = dec_rd_data[lane*GF_M_MAX+:6];
-              default: packed_bits[lane*4+:4] = dec_rd_data[lane*GF_M_MAX+:4];
-            endcase
-          end
-        end
-        case (gf_m_reg)
-          3'd2: packed_width = WIDTH_M2;
-          3'd3: packed_width = WIDTH_M3;
-          3'd5: packed_width = WIDTH_M5;
-          3'd6: packed_width = WIDTH_M6;
-          default: packed_width = WIDTH_M4;
-        endcase
-      end
-    end else begin : g_pack
-      always @(*) begin
-        packed_bits = {PACK_MAX{1'b0}};
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          if (word_first_sym + lane[BITS_W-1:0] < info_syms_reg) begin
-            case (gf_m_reg)
-              3'd2: packed_bits[lane*2+:2] = dec_rd_data[lane*GF_M_MAX+:2];
-              3'd3: packed_bits[lane*3+:3] = dec_rd_data[lane*GF_M_MAX+:3];
-              default: packed_bits[lane*4+:4] = dec_rd_data[lane*GF_M_MAX+:4];
-            endcase
-          end
-        end
-        packed_width = (gf_m_reg == 3'd2) ? WIDTH_M2 : (gf_m_reg == 3'd3) ? WIDTH_M3 : WIDTH_M4;
+  always @(*) begin
+    packed_bits = {PACK_MAX{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (word_first_sym + lane[BITS_W-1:0] < info_syms_reg) begin
+        if (gf_m_reg == 3'd2) packed_bits[lane*2+:2] = dec_rd_data[lane*GF_M_MAX+:2];
+        else if (gf_m_reg == 3'd3) packed_bits[lane*3+:3] = dec_rd_data[lane*GF_M_MAX+:3];
+        else if (GF_M_MAX >= 5 && gf_m_reg == 3'd5)
+          packed_bits[lane*SYM_W_5+:SYM_W_5] = dec_rd_data[lane*GF_M_MAX+:SYM_W_5];
+        else if (GF_M_MAX >= 6 && gf_m_reg == 3'd6)
+          packed_bits[lane*SYM_W_6+:SYM_W_6] = dec_rd_data[lane*GF_M_MAX+:SYM_W_6];
+        else packed_bits[lane*4+:4] = dec_rd_data[lane*GF_M_MAX+:4];
       end
     end
-  endgenerate
+    packed_width = `KL_SYM_BITS(gf_m_reg, LANE_COUNT);
+  end
 
   // Beat assembly
   reg  [     ACC_W-1:0] acc_reg;
