@@ -113,11 +113,10 @@ module kl_profile_tbl #(
   localparam [PH_AW-1:0] PH_LAST_WORD = PH_LAST[PH_AW-1:0];
   localparam [PH_STORE_AW-1:0] PH_SLOT_STRIDE = PH_SLOT_WORDS[PH_STORE_AW-1:0];
   localparam integer TBL_CN_LAST = TBL_CN_WORDS - 1;
-  localparam integer PH_LAST_IDX = PH_WORDS - 1;
   localparam integer FE_LAST = FE_WORDS - 1;
   localparam [`KL_PH_IDX_W-1:0] VN_FIRST_INDEX = TBL_VNA_BASE[`KL_PH_IDX_W-1:0];
   localparam [`KL_PH_IDX_W-1:0] CN_LAST_INDEX = TBL_CN_LAST[`KL_PH_IDX_W-1:0];
-  localparam [`KL_PH_IDX_W-1:0] VN_LAST_INDEX = PH_LAST_IDX[`KL_PH_IDX_W-1:0];
+  localparam [`KL_PH_IDX_W-1:0] VN_LAST_INDEX = PH_LAST[`KL_PH_IDX_W-1:0];
   localparam [`KL_FE_IDX_W-1:0] FE_LAST_INDEX = FE_LAST[`KL_FE_IDX_W-1:0];
   localparam [7:0] LAYOUT_MSG_W = MSG_W[7:0];
   localparam [7:0] LAYOUT_GF_M_MAX = GF_M_MAX[7:0];
@@ -131,16 +130,21 @@ module kl_profile_tbl #(
   localparam [2:0] ST_FINISH = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
 
-  // header beat layout
+  // header beat layout: scalars, row-order list, column-order list, layout
   localparam integer HDR_BEATS = `KL_PROF_HDR_BEATS;
   localparam integer HDR_LAST_I = HDR_BEATS - 1;
-  localparam integer HDR_COL_FIRST_I = 13;
+  localparam integer ROW_ENTRY_BYTES = 4;
+  localparam integer HDR_ROW_FIRST_I = 1;
+  localparam integer HDR_ROW_LAST_I = HDR_ROW_FIRST_I + CIRC * ROW_ENTRY_BYTES / BEAT_BYTES - 1;
+  localparam integer HDR_COL_FIRST_I = HDR_ROW_LAST_I + 1;
+  localparam integer HDR_COL_LAST_I = HDR_COL_FIRST_I + CIRC / BEAT_BYTES - 1;
+  localparam integer HDR_LAYOUT_I = HDR_COL_LAST_I + 1;
   localparam [4:0] HDR_SCALARS = 5'd0;
-  localparam [4:0] HDR_ROW_FIRST = 5'd1;
-  localparam [4:0] HDR_ROW_LAST = 5'd12;
+  localparam [4:0] HDR_ROW_FIRST = HDR_ROW_FIRST_I[4:0];
+  localparam [4:0] HDR_ROW_LAST = HDR_ROW_LAST_I[4:0];
   localparam [4:0] HDR_COL_FIRST = HDR_COL_FIRST_I[4:0];
-  localparam [4:0] HDR_COL_LAST = 5'd15;
-  localparam [4:0] HDR_LAYOUT = 5'd16;
+  localparam [4:0] HDR_COL_LAST = HDR_COL_LAST_I[4:0];
+  localparam [4:0] HDR_LAYOUT = HDR_LAYOUT_I[4:0];
   localparam [4:0] HDR_LAST = HDR_LAST_I[4:0];
   localparam [4:0] HDR_BEATS_ID = HDR_BEATS[4:0];
 
