@@ -28,7 +28,6 @@ localparam integer PH_WORDS = TBL_DEC_BASE + TBL_DEC_WORDS;
 
 // Check-node set first, variable-node set from VN_A on
 localparam integer TBL_CN_WORDS = TBL_VNA_BASE;
-localparam integer TBL_VN_WORDS = PH_WORDS - TBL_CN_WORDS;
 
 // Phase slot in the table store: the next power of two of words, or the
 // image itself in a wide-field build, where a power of two would waste 44%
@@ -42,7 +41,6 @@ localparam integer FE_TK_WORDS = 24;
 localparam integer FE_COMB_WORDS = 96;
 localparam integer FE_T1_BASE = 0;
 localparam integer FE_T2_BASE = FE_T1_BASE + FE_T1_WORDS;
-localparam integer FE_T3_BASE = FE_T2_BASE + FE_TK_WORDS;
 localparam integer FE_COMB_BASE = FE_T2_BASE + (GF_M_MAX - 2) * FE_TK_WORDS;
 localparam integer FE_WORDS = FE_COMB_BASE + FE_COMB_WORDS;
 
