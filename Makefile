@@ -16,7 +16,7 @@ SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all test lint lint-stop elab synth pnr netlist versions clean accuracy accuracy-split mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
+.PHONY: all test lint lint-stop lint-gf-tables elab synth pnr netlist versions clean accuracy accuracy-split mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
 
 all: test lint elab
 
@@ -24,9 +24,9 @@ all: test lint elab
 test:
 	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
 
-# lint of every shipped build, checkers included, and the stop of an illegal
-# field limit at elaboration
-lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-stop
+# lint of every shipped build, checkers included, the stop of an illegal
+# field limit at elaboration and the GF header's generated tables
+lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-stop lint-gf-tables
 
 LINT_STOP_MODULE = kl_build_gf_m_max_is_4_or_6_with_msg_w_6
 
@@ -38,6 +38,10 @@ lint-stop:
 	else \
 	  echo "$$out" | tail -5; echo "lint-stop: GF_M_MAX = 5 did not stop"; exit 1; \
 	fi
+
+# the generated inverse tables of the GF header against its polynomials
+lint-gf-tables:
+	$(PYTHON) rtl/common/kl_gf_inv.py --check
 
 $(LINT_VERILATOR): lint-verilator-%:
 	$(VERILATOR_LINT) lint/verilator.vlt $(LINT_SOURCES)

@@ -1,12 +1,8 @@
-// GF(2^m) arithmetic for m = 2 to GF_M_MAX, polynomial basis
-//
-// Include inside a module body that has the parameter GF_M_MAX (4 to 6).
-// Argument and local names start with gf_ so they hide no signal of the
-// module. The primitive polynomials are x^2 + x + 1, x^3 + x + 1, x^4 + x + 1,
-// x^5 + x^2 + 1 and x^6 + x + 1. Operand bits at m and above are ignored, and
-// an m outside 2 to GF_M_MAX gives 0.
+// GF(2^m) arithmetic for m = 2 to GF_M_MAX, included in a module body
 
 localparam [2:0] KL_GF_M_LIMIT = GF_M_MAX[2:0];
+
+// primitive polynomials, bit b the coefficient of x^b
 localparam integer KL_GF_POLY_2 = 'b111;
 localparam integer KL_GF_POLY_3 = 'b1011;
 localparam integer KL_GF_POLY_4 = 'b10011;
@@ -16,6 +12,8 @@ localparam integer KL_GF_POLY_6 = 'b1000011;
 // Product: one carry-less product, a fixed reduction per field and a mux by
 // m. The reductions of fields above GF_M_MAX are never selected, so synthesis
 // removes them and a build with GF_M_MAX = 4 keeps its 4-bit multiplier.
+// Operand bits at m and above are ignored, and an m outside 2 to GF_M_MAX
+// gives 0.
 function [GF_M_MAX-1:0] kl_gf_mul(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a,
                                   input [GF_M_MAX-1:0] gf_b);
   reg [GF_M_MAX-1:0] gf_mask;
@@ -44,19 +42,24 @@ function [GF_M_MAX-1:0] kl_gf_mul(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a,
     gf_reduced_5 = gf_product;
     gf_reduced_6 = gf_product;
     for (gf_index = 2 * GF_M_MAX - 2; gf_index >= 2; gf_index = gf_index - 1) begin
-      if (gf_reduced_2[gf_index]) gf_reduced_2 = gf_reduced_2 ^ (KL_GF_POLY_2[2*GF_M_MAX-2:0] << (gf_index - 2));
+      if (gf_reduced_2[gf_index])
+        gf_reduced_2 = gf_reduced_2 ^ (KL_GF_POLY_2[2*GF_M_MAX-2:0] << (gf_index - 2));
     end
     for (gf_index = 2 * GF_M_MAX - 2; gf_index >= 3; gf_index = gf_index - 1) begin
-      if (gf_reduced_3[gf_index]) gf_reduced_3 = gf_reduced_3 ^ (KL_GF_POLY_3[2*GF_M_MAX-2:0] << (gf_index - 3));
+      if (gf_reduced_3[gf_index])
+        gf_reduced_3 = gf_reduced_3 ^ (KL_GF_POLY_3[2*GF_M_MAX-2:0] << (gf_index - 3));
     end
     for (gf_index = 2 * GF_M_MAX - 2; gf_index >= 4; gf_index = gf_index - 1) begin
-      if (gf_reduced_4[gf_index]) gf_reduced_4 = gf_reduced_4 ^ (KL_GF_POLY_4[2*GF_M_MAX-2:0] << (gf_index - 4));
+      if (gf_reduced_4[gf_index])
+        gf_reduced_4 = gf_reduced_4 ^ (KL_GF_POLY_4[2*GF_M_MAX-2:0] << (gf_index - 4));
     end
     for (gf_index = 2 * GF_M_MAX - 2; gf_index >= 5; gf_index = gf_index - 1) begin
-      if (gf_reduced_5[gf_index]) gf_reduced_5 = gf_reduced_5 ^ (KL_GF_POLY_5[2*GF_M_MAX-2:0] << (gf_index - 5));
+      if (gf_reduced_5[gf_index])
+        gf_reduced_5 = gf_reduced_5 ^ (KL_GF_POLY_5[2*GF_M_MAX-2:0] << (gf_index - 5));
     end
     for (gf_index = 2 * GF_M_MAX - 2; gf_index >= 6; gf_index = gf_index - 1) begin
-      if (gf_reduced_6[gf_index]) gf_reduced_6 = gf_reduced_6 ^ (KL_GF_POLY_6[2*GF_M_MAX-2:0] << (gf_index - 6));
+      if (gf_reduced_6[gf_index])
+        gf_reduced_6 = gf_reduced_6 ^ (KL_GF_POLY_6[2*GF_M_MAX-2:0] << (gf_index - 6));
     end
 
     case (gf_m)
@@ -126,108 +129,110 @@ function [GF_M_MAX-1:0] kl_gf_inv(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a);
         endcase
       end
       3'd5: begin
-        if (GF_M_MAX >= 5) case (gf_wide[4:0])
-          5'd1: gf_inverse = 6'd1;
-          5'd2: gf_inverse = 6'd18;
-          5'd3: gf_inverse = 6'd28;
-          5'd4: gf_inverse = 6'd9;
-          5'd5: gf_inverse = 6'd23;
-          5'd6: gf_inverse = 6'd14;
-          5'd7: gf_inverse = 6'd12;
-          5'd8: gf_inverse = 6'd22;
-          5'd9: gf_inverse = 6'd4;
-          5'd10: gf_inverse = 6'd25;
-          5'd11: gf_inverse = 6'd16;
-          5'd12: gf_inverse = 6'd7;
-          5'd13: gf_inverse = 6'd15;
-          5'd14: gf_inverse = 6'd6;
-          5'd15: gf_inverse = 6'd13;
-          5'd16: gf_inverse = 6'd11;
-          5'd17: gf_inverse = 6'd24;
-          5'd18: gf_inverse = 6'd2;
-          5'd19: gf_inverse = 6'd29;
-          5'd20: gf_inverse = 6'd30;
-          5'd21: gf_inverse = 6'd26;
-          5'd22: gf_inverse = 6'd8;
-          5'd23: gf_inverse = 6'd5;
-          5'd24: gf_inverse = 6'd17;
-          5'd25: gf_inverse = 6'd10;
-          5'd26: gf_inverse = 6'd21;
-          5'd27: gf_inverse = 6'd31;
-          5'd28: gf_inverse = 6'd3;
-          5'd29: gf_inverse = 6'd19;
-          5'd30: gf_inverse = 6'd20;
-          5'd31: gf_inverse = 6'd27;
-          default: gf_inverse = 6'd0;
-        endcase
+        if (GF_M_MAX >= 5)
+          case (gf_wide[4:0])
+            5'd1: gf_inverse = 6'd1;
+            5'd2: gf_inverse = 6'd18;
+            5'd3: gf_inverse = 6'd28;
+            5'd4: gf_inverse = 6'd9;
+            5'd5: gf_inverse = 6'd23;
+            5'd6: gf_inverse = 6'd14;
+            5'd7: gf_inverse = 6'd12;
+            5'd8: gf_inverse = 6'd22;
+            5'd9: gf_inverse = 6'd4;
+            5'd10: gf_inverse = 6'd25;
+            5'd11: gf_inverse = 6'd16;
+            5'd12: gf_inverse = 6'd7;
+            5'd13: gf_inverse = 6'd15;
+            5'd14: gf_inverse = 6'd6;
+            5'd15: gf_inverse = 6'd13;
+            5'd16: gf_inverse = 6'd11;
+            5'd17: gf_inverse = 6'd24;
+            5'd18: gf_inverse = 6'd2;
+            5'd19: gf_inverse = 6'd29;
+            5'd20: gf_inverse = 6'd30;
+            5'd21: gf_inverse = 6'd26;
+            5'd22: gf_inverse = 6'd8;
+            5'd23: gf_inverse = 6'd5;
+            5'd24: gf_inverse = 6'd17;
+            5'd25: gf_inverse = 6'd10;
+            5'd26: gf_inverse = 6'd21;
+            5'd27: gf_inverse = 6'd31;
+            5'd28: gf_inverse = 6'd3;
+            5'd29: gf_inverse = 6'd19;
+            5'd30: gf_inverse = 6'd20;
+            5'd31: gf_inverse = 6'd27;
+            default: gf_inverse = 6'd0;
+          endcase
       end
       3'd6: begin
-        if (GF_M_MAX >= 6) case (gf_wide[5:0])
-          6'd1: gf_inverse = 6'd1;
-          6'd2: gf_inverse = 6'd33;
-          6'd3: gf_inverse = 6'd62;
-          6'd4: gf_inverse = 6'd49;
-          6'd5: gf_inverse = 6'd43;
-          6'd6: gf_inverse = 6'd31;
-          6'd7: gf_inverse = 6'd44;
-          6'd8: gf_inverse = 6'd57;
-          6'd9: gf_inverse = 6'd37;
-          6'd10: gf_inverse = 6'd52;
-          6'd11: gf_inverse = 6'd28;
-          6'd12: gf_inverse = 6'd46;
-          6'd13: gf_inverse = 6'd40;
-          6'd14: gf_inverse = 6'd22;
-          6'd15: gf_inverse = 6'd25;
-          6'd16: gf_inverse = 6'd61;
-          6'd17: gf_inverse = 6'd54;
-          6'd18: gf_inverse = 6'd51;
-          6'd19: gf_inverse = 6'd39;
-          6'd20: gf_inverse = 6'd26;
-          6'd21: gf_inverse = 6'd35;
-          6'd22: gf_inverse = 6'd14;
-          6'd23: gf_inverse = 6'd24;
-          6'd24: gf_inverse = 6'd23;
-          6'd25: gf_inverse = 6'd15;
-          6'd26: gf_inverse = 6'd20;
-          6'd27: gf_inverse = 6'd34;
-          6'd28: gf_inverse = 6'd11;
-          6'd29: gf_inverse = 6'd53;
-          6'd30: gf_inverse = 6'd45;
-          6'd31: gf_inverse = 6'd6;
-          6'd32: gf_inverse = 6'd63;
-          6'd33: gf_inverse = 6'd2;
-          6'd34: gf_inverse = 6'd27;
-          6'd35: gf_inverse = 6'd21;
-          6'd36: gf_inverse = 6'd56;
-          6'd37: gf_inverse = 6'd9;
-          6'd38: gf_inverse = 6'd50;
-          6'd39: gf_inverse = 6'd19;
-          6'd40: gf_inverse = 6'd13;
-          6'd41: gf_inverse = 6'd47;
-          6'd42: gf_inverse = 6'd48;
-          6'd43: gf_inverse = 6'd5;
-          6'd44: gf_inverse = 6'd7;
-          6'd45: gf_inverse = 6'd30;
-          6'd46: gf_inverse = 6'd12;
-          6'd47: gf_inverse = 6'd41;
-          6'd48: gf_inverse = 6'd42;
-          6'd49: gf_inverse = 6'd4;
-          6'd50: gf_inverse = 6'd38;
-          6'd51: gf_inverse = 6'd18;
-          6'd52: gf_inverse = 6'd10;
-          6'd53: gf_inverse = 6'd29;
-          6'd54: gf_inverse = 6'd17;
-          6'd55: gf_inverse = 6'd60;
-          6'd56: gf_inverse = 6'd36;
-          6'd57: gf_inverse = 6'd8;
-          6'd58: gf_inverse = 6'd59;
-          6'd59: gf_inverse = 6'd58;
-          6'd60: gf_inverse = 6'd55;
-          6'd61: gf_inverse = 6'd16;
-          6'd62: gf_inverse = 6'd3;
-          6'd63: gf_inverse = 6'd32;
-          default: gf_inverse = 6'd0;
-        endcase
+        if (GF_M_MAX >= 6)
+          case (gf_wide[5:0])
+            6'd1: gf_inverse = 6'd1;
+            6'd2: gf_inverse = 6'd33;
+            6'd3: gf_inverse = 6'd62;
+            6'd4: gf_inverse = 6'd49;
+            6'd5: gf_inverse = 6'd43;
+            6'd6: gf_inverse = 6'd31;
+            6'd7: gf_inverse = 6'd44;
+            6'd8: gf_inverse = 6'd57;
+            6'd9: gf_inverse = 6'd37;
+            6'd10: gf_inverse = 6'd52;
+            6'd11: gf_inverse = 6'd28;
+            6'd12: gf_inverse = 6'd46;
+            6'd13: gf_inverse = 6'd40;
+            6'd14: gf_inverse = 6'd22;
+            6'd15: gf_inverse = 6'd25;
+            6'd16: gf_inverse = 6'd61;
+            6'd17: gf_inverse = 6'd54;
+            6'd18: gf_inverse = 6'd51;
+            6'd19: gf_inverse = 6'd39;
+            6'd20: gf_inverse = 6'd26;
+            6'd21: gf_inverse = 6'd35;
+            6'd22: gf_inverse = 6'd14;
+            6'd23: gf_inverse = 6'd24;
+            6'd24: gf_inverse = 6'd23;
+            6'd25: gf_inverse = 6'd15;
+            6'd26: gf_inverse = 6'd20;
+            6'd27: gf_inverse = 6'd34;
+            6'd28: gf_inverse = 6'd11;
+            6'd29: gf_inverse = 6'd53;
+            6'd30: gf_inverse = 6'd45;
+            6'd31: gf_inverse = 6'd6;
+            6'd32: gf_inverse = 6'd63;
+            6'd33: gf_inverse = 6'd2;
+            6'd34: gf_inverse = 6'd27;
+            6'd35: gf_inverse = 6'd21;
+            6'd36: gf_inverse = 6'd56;
+            6'd37: gf_inverse = 6'd9;
+            6'd38: gf_inverse = 6'd50;
+            6'd39: gf_inverse = 6'd19;
+            6'd40: gf_inverse = 6'd13;
+            6'd41: gf_inverse = 6'd47;
+            6'd42: gf_inverse = 6'd48;
+            6'd43: gf_inverse = 6'd5;
+            6'd44: gf_inverse = 6'd7;
+            6'd45: gf_inverse = 6'd30;
+            6'd46: gf_inverse = 6'd12;
+            6'd47: gf_inverse = 6'd41;
+            6'd48: gf_inverse = 6'd42;
+            6'd49: gf_inverse = 6'd4;
+            6'd50: gf_inverse = 6'd38;
+            6'd51: gf_inverse = 6'd18;
+            6'd52: gf_inverse = 6'd10;
+            6'd53: gf_inverse = 6'd29;
+            6'd54: gf_inverse = 6'd17;
+            6'd55: gf_inverse = 6'd60;
+            6'd56: gf_inverse = 6'd36;
+            6'd57: gf_inverse = 6'd8;
+            6'd58: gf_inverse = 6'd59;
+            6'd59: gf_inverse = 6'd58;
+            6'd60: gf_inverse = 6'd55;
+            6'd61: gf_inverse = 6'd16;
+            6'd62: gf_inverse = 6'd3;
+            6'd63: gf_inverse = 6'd32;
+            default: gf_inverse = 6'd0;
+          endcase
       end
       default: gf_inverse = 6'd0;
     endcase

@@ -1,47 +1,57 @@
 #!/usr/bin/env python3
-"""Write the inverse tables of kl_gf.vh, between its two marker lines.
+"""Write the inverse tables of kl_gf.vh between its two marker lines, from the
+polynomials that the header itself declares.
 
-Run from anywhere: python3 rtl/common/kl_gf_inv.py
+Run from anywhere: python3 rtl/common/kl_gf_inv.py [--check]
 """
 
+import argparse
 import pathlib
+import re
 import sys
-
-# primitive polynomials, bit b the coefficient of x^b
-POLYNOMIALS = {
-    2: 0b111,  # x^2 + x + 1
-    3: 0b1011,  # x^3 + x + 1
-    4: 0b10011,  # x^4 + x + 1
-    5: 0b100101,  # x^5 + x^2 + 1
-    6: 0b1000011,  # x^6 + x + 1
-}
 
 BEGIN = "// begin of the generated inverse tables"
 END = "// end of the generated inverse tables"
 HEADER = pathlib.Path(__file__).with_name("kl_gf.vh")
+POLYNOMIAL = re.compile(r"^localparam integer KL_GF_POLY_(\d) = 'b([01]+);$", re.MULTILINE)
+FIELDS = range(2, 7)
 
 
-def multiply(m, a, b):
+def polynomials(text):
+    """The header's primitive polynomials by m, bit b the coefficient of x^b."""
+    found = {int(m): int(bits, 2) for m, bits in POLYNOMIAL.findall(text)}
+    if sorted(found) != list(FIELDS):
+        raise ValueError(f"{HEADER.name} declares polynomials for m = {sorted(found)}, "
+                         f"expected {list(FIELDS)}")
+    for m, poly in found.items():
+        if poly.bit_length() != m + 1:
+            raise ValueError(f"KL_GF_POLY_{m} is not of degree {m}")
+    return found
+
+
+def multiply(poly, m, a, b):
     product = 0
     for bit in range(m):
         if (b >> bit) & 1:
             product ^= a << bit
     for bit in range(2 * m - 2, m - 1, -1):
         if (product >> bit) & 1:
-            product ^= POLYNOMIALS[m] << (bit - m)
+            product ^= poly << (bit - m)
     return product
 
 
-def inverses(m):
+def inverses(poly, m):
     table = {}
     for a in range(1, 1 << m):
-        found = [x for x in range(1, 1 << m) if multiply(m, a, x) == 1]
-        assert len(found) == 1, f"no unique inverse of {a} in GF(2^{m})"
+        found = [x for x in range(1, 1 << m) if multiply(poly, m, a, x) == 1]
+        if len(found) != 1:
+            raise ValueError(f"no unique inverse of {a} in GF(2^{m}), KL_GF_POLY_{m} is reducible")
         table[a] = found[0]
     return table
 
 
-def function_text():
+def function_text(polys):
+    # laid out as the formatter leaves it, so that formatting the header keeps the check clean
     lines = [
         BEGIN,
         "// Written by kl_gf_inv.py from the polynomials above. Edit the script, not",
@@ -58,14 +68,18 @@ def function_text():
         "    gf_inverse = 6'd0;",
         "    case (gf_m)",
     ]
-    for m in sorted(POLYNOMIALS):
-        guard = "" if m <= 4 else f"if (GF_M_MAX >= {m}) "
+    for m in FIELDS:
         lines.append(f"      3'd{m}: begin")
-        lines.append(f"        {guard}case (gf_wide[{m - 1}:0])")
-        for a, x in inverses(m).items():
-            lines.append(f"          {m}'d{a}: gf_inverse = 6'd{x};")
-        lines.append("          default: gf_inverse = 6'd0;")
-        lines.append("        endcase")
+        if m <= 4:
+            indent = " " * 8
+        else:
+            lines.append(f"        if (GF_M_MAX >= {m})")
+            indent = " " * 10
+        lines.append(f"{indent}case (gf_wide[{m - 1}:0])")
+        for a, x in inverses(polys[m], m).items():
+            lines.append(f"{indent}  {m}'d{a}: gf_inverse = 6'd{x};")
+        lines.append(f"{indent}  default: gf_inverse = 6'd0;")
+        lines.append(f"{indent}endcase")
         lines.append("      end")
     lines += [
         "      default: gf_inverse = 6'd0;",
@@ -82,10 +96,32 @@ def function_text():
 
 
 def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--check", action="store_true",
+                        help="exit 1 when the header's tables differ from the generated ones")
+    args = parser.parse_args()
+
     text = HEADER.read_text()
+    if text.count(BEGIN) != 1 or text.count(END) != 1:
+        print(f"{HEADER.name}: expected one of each marker line", file=sys.stderr)
+        return 1
     start = text.index(BEGIN)
     stop = text.index(END) + len(END) + 1
-    HEADER.write_text(text[:start] + function_text() + text[stop:])
+    try:
+        generated = function_text(polynomials(text))
+    except ValueError as error:
+        print(f"{HEADER.name}: {error}", file=sys.stderr)
+        return 1
+
+    if args.check:
+        if text[start:stop] != generated:
+            print(f"{HEADER.name}: the inverse tables differ from the output of "
+                  f"{pathlib.Path(__file__).name}", file=sys.stderr)
+            return 1
+        print(f"{HEADER.name}: the inverse tables match their polynomials")
+        return 0
+
+    HEADER.write_text(text[:start] + generated + text[stop:])
     return 0
 
 
