@@ -21,7 +21,7 @@ module kl_encoder_pack #(
     input wire [`KL_GF_M_W-1:0] gf_m,
 
     input wire                         in_valid,
-    input wire [  LANES*GF_M_MAX-1:0] in_symbols,
+    input wire [   LANES*GF_M_MAX-1:0] in_symbols,
     input wire [$clog2(LANES + 1)-1:0] in_count,
     input wire                         in_last,
 

@@ -22,17 +22,17 @@ module kl_encoder_solve #(
     input wire [             `KL_GF_M_W-1:0] field_m,
     input wire [              `KL_ROW_W-1:0] mb_last,
     input wire [$clog2(`KL_Z_MAX / LANES):0] zw_count,
-    input wire [ `KL_MB_MAX*GF_M_MAX-1:0] diag_labels,
-    input wire [ `KL_MB_MAX*GF_M_MAX-1:0] lower_labels,
+    input wire [    `KL_MB_MAX*GF_M_MAX-1:0] diag_labels,
+    input wire [    `KL_MB_MAX*GF_M_MAX-1:0] lower_labels,
 
     output wire                                           ps_rd_en,
     output wire [`KL_ROW_W+$clog2(`KL_Z_MAX / LANES)-1:0] ps_rd_addr,
-    input  wire [                    LANES*GF_M_MAX-1:0] ps_rd_data,
+    input  wire [                     LANES*GF_M_MAX-1:0] ps_rd_data,
 
     output wire                                 write,
     output wire [                `KL_ROW_W-1:0] write_row,
     output wire [$clog2(`KL_Z_MAX / LANES)-1:0] write_word,
-    output wire [          LANES*GF_M_MAX-1:0] write_data,
+    output wire [           LANES*GF_M_MAX-1:0] write_data,
     output wire                                 done
 );
 

@@ -30,21 +30,21 @@ module kl_encoder_synd #(
     input  wire [  `KL_ROW_W-1:0] entry_row,
     input  wire [  `KL_COL_W-1:0] entry_col,
     input  wire [`KL_SHIFT_W-1:0] entry_shift,
-    input  wire [GF_M_MAX-1:0] entry_label,
+    input  wire [   GF_M_MAX-1:0] entry_label,
     input  wire                   entry_last,
 
     // codeword buffer read, data one cycle later in lane order
-    output wire                       rd_valid,
-    output wire [      `KL_COL_W-1:0] rd_col,
-    output wire [    `KL_SHIFT_W-1:0] rd_offset,
+    output wire                      rd_valid,
+    output wire [     `KL_COL_W-1:0] rd_col,
+    output wire [   `KL_SHIFT_W-1:0] rd_offset,
     input  wire [LANES*GF_M_MAX-1:0] rotated,
 
     // partial syndromes to the parity solve
     input  wire                                           ps_rd_en,
     input  wire [`KL_ROW_W+$clog2(`KL_Z_MAX / LANES)-1:0] ps_rd_addr,
-    output wire [                    LANES*GF_M_MAX-1:0] ps_rd_data,
-    output wire [             `KL_MB_MAX*GF_M_MAX-1:0] diag_labels,
-    output wire [             `KL_MB_MAX*GF_M_MAX-1:0] lower_labels,
+    output wire [                     LANES*GF_M_MAX-1:0] ps_rd_data,
+    output wire [                `KL_MB_MAX*GF_M_MAX-1:0] diag_labels,
+    output wire [                `KL_MB_MAX*GF_M_MAX-1:0] lower_labels,
 
     output wire busy
 );

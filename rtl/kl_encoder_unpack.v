@@ -24,7 +24,7 @@ module kl_encoder_unpack #(
     output wire                  s_ready,
     input  wire [`KL_AXI_DW-1:0] s_data,
 
-    output wire                       group_valid,
+    output wire                      group_valid,
     output wire [LANES*GF_M_MAX-1:0] group_data
 );
 

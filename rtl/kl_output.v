@@ -9,9 +9,9 @@
 // Jobs that arrive with an error status, or whose ring is being aborted,
 // complete without a result write.
 module kl_output #(
-    parameter integer LANES  = 16,
-    parameter integer EDGES  = 6144,
-    parameter integer MSG_W  = 5,
+    parameter integer LANES = 16,
+    parameter integer EDGES = 6144,
+    parameter integer MSG_W = 5,
     parameter integer SYM_AW = $clog2(`KL_N_MAX / LANES),
     parameter integer GF_M_MAX = 4
 ) (
@@ -32,10 +32,10 @@ module kl_output #(
     input  wire [   `KL_RINGS-1:0] abort_ring,
 
     // decision memory, aligned words, data one cycle after enable
-    output wire                       dec_rd_en,
-    output wire [         SYM_AW-1:0] dec_rd_addr,
+    output wire                      dec_rd_en,
+    output wire [        SYM_AW-1:0] dec_rd_addr,
     input  wire [LANES*GF_M_MAX-1:0] dec_rd_data,
-    output wire                       dec_release_valid,
+    output wire                      dec_release_valid,
 
     // profile records
     input wire [    `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m,
