@@ -463,7 +463,9 @@ module kl_regs_jobq #(
   wire [`KL_STATUS_W-1:0] check_status;
   wire [LW-1:0] check_t;
 
-  kl_regs_jobq_check u_check (
+  kl_regs_jobq_check #(
+      .GF_M_MAX(GF_M_MAX)
+  ) u_check (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (check_start),

@@ -1,11 +1,14 @@
 `include "kl_defs.vh"
+`include "kl_sym_bits.vh"
 
 // Field checks of a DECODE or ENCODE job against its slot's profile, and the
 // circular buffer length T. T is counted one base column a cycle through a
 // short pipeline: each column keeps Z symbols less its overlaps with the
 // shortened range [K-S, K) and the punctured tail [N-P, N), or none when the
 // puncture mask covers it. One job is checked at a time, in about 24 cycles.
-module kl_regs_jobq_check (
+module kl_regs_jobq_check #(
+    parameter integer GF_M_MAX = 4
+) (
     input wire clk,
     input wire rst_n,
 
@@ -181,14 +184,10 @@ module kl_regs_jobq_check (
     end
   end
 
-  // information bits, m times (K - S) for m of 2 to 4
+  // information bits, m times (K - S)
   always @(posedge clk) begin
     if (state_reg == ST_WALK && step_reg == 5'd0) begin
-      case (m_reg)
-        3'd2:    info_bits_reg <= {info_reg[LW-2:0], 1'b0};
-        3'd3:    info_bits_reg <= {info_reg[LW-2:0], 1'b0} + info_reg;
-        default: info_bits_reg <= {info_reg[LW-3:0], 2'b00};
-      endcase
+      info_bits_reg <= `KL_SYM_BITS(m_reg, info_reg);
     end
   end
 

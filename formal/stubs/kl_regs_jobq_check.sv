@@ -2,7 +2,9 @@
 
 // Field checker cut away for the job queue proof. Its outputs are left
 // undriven, so every check result and timing is allowed.
-module kl_regs_jobq_check (
+module kl_regs_jobq_check #(
+    parameter integer GF_M_MAX = 4
+) (
     input wire clk,
     input wire rst_n,
 
