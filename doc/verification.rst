@@ -107,6 +107,15 @@ Test plan
        ends inside a byte, a write error, and at the top level the CRC
        fields of the record all 0 after a result write error of a
        converged, a failing and a not converged CRC decode
+   * - CRC length rule
+     - top ``crc_rule`` (GF(4) to GF(16) on the default build, GF(32) and
+       GF(64) on the wide-field build)
+     - DECODE on a CRC-16 and a CRC-24 profile of every field with K - S of
+       1, the largest two values with (K - S) m ≤ L and the smallest two
+       above it, the refused ones checked for ``DESC_INVALID`` with no
+       sample read and no result written, the accepted ones passing,
+       failing the CRC and not converged, with the CRC fields checked
+       against the result, and an ENCODE at the largest refused K - S
    * - errors
      - top ``errors``, ``halts``; unit ``dma_*``, ``regs_jobq_*``,
        ``frontend_*``
