@@ -80,10 +80,11 @@ accuracy:
 	mkdir -p build/accuracy
 	cd dv && OMP_NUM_THREADS=1 $(PYTHON_FROM_DV) -m accuracy.measure --jobs $(JOBS) --out ../build/accuracy/accuracy.rst
 
-# loss of the default profile by message width and phases, with its own sum-product curve
+# loss of default by message width and phases and of gf16 by message width, each with its own sum-product curve
 accuracy-split:
 	mkdir -p build/accuracy/split
 	cd dv && OMP_NUM_THREADS=1 $(PYTHON_FROM_DV) -m accuracy.split alphabet --jobs $(JOBS) --out ../build/accuracy/split/alphabet.txt
+	cd dv && OMP_NUM_THREADS=1 $(PYTHON_FROM_DV) -m accuracy.split alphabet-gf16 --jobs $(JOBS) --out ../build/accuracy/split/alphabet-gf16.txt
 
 # proofs at small sizes
 formal:

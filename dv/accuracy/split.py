@@ -108,7 +108,8 @@ def _task(job):
         return [frame_error_rate(run.profile, run.tables, run.frontend, at, args.frames, seed=100 + i) for i, at in enumerate(args.at)]
     if kind == "sum-product":
         profile, _ = codes.PROFILES[item]()
-        return curve(SumProductRun(profile, "quantized"), profile, args.sp_start, args.step, args, f"{item} sum-product")
+        start = SUM_PRODUCT_START[item] if args.sp_start is None else args.sp_start
+        return curve(SumProductRun(profile, "quantized"), profile, start, args.step, args, f"{item} sum-product")
     run = _wait_for_tables(item, folder, args.wait)
     return curve(run, run.profile, item.start_db, args.step, args, item.label)
 
@@ -128,6 +129,18 @@ def _wait_for_tables(variant, folder, seconds):
 # Wider alphabets decode lower, so they are designed lower too. Designed at
 # 3.0 / 2.75 dB, they have density evolution thresholds 0.1 to 0.2 dB higher.
 WIDE_SCHEDULE = ((1, 2.5), (8, 2.25))
+
+# gf16 as in its MSG_W = 5 image (starts 1, 3, 6, 10 at 6.0, 6.0, 5.75, 5.5 dB),
+# the wider alphabets 0.5 and 0.75 dB lower
+GF16_PHASES = (1, 3, 6, 10)
+GF16_SCHEDULE = ((1, 6.0), (6, 5.75), (10, 5.5))
+GF16_WIDE_SCHEDULE = {
+    7: ((1, 5.5), (6, 5.25), (10, 5.0)),
+    8: ((1, 5.25), (6, 5.0), (10, 4.75)),
+}
+
+# first Eb/N0 of the sum-product curve
+SUM_PRODUCT_START = {"default": 1.4, "gf16": 1.8}
 
 VARIANTS = {
     "spread": [
@@ -159,6 +172,11 @@ VARIANTS = {
         Variant("default", 8, FOUR_PHASES, 2.5, WIDE_SCHEDULE),
         Variant("default", 8, EVERY_ITERATION, 2.5, WIDE_SCHEDULE),
     ],
+    "alphabet-gf16": [
+        Variant("gf16", 5, GF16_PHASES, 6.0, GF16_SCHEDULE, start_db=5.0),
+        Variant("gf16", 7, GF16_PHASES, 5.5, GF16_WIDE_SCHEDULE[7], start_db=4.2),
+        Variant("gf16", 8, GF16_PHASES, 5.25, GF16_WIDE_SCHEDULE[8], start_db=4.0),
+    ],
 }
 
 
@@ -173,7 +191,7 @@ def main(argv=None):
     parser.add_argument("--max-frames", type=int, default=200000)
     parser.add_argument("--batch", type=int, default=200)
     parser.add_argument("--step", type=float, default=0.2)
-    parser.add_argument("--sp-start", type=float, default=1.4)
+    parser.add_argument("--sp-start", type=float, help="first Eb/N0 of the sum-product curve, by profile unless given")
     parser.add_argument("--highest", type=float, default=4.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=4)
