@@ -192,7 +192,7 @@ def main(argv=None):
     parser.add_argument("--batch", type=int, default=200)
     parser.add_argument("--step", type=float, default=0.2)
     parser.add_argument("--sp-start", type=float, help="first Eb/N0 of the sum-product curve, by profile unless given")
-    parser.add_argument("--highest", type=float, default=4.0)
+    parser.add_argument("--highest", type=float, default=9.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--at", type=float, nargs="*", help="score FER on the same frames at these Eb/N0 values instead of curves")
