@@ -174,6 +174,7 @@ VARIANTS = {
     ],
     "alphabet-gf16": [
         Variant("gf16", 5, GF16_PHASES, 6.0, GF16_SCHEDULE, start_db=5.0),
+        Variant("gf16", 5, EVERY_ITERATION, 6.0, GF16_SCHEDULE, start_db=5.0),
         Variant("gf16", 7, GF16_PHASES, 5.5, GF16_WIDE_SCHEDULE[7], start_db=4.2),
         Variant("gf16", 8, GF16_PHASES, 5.25, GF16_WIDE_SCHEDULE[8], start_db=4.0),
     ],
@@ -199,6 +200,7 @@ def main(argv=None):
     parser.add_argument("--frames", type=int, default=2000)
     parser.add_argument("--out", type=Path, help="file for the summary")
     parser.add_argument("--block-search", action="store_true", help="use the block search of sequential IB at every size")
+    parser.add_argument("--tables-only", action="store_true", help="leave out the sum-product curve")
     parser.add_argument("--wait", type=float, default=0.0, help="seconds to wait for tables that are still being designed")
     args = parser.parse_args(argv)
 
@@ -219,7 +221,7 @@ def main(argv=None):
             for v, row in zip(variants, rates):
                 print(f"{v.label}: FER " + "  ".join(f"{at} dB {r:.4f}" for at, r in zip(args.at, row)) + f" ({args.frames} frames)")
             return 0
-        profiles = sorted({v.profile for v in variants})
+        profiles = [] if args.tables_only else sorted({v.profile for v in variants})
         jobs = [("sum-product", name, args.folder, args) for name in profiles]
         jobs += [("tables", v, args.folder, args) for v in variants]
         results = pool.map(_task, jobs, chunksize=1)
@@ -234,7 +236,7 @@ def main(argv=None):
         lines.append(f"{name} sum-product | | {'n/a' if at is None else f'{at:.2f}'} | | {trace_of(points)}")
     for v, points in zip(variants, results[len(profiles) :]):
         at = crossing(points)
-        gap = None if at is None or reference[v.profile] is None else at - reference[v.profile]
+        gap = None if at is None or reference.get(v.profile) is None else at - reference[v.profile]
         seconds = design_seconds.get(v.label)
         trace = trace_of(points)
         lines.append(
