@@ -482,7 +482,9 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - low
      - Document fixed: the fill runs at the rate the read channel leaves beside
        the other readers, with no figure claimed.
-     - ``top_wide_fields_harq_m6``; the measured fill is not reported yet.
+     - ``top_wide_fields_harq_m6``, and ``top_review_fill_rate_m6``, which
+       reports the fill of a GF(64) job posted alone: 2.97 to 4.03 symbols a
+       cycle without HARQ input and 2.47 to 3.17 with it.
    * - X11
      - Four frontend images of 198 words do not fit the default build's
        640-word frontend store.
