@@ -156,7 +156,7 @@ def _task(job):
     if kind == "tables":
         start = table_start + TABLE_OFFSET.get((name, msg_w), 0.0)
         return curve(table_run, profile, start, args.step, args, f"{name} tables MSG_W={msg_w}")
-    return four_iterations(table_run, profile, table_start, args)
+    return four_iterations(table_run, profile, ITERATION_START.get(name, table_start), args)
 
 
 # first Eb/N0 of each curve (sum-product, tables) and the extra start of some widths
@@ -168,9 +168,21 @@ TABLE_OFFSET = {("gf16", 5): 2.0, ("gf16", 4): 4.0}
 WIDTHS = {"gf32": (6,), "gf64": (6,)}
 FIELD_LIMIT = {"gf32": 6, "gf64": 6}
 
+# profiles whose four-iteration point sets the operating point of the targets test
+OPERATING_PROFILES = ("default", "gf64")
+
+# The GF(64) tables average 11.7 iterations at 9 dB, so the grid search starts
+# there rather than at 4 dB, to save 20 points of 2000 frames.
+ITERATION_START = {"gf64": 9.0}
+
 
 def widths_of(name, args):
     return [w for w in args.msg_w if w in WIDTHS.get(name, args.msg_w)] or list(WIDTHS.get(name, args.msg_w))
+
+
+def operating_width(name, args):
+    widths = widths_of(name, args)
+    return DEFAULT_MSG_W if DEFAULT_MSG_W in widths else widths[0]
 
 
 def main(argv=None):
@@ -196,8 +208,11 @@ def main(argv=None):
         if not args.tables_only:
             jobs += [(reference, name, widths[0], args) for reference in REFERENCES]
         jobs += [("tables", name, msg_w, args) for msg_w in widths]
-        if name == "default":
-            jobs.append(("iterations", name, DEFAULT_MSG_W if DEFAULT_MSG_W in args.msg_w else args.msg_w[0], args))
+        if name in OPERATING_PROFILES:
+            jobs.append(("iterations", name, operating_width(name, args), args))
+    # Sum-product at GF(32) and GF(64) runs for hours, so it goes last and the
+    # table curves and operating points are printed early.
+    jobs.sort(key=lambda job: (job[0] in REFERENCES, job[1] in WIDTHS))
     with multiprocessing.Pool(max(1, min(args.jobs, len(jobs)))) as pool:
         results = pool.map(_task, jobs, chunksize=1)
     found = {(kind, name, msg_w): result for (kind, name, msg_w, _), result in zip(jobs, results)}
@@ -223,15 +238,15 @@ def main(argv=None):
             summary.append((name, msg_w, reference_at, table_at, gaps, target, met))
             curves = [(f"sum-product {r}", references[r]) for r in REFERENCES]
             lines += table_rows(name, msg_w, curves + [("tables", table_points)]) + [""]
-        if name == "default":
-            msg_w = DEFAULT_MSG_W if DEFAULT_MSG_W in args.msg_w else args.msg_w[0]
-            point = [v for (kind, n, _), v in found.items() if kind == "iterations" and n == name][0]
+        if name in OPERATING_PROFILES:
+            msg_w = operating_width(name, args)
+            point = found[("iterations", name, msg_w)]
             note = (
                 "not reached"
                 if point is None
                 else f"{point['ebn0']:.2f} dB (mean {point['iterations']:.2f}, FER {point['fer']:.2e})"
             )
-            lines += [f"Lowest Eb/N0 on a 0.25 dB grid with mean ITERATIONS at most 4 (MSG_W = {msg_w}): {note}.", ""]
+            lines += [f"Lowest Eb/N0 on a 0.25 dB grid with mean ITERATIONS at most 4 ({name}, MSG_W = {msg_w}): {note}.", ""]
 
     def fmt(value):
         return "n/a" if value is None else f"{value:.2f}"
