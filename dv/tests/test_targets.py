@@ -17,6 +17,8 @@ ACTIVITY_MARGIN = 1.05
 # ITERATIONS with default_w5.img, as make accuracy measures it on 2000 frames.
 # It must be measured again whenever that image is regenerated.
 OPERATING_EBN0 = 5.75
+# The same point for gf64_w6_g6.img on the wide-field build (FER 4.2e-2 there).
+GF64_OPERATING_EBN0 = 10.75
 
 
 def report(env, text):
@@ -204,15 +206,15 @@ async def gf64_figures(dut):
         report_activity(env, values, 20, profile.edges, "GF(64), one decode")
         report(env, f"GF(64) TABLE_LOADS for one decode of 20 iterations: {values['TABLE_LOADS']}")
 
-        # throughput on back-to-back decodes, at the point where the model averages
-        # about four iterations with designed tables
-        ebn0 = 6.0
-        mean = model_iterations(env, profile, phases, fe, ebn0, frames=50)
+        # throughput on back-to-back decodes at the operating point
+        check(kind == "designed", "no designed GF(64) tables: the operating point cannot be set")
+        ebn0 = GF64_OPERATING_EBN0
+        mean = model_iterations(env, profile, phases, fe, ebn0)
         report(env, f"GF(64) operating point: {ebn0:.2f} dB Eb/N0, model mean {mean:.2f} iterations "
-                    f"on 50 frames")
+                    f"on 200 frames")
         await env.write(kltb.COUNTER_CLEAR, 1)
         jobs = []
-        for number in range(8):
+        for number in range(24):
             word = klwide.codeword(env, profile)
             samples = kltb.transmission_samples(env, profile, word, ebn0=ebn0)
             jobs.append(await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20,
