@@ -13,6 +13,17 @@ FRAMES = 40
 MARGIN_DB = 2.0
 
 
+def confusions(sent, decided, shown=3):
+    """The commonest sent and decided symbol pairs among wrong symbols, for the failure message."""
+    wrong = sent != decided
+    if not wrong.any():
+        return ""
+    pairs, counts = np.unique(np.stack([sent[wrong], decided[wrong]]), axis=1, return_counts=True)
+    order = np.argsort(-counts, kind="stable")[:shown]
+    listed = ", ".join(f"{pairs[0, i]} as {pairs[1, i]} ({counts[i]})" for i in order)
+    return f" ({int(wrong.sum())} wrong symbols: {listed})"
+
+
 def check(case, seed):
     name, msg_w, ebn0_db = case.name, case.msg_w, case.ebn0_db
     data = (CASES_DIR / case_file(case)).read_bytes()
@@ -43,6 +54,7 @@ def check(case, seed):
     if not result.converged.all() or wrong.any():
         problems.append(
             f"{int((~result.converged).sum())} of {FRAMES} frames not converged, {int(wrong.sum())} wrong"
+            f"{confusions(codewords, result.decisions)}"
         )
 
     # a frame of nothing but erasures except known zeros must not claim success wrongly
