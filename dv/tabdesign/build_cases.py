@@ -28,9 +28,11 @@ class Case:
     gf_m_max: int = 4
     passes: int = 6
     restarts: int = 10
+    name_symbols: bool = False
 
     def design_key(self):
-        return (self.name, self.msg_w, self.ebn0_db, self.phase_start, self.seed, self.phase_ebn0, self.passes, self.restarts)
+        return (self.name, self.msg_w, self.ebn0_db, self.phase_start, self.seed, self.phase_ebn0, self.passes, self.restarts,
+                self.name_symbols)
 
 
 # The design Eb/N0, phase starts and seed of default at MSG_W = 5 and the
@@ -41,10 +43,11 @@ class Case:
 # the first iteration of gf64 began to improve on the channel decisions in
 # density evolution at 10 dB (not at 6 or 8 dB), but designed there gf64 lost
 # 2 of 100 frames at 12 dB, and at 12 dB none. drops_gf64 takes the same
-# point. The
-# GF(32) and GF(64) cases refine each phase in two passes instead of six and
-# keep the best of three starts instead of ten, so that they design in
-# minutes rather than hours.
+# point. The GF(32) and GF(64) cases refine each phase in two passes instead
+# of six and keep the best of three starts instead of ten, so that they
+# design in minutes rather than hours. The 64 check-to-variable letters of
+# drops_gf64 merged symbols 44 and 45, which its punctured column cannot
+# tell apart without a channel, so its last phase gives every symbol a letter.
 CASES = (
     Case("default", 5, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
     Case("default", 6, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
@@ -64,7 +67,7 @@ CASES = (
     Case("gf32", 6, 7.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3),
     Case("gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3),
     Case("z16_gf64", 6, 10.0, (1, 2, 4, 8), gf_m_max=6, passes=2, restarts=3),
-    Case("drops_gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3),
+    Case("drops_gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, name_symbols=True),
 )
 
 # builds each image is checked against: (lanes, edges, MSG_W, GF_M_MAX)
@@ -77,11 +80,11 @@ BUILDS = {
 }
 
 
-def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None, passes=6, restarts=10):
+def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None, passes=6, restarts=10, name_symbols=False):
     """Profile, phase tables and frontend tables of one design point, at the profile's smallest field limit."""
     profile, _ = codes.PROFILES[name]()
     profile.phase_start = tuple(phase_start)
-    designer = Designer(profile, msg_w, ebn0_db, seed=seed, passes=passes, restarts=restarts)
+    designer = Designer(profile, msg_w, ebn0_db, seed=seed, passes=passes, restarts=restarts, name_symbols=name_symbols)
     phase_tables = designer.design(phase_start, phase_ebn0)
     tables = [image.PhaseTables(**t) for t in phase_tables]
     frontend = image.FrontendTables(**designer.frontend.tables)
@@ -229,7 +232,10 @@ def write_readme(rows):
         "build. ``z16_gf64`` is ``z16`` over GF(64), and ``drops_gf64`` is ``drops``",
         "over GF(64) with parity column 11 punctured by its puncture mask. These four",
         "are designed with two refinement passes a phase and the best of three starts,",
-        "where the others take six passes and ten starts.",
+        "where the others take six passes and ten starts. The last phase of",
+        "``drops_gf64`` gives every symbol a check-to-variable letter of its own",
+        "(``name_symbols``), because its punctured column has no channel to separate",
+        "two symbols that share one.",
         "",
     ]
     (CASES_DIR / "README.rst").write_text("\n".join(lines))

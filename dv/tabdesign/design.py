@@ -38,9 +38,10 @@ def _normalize(rows):
 class Designer:
     def __init__(
         self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10, phase_mixture=True, inner_weight=1.0, spread=(0.0,),
-        gf_m_max=None,
+        gf_m_max=None, name_symbols=False,
     ):
         self.profile = profile
+        self.name_symbols = name_symbols
         self.gf_m_max = gf_m_max or (4 if profile.m <= 4 else 6)
         self.rows = density.label_rows(self.gf_m_max)
         self.ebn0_db = ebn0_db
@@ -119,7 +120,7 @@ class Designer:
             "vn_dec": (m_count, m_count),
         }[name]
 
-    def _design_group(self, names, mixtures, tables, fresh=False, use=None):
+    def _design_group(self, names, mixtures, tables, fresh=False, use=None, named=False):
         """One IB clustering over the inputs of every table that writes one alphabet.
 
         The tables share the cluster centroids, so their outputs mean the same
@@ -153,6 +154,8 @@ class Designer:
             init=init,
             fixed=fixed,
         )
+        if named:
+            result = ib.name_every_symbol(np.concatenate(joints, axis=1), result.assignment, self.messages)
         offset = 0
         for name in names:
             meaning = self._input_meaning(name, meanings)
@@ -234,6 +237,17 @@ class Designer:
                 best = (score, {k: v.copy() for k, v in tables.items()})
         return best[1]
 
+    def name_every_symbol(self, tables, points, iterations):
+        """Give every symbol a check-to-variable letter of its own, then redesign the variable nodes.
+
+        A punctured symbol sees nothing but these letters, so two symbols that
+        share one cannot be told apart there at any Eb/N0.
+        """
+        self._design_group(C2V, self._collect_points(tables, points, iterations), tables, named=True)
+        for group in (V2C, DECISION):
+            self._design_group(group, self._collect_points(tables, points, iterations), tables)
+        return tables
+
     def _collect_points(self, tables, points, iterations):
         total = None
         for channel, state in points:
@@ -301,6 +315,8 @@ class Designer:
                 else:
                     tables = {k: v.copy() for k, v in latest.items()}
                 tables = self.refine_phase(tables, points, iterations)
+                if self.name_symbols and p == phases - 1:
+                    tables = self.name_every_symbol(tables, points, iterations)
                 phase_tables.append(tables)
                 latest = tables
         finally:

@@ -288,3 +288,58 @@ def cluster(joint, clusters, seed=0, restarts=3, init=None, fixed=None, max_iter
     best.assignment = full
     best.joint_xt = best.joint_xt * total
     return best
+
+
+def name_every_symbol(joint, assignment, clusters):
+    """Refit a clustering so that every symbol x is the decision of some cluster.
+
+    A symbol without a cluster of its own takes the members of the cluster
+    that holds most of its mass and decide it. The cluster given up for it is
+    the one of two with the same decision whose merge loses the least
+    information. Inputs with zero mass keep assignment -1.
+    """
+    joint = np.asarray(joint, dtype=float)
+    assignment = np.asarray(assignment).copy()
+    q = joint.shape[0]
+    live = assignment >= 0
+    decides = np.argmax(joint, axis=0)
+    for _ in range(q):
+        joint_xt = np.zeros((clusters, q))
+        np.add.at(joint_xt, assignment[live], joint[:, live].T)
+        mass = joint_xt.sum(axis=1)
+        decision = np.where(mass > 0, np.argmax(joint_xt, axis=1), -1)
+        missing = sorted(set(range(q)) - set(decision.tolist()))
+        if not missing:
+            break
+        symbol = missing[0]
+
+        # cluster to give up: an empty one, or the cheapest merge of two with one decision
+        empty = np.flatnonzero(mass == 0)
+        if empty.size:
+            freed = int(empty[0])
+        else:
+            score = _cluster_score(joint_xt)
+            best = None
+            for value in np.unique(decision):
+                members = np.flatnonzero(decision == value)
+                for i, a in enumerate(members):
+                    for b in members[i + 1 :]:
+                        loss = score[a] + score[b] - _cluster_score(joint_xt[a] + joint_xt[b])
+                        if best is None or loss < best[0]:
+                            best = (loss, a, b)
+            if best is None:
+                break
+            _, keep, freed = best
+            assignment[assignment == freed] = keep
+
+        # host: the cluster with most of the symbol's decided mass
+        own = live & (decides == symbol)
+        if not own.any():
+            break
+        host_mass = np.bincount(assignment[own], weights=joint[symbol, own], minlength=clusters)
+        host = int(np.argmax(host_mass))
+        assignment[own & (assignment == host)] = freed
+    joint_xt, centroids, _ = _statistics(joint[:, live] / np.maximum(joint[:, live].sum(axis=0), TINY),
+                                         joint[:, live].sum(axis=0), assignment[live], clusters, None)
+    result = Clustering(assignment, joint_xt, centroids)
+    return result
