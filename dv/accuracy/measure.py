@@ -194,7 +194,7 @@ def main(argv=None):
     parser.add_argument("--iteration-frames", type=int, default=2000)
     parser.add_argument("--batch", type=int, default=200)
     parser.add_argument("--step", type=float, default=0.2)
-    parser.add_argument("--highest", type=float, default=9.0)
+    parser.add_argument("--highest", type=float, default=14.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--tables-only", action="store_true", help="skip the sum-product curves")
