@@ -171,8 +171,9 @@ FIELD_LIMIT = {"gf32": 6, "gf64": 6}
 # profiles whose four-iteration point sets the operating point of the targets test
 OPERATING_PROFILES = ("default", "gf64")
 
-# The GF(64) tables average 11.7 iterations at 9 dB, so the grid search starts
-# there rather than at 4 dB, to save 20 points of 2000 frames.
+# The GF(64) tables average about 14 iterations at 9 dB, so the grid search
+# starts there rather than at 4 dB, to save 20 points of 2000 frames. A start
+# must stay below the point it searches for, or the start itself is reported.
 ITERATION_START = {"gf64": 9.0}
 
 
