@@ -53,9 +53,11 @@ elab: $(ELAB_BUILDS)
 $(ELAB_BUILDS): elab-%:
 	$(ELAB) --build $* --out build/elab
 
-# full-size synthesis and timing, outside CI
+# full-size synthesis and timing of one build, outside CI
+SYNTH_BUILD ?= default
+
 synth:
-	$(SYNTH) --build default --out build/synth --threads $(SYNTH_THREADS)
+	$(SYNTH) --build $(SYNTH_BUILD) --out build/synth --threads $(SYNTH_THREADS)
 
 # layout of the reduced build and equivalence of the routed netlist, outside CI
 pnr:
