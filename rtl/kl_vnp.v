@@ -89,6 +89,8 @@ module kl_vnp #(
   reg  depart_degree3_reg;
   reg  depart_group_reg;
 
+  wire depart_more = depart_active_reg && depart_degree3_reg && !depart_step2_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       depart_active_reg <= 1'b0;
@@ -97,8 +99,8 @@ module kl_vnp #(
       depart_active_reg <= 1'b1;
       depart_step2_reg  <= 1'b0;
     end else begin
-      depart_active_reg <= depart_active_reg && depart_degree3_reg && !depart_step2_reg;
-      depart_step2_reg  <= depart_active_reg && depart_degree3_reg && !depart_step2_reg;
+      depart_active_reg <= depart_more;
+      depart_step2_reg  <= depart_more;
     end
   end
 
@@ -113,6 +115,13 @@ module kl_vnp #(
   wire read_group = step_zero ? in_group_reg : depart_group_reg;
   wire out_from_b = step_zero ? in_degree3_reg : depart_degree3_reg;
   wire [`KL_VDEG_W-1:0] step_edge = step_zero ? 2'd0 : depart_step2_reg ? 2'd2 : 2'd1;
+
+  // Selects of the next cycle, from which the lanes register their VN_B and
+  // VN_DEC addresses a cycle ahead. They differ from the registered selects
+  // only after a reset, when no output is enabled.
+  wire next_first = vn_in_valid && vn_in_node_end;
+  wire next_second = step_zero || !depart_more;
+  wire next_group = next_first ? vn_in_group : read_group;
 
   // Output stage
   reg out_valid_reg;
@@ -130,6 +139,8 @@ module kl_vnp #(
       out_group_reg <= read_group;
     end
   end
+
+  wire next_dec_group = out_en ? read_group : out_group_reg;
 
   // Decision stage
   wire dec_en = out_valid_reg && (out_edge_reg == 2'd0);
@@ -153,28 +164,30 @@ module kl_vnp #(
           .MSG_W   (MSG_W),
           .GF_M_MAX(GF_M_MAX)
       ) u_lane (
-          .clk        (clk),
-          .in_msg     (vn_in_msg[lane*MSG_W+:MSG_W]),
-          .in_ch      (vn_in_ch[lane*`KL_CH_W+:`KL_CH_W]),
-          .in_en      (vn_in_valid),
-          .store_en   (in_valid_reg),
-          .store_group(in_group_reg),
-          .store_edge (in_edge_reg),
-          .read_group (read_group),
-          .step_first (step_zero),
-          .step_second(!depart_step2_reg),
-          .out_from_b (out_from_b),
-          .out_en     (out_en),
-          .dec_en     (dec_en),
-          .dec_group  (out_group_reg),
-          .out_msg    (vn_out_msg[lane*MSG_W+:MSG_W]),
-          .dec        (vn_dec[lane*GF_M_MAX+:GF_M_MAX]),
-          .a_addr     (vn_a_addr[lane*CH_MSG_W+:CH_MSG_W]),
-          .a_data     (vn_a_data[lane*MSG_W+:MSG_W]),
-          .b_addr     (vn_b_addr[lane*2*MSG_W+:2*MSG_W]),
-          .b_data     (vn_b_data[lane*MSG_W+:MSG_W]),
-          .dec_addr   (vn_dec_addr[lane*2*MSG_W+:2*MSG_W]),
-          .dec_data   (vn_dec_data[lane*GF_M_MAX+:GF_M_MAX])
+          .clk           (clk),
+          .in_msg        (vn_in_msg[lane*MSG_W+:MSG_W]),
+          .in_ch         (vn_in_ch[lane*`KL_CH_W+:`KL_CH_W]),
+          .in_en         (vn_in_valid),
+          .store_en      (in_valid_reg),
+          .store_group   (in_group_reg),
+          .store_edge    (in_edge_reg),
+          .read_group    (read_group),
+          .step_first    (step_zero),
+          .out_from_b    (out_from_b),
+          .out_en        (out_en),
+          .next_first    (next_first),
+          .next_second   (next_second),
+          .next_group    (next_group),
+          .dec_en        (dec_en),
+          .next_dec_group(next_dec_group),
+          .out_msg       (vn_out_msg[lane*MSG_W+:MSG_W]),
+          .dec           (vn_dec[lane*GF_M_MAX+:GF_M_MAX]),
+          .a_addr        (vn_a_addr[lane*CH_MSG_W+:CH_MSG_W]),
+          .a_data        (vn_a_data[lane*MSG_W+:MSG_W]),
+          .b_addr        (vn_b_addr[lane*2*MSG_W+:2*MSG_W]),
+          .b_data        (vn_b_data[lane*MSG_W+:MSG_W]),
+          .dec_addr      (vn_dec_addr[lane*2*MSG_W+:2*MSG_W]),
+          .dec_data      (vn_dec_data[lane*GF_M_MAX+:GF_M_MAX])
       );
     end
   endgenerate

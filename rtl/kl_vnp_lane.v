@@ -4,7 +4,8 @@
 // Every arriving edge is looked up in VN_A with the channel index, and the messages
 // and VN_A results of two column groups are kept. The outputs are read back in edge
 // order over the node's cycles, one VN_B lookup a cycle for degree 3, and the
-// decision follows from output 0 through VN_DEC.
+// decision follows from output 0 through VN_DEC. The VN_B and VN_DEC addresses are
+// registered, built a cycle ahead from what the stores will hold then.
 module kl_vnp_lane #(
     parameter integer MSG_W = 5,
     parameter integer GF_M_MAX = 4
@@ -24,13 +25,17 @@ module kl_vnp_lane #(
     // departure
     input wire read_group,
     input wire step_first,
-    input wire step_second,
     input wire out_from_b,
     input wire out_en,
 
+    // departure selects of the next cycle
+    input wire next_first,
+    input wire next_second,
+    input wire next_group,
+
     // decision
     input wire dec_en,
-    input wire dec_group,
+    input wire next_dec_group,
 
     output wire [    MSG_W-1:0] out_msg,
     output wire [GF_M_MAX-1:0] dec,
@@ -53,6 +58,13 @@ module kl_vnp_lane #(
   reg [MSG_W-1:0] y2_store[0:1];
   reg [MSG_W-1:0] out_reg;
   reg [GF_M_MAX-1:0] dec_reg;
+  reg [2*MSG_W-1:0] b_addr_reg;
+  reg [MSG_W-1:0] dec_y0_reg;
+
+  // message stores of the next cycle
+  wire [MSG_W-1:0] y0_next[0:1];
+  wire [MSG_W-1:0] y1_next[0:1];
+  wire [MSG_W-1:0] y2_next[0:1];
 
   // input registers
   always @(posedge clk) begin
@@ -85,14 +97,29 @@ module kl_vnp_lane #(
       always @(posedge clk) begin
         if (here && store_edge == 2'd2) y2_store[group] <= in_msg_reg;
       end
+
+      assign y0_next[group] = (here && store_edge == 2'd0) ? in_msg_reg : y0_store[group];
+      assign y1_next[group] = (here && store_edge == 2'd1) ? in_msg_reg : y1_store[group];
+      assign y2_next[group] = (here && store_edge == 2'd2) ? in_msg_reg : y2_store[group];
     end
   endgenerate
 
   // Departure. In the first step the last edge is still in the input register, so
-  // it is used from there rather than from the store.
-  wire [MSG_W-1:0] b_first_arg = step_first ? a1_store[read_group] : a0_store[read_group];
-  wire [MSG_W-1:0] b_second_arg = step_first ? in_msg_reg :
-      step_second ? y2_store[read_group] : y1_store[read_group];
+  // it is used from there rather than from the store. The VN_B address of the
+  // next cycle is built from the next store contents and selects. A VN_A result
+  // that is stored in this cycle is taken straight from the table, with a
+  // single mux after the lookup.
+  wire [`KL_VDEG_W-1:0] b_first_edge = next_first ? 2'd1 : 2'd0;
+  wire b_first_from_a = store_en && (store_group == next_group) && (store_edge == b_first_edge);
+  wire [MSG_W-1:0] b_first_held = next_first ? a1_store[next_group] : a0_store[next_group];
+  wire [MSG_W-1:0] b_first_next = b_first_from_a ? a_data : b_first_held;
+  wire [MSG_W-1:0] in_msg_next = in_en ? in_msg : in_msg_reg;
+  wire [MSG_W-1:0] b_second_next = next_first ? in_msg_next :
+      next_second ? y2_next[next_group] : y1_next[next_group];
+
+  always @(posedge clk) begin
+    b_addr_reg <= {b_first_next, b_second_next};
+  end
 
   reg [MSG_W-1:0] out_next;
   always @(*) begin
@@ -109,12 +136,16 @@ module kl_vnp_lane #(
   // syndrome multiply and the output packer read only its low m bits, so the
   // lane needs no field mask for m below GF_M_MAX.
   always @(posedge clk) begin
+    dec_y0_reg <= y0_next[next_dec_group];
+  end
+
+  always @(posedge clk) begin
     if (dec_en) dec_reg <= dec_data;
   end
 
   assign a_addr = {in_ch_reg, in_msg_reg};
-  assign b_addr = {b_first_arg, b_second_arg};
-  assign dec_addr = {out_reg, y0_store[dec_group]};
+  assign b_addr = b_addr_reg;
+  assign dec_addr = {out_reg, dec_y0_reg};
 
   assign out_msg = out_reg;
   assign dec = dec_reg;
