@@ -179,7 +179,11 @@ module kl_frontend_rmatch #(
   wire rank_ready;
   wire rank_take = group_full_reg && rank_ready;
   wire gen_go = (state_reg == ST_READY) && run && (left_reg != 0) && (!group_full_reg || rank_take);
-  wire [2:0] fill = group_full_reg ? 3'd0 : fill_reg;
+  // A group that fills up clears fill_reg on the edge that raises
+  // group_full_reg, and fill_reg moves again only with the next take, so the
+  // fill comes straight from the register. A select on group_full_reg here put
+  // that flag at the head of the take counts.
+  wire [2:0] fill = fill_reg;
   wire [2:0] space = 3'd4 - fill;
   wire [2:0] need = (left_reg < {{(`KL_LEN_W - 3) {1'b0}}, space}) ? left_reg[2:0] : space;
   wire [2:0] take_cur = (cur_left_reg < {{(LEN_W - 3) {1'b0}}, need}) ? cur_left_reg[2:0] : need;
