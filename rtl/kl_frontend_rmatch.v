@@ -167,7 +167,7 @@ module kl_frontend_rmatch #(
       {RUN_W{1'b0}} : fetch_run_reg + 1'b1;
 
   reg [`KL_LEN_W-1:0] left_reg;
-  reg [`KL_LEN_W-1:0] first_left_reg;
+  reg [`KL_LEN_W-1:0] first_end_reg;
   reg [`KL_LEN_W-1:0] sent_reg;
   reg [2:0] fill_reg;
   reg group_full_reg;
@@ -194,11 +194,10 @@ module kl_frontend_rmatch #(
   wire cur_done = ({{(LEN_W - 3) {1'b0}}, take_cur} == cur_left_reg);
   wire group_done = (fill + taken == 3'd4) || ({{(`KL_LEN_W - 3) {1'b0}}, taken} == left_reg);
 
-  // The slot symbols and the first-symbol count are summed for every take
-  // count ahead, so the take counts only pick a sum.
+  // The slot symbols are summed for every take count ahead, so the take
+  // counts only pick a sum.
   wire [SYM_W-1:0] cur_sym_step[0:7];
   wire [SYM_W-1:0] next_sym_step[0:7];
-  wire [`KL_LEN_W-1:0] first_left_step[0:7];
 
   genvar step;
   generate
@@ -206,8 +205,6 @@ module kl_frontend_rmatch #(
       localparam [`KL_LEN_W-1:0] STEP = step;
       assign cur_sym_step[step] = cur_sym_reg + STEP[SYM_W-1:0];
       assign next_sym_step[step] = next_sym_reg + STEP[SYM_W-1:0];
-      assign first_left_step[step] = (first_left_reg > STEP) ? first_left_reg - STEP :
-          {`KL_LEN_W{1'b0}};
     end
   endgenerate
 
@@ -272,11 +269,10 @@ module kl_frontend_rmatch #(
 
   always @(posedge clk) begin
     if (start) begin
-      first_left_reg <= harq_in ? {`KL_LEN_W{1'b0}} : t;
+      first_end_reg <= harq_in ? {`KL_LEN_W{1'b0}} : t;
       sent_reg <= {`KL_LEN_W{1'b0}};
       fill_reg <= 3'd0;
     end else if (gen_go) begin
-      first_left_reg <= first_left_step[taken];
       sent_reg <= sent_reg + {{(`KL_LEN_W - 3) {1'b0}}, taken};
       fill_reg <= group_done ? 3'd0 : fill + taken;
     end
@@ -293,6 +289,11 @@ module kl_frontend_rmatch #(
       wire [2:0] rel_next = rel - take_cur;
       wire [SYM_W-1:0] sym = in_cur ? cur_sym_step[rel] : next_sym_step[rel_next];
 
+      // The slot's index in the transmission, one bit wider so that it cannot
+      // wrap, is compared with the end of the first symbols. A count of first
+      // symbols left would put a subtraction behind the take counts.
+      wire [`KL_LEN_W:0] index = {1'b0, sent_reg} + {{(`KL_LEN_W - 2) {1'b0}}, rel};
+
       always @(posedge clk) begin
         if (!rst_n) begin
           group_valid_reg[slot] <= 1'b0;
@@ -307,7 +308,7 @@ module kl_frontend_rmatch #(
       always @(posedge clk) begin
         if (gen_go && (in_cur || in_next)) begin
           group_sym_reg[slot*SYM_W+:SYM_W] <= sym;
-          group_first_reg[slot] <= ({{(`KL_LEN_W - 3) {1'b0}}, rel} < first_left_reg);
+          group_first_reg[slot] <= (index < {1'b0, first_end_reg});
         end
       end
     end
