@@ -117,9 +117,10 @@ module kl_vnp #(
   wire [`KL_VDEG_W-1:0] step_edge = step_zero ? 2'd0 : depart_step2_reg ? 2'd2 : 2'd1;
 
   // Selects of the next cycle, from which the lanes register their VN_B and
-  // VN_DEC addresses a cycle ahead. They differ from the registered selects
-  // only after a reset, when no output is enabled.
+  // VN_DEC addresses a cycle ahead, only before a departure step. They differ
+  // from the registered selects only after a reset, when no output is enabled.
   wire next_first = vn_in_valid && vn_in_node_end;
+  wire next_out_en = next_first || step_zero || depart_more;
   wire next_second = step_zero || !depart_more;
   wire next_group = next_first ? vn_in_group : read_group;
 
@@ -139,8 +140,6 @@ module kl_vnp #(
       out_group_reg <= read_group;
     end
   end
-
-  wire next_dec_group = out_en ? read_group : out_group_reg;
 
   // Decision stage
   wire dec_en = out_valid_reg && (out_edge_reg == 2'd0);
@@ -175,11 +174,11 @@ module kl_vnp #(
           .step_first    (step_zero),
           .out_from_b    (out_from_b),
           .out_en        (out_en),
+          .next_out_en   (next_out_en),
           .next_first    (next_first),
           .next_second   (next_second),
           .next_group    (next_group),
           .dec_en        (dec_en),
-          .next_dec_group(next_dec_group),
           .out_msg       (vn_out_msg[lane*MSG_W+:MSG_W]),
           .dec           (vn_dec[lane*GF_M_MAX+:GF_M_MAX]),
           .a_addr        (vn_a_addr[lane*CH_MSG_W+:CH_MSG_W]),

@@ -29,13 +29,13 @@ module kl_vnp_lane #(
     input wire out_en,
 
     // departure selects of the next cycle
+    input wire next_out_en,
     input wire next_first,
     input wire next_second,
     input wire next_group,
 
     // decision
     input wire dec_en,
-    input wire next_dec_group,
 
     output wire [    MSG_W-1:0] out_msg,
     output wire [GF_M_MAX-1:0] dec,
@@ -118,7 +118,7 @@ module kl_vnp_lane #(
       next_second ? y2_next[next_group] : y1_next[next_group];
 
   always @(posedge clk) begin
-    b_addr_reg <= {b_first_next, b_second_next};
+    if (next_out_en) b_addr_reg <= {b_first_next, b_second_next};
   end
 
   reg [MSG_W-1:0] out_next;
@@ -136,7 +136,7 @@ module kl_vnp_lane #(
   // syndrome multiply and the output packer read only its low m bits, so the
   // lane needs no field mask for m below GF_M_MAX.
   always @(posedge clk) begin
-    dec_y0_reg <= y0_next[next_dec_group];
+    if (out_en) dec_y0_reg <= y0_next[read_group];
   end
 
   always @(posedge clk) begin
