@@ -78,6 +78,7 @@ module kl_cnp #(
   reg [`KL_DEG_W-1:0] in_degree_reg;
   reg in_group_reg;
   reg [GF_M_MAX-1:0] in_label_reg;
+  reg [`KL_GF_M_W-1:0] in_field_m_reg;
   reg group_open_reg;
 
   always @(posedge clk) begin
@@ -102,6 +103,7 @@ module kl_cnp #(
       in_degree_reg <= cn_in_degree;
       in_group_reg <= cn_in_group;
       in_label_reg <= cn_in_label;
+      in_field_m_reg <= gf_m;
     end
   end
 
@@ -375,7 +377,7 @@ module kl_cnp #(
           .depart_last (read_last_reg),
           .out_en      (combine_valid_reg),
           .inv_row     (combine_row_reg),
-          .field_m     (gf_m),
+          .field_m     (in_field_m_reg),
           .syn_label   (in_label_reg),
           .syn_en      (in_syn_valid_reg),
           .syn_start   (in_start_reg),
