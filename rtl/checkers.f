@@ -2,6 +2,7 @@
 checkers/kl_fifo_chk.sv
 checkers/kl_frontend_chk.sv
 checkers/kl_frontend_chan_chk.sv
+checkers/kl_frontend_rmatch_chk.sv
 checkers/kl_msgmem_perm_chk.sv
 checkers/kl_output_chk.sv
 checkers/kl_profile_tbl_chk.sv

@@ -16,6 +16,7 @@
 ../../../rtl/kl_frontend.v
 ../../../rtl/checkers/kl_frontend_chk.sv
 ../../../rtl/checkers/kl_frontend_chan_chk.sv
+../../../rtl/checkers/kl_frontend_rmatch_chk.sv
 ../../../rtl/checkers/kl_fifo_chk.sv
 ../../../rtl/checkers/kl_ram_chk.sv
 ../../../rtl/checkers/kl_ram_1r1w_chk.sv
