@@ -78,13 +78,16 @@ versions:
 clean:
 	rm -rf build/tests build/elab build/synth build/layout build/netlist
 
-# model accuracy against sum-product decoding, outside CI (about 15 minutes)
+# model accuracy against sum-product decoding, outside CI (about 15 minutes
+# without the GF(32) and GF(64) sum-product curves, hours with them);
+# ACCURACY_ARGS can name the profiles, as in --profiles gf32 gf64 --msg-w 6
+ACCURACY_ARGS ?=
 # the recipe runs in dv, so a relative interpreter path is made absolute
 PYTHON_FROM_DV = $(if $(findstring /,$(PYTHON)),$(abspath $(PYTHON)),$(PYTHON))
 
 accuracy:
 	mkdir -p build/accuracy
-	cd dv && OMP_NUM_THREADS=1 $(PYTHON_FROM_DV) -m accuracy.measure --jobs $(JOBS) --out ../build/accuracy/accuracy.rst
+	cd dv && OMP_NUM_THREADS=1 $(PYTHON_FROM_DV) -m accuracy.measure --jobs $(JOBS) $(ACCURACY_ARGS) --out ../build/accuracy/accuracy.rst
 
 # loss of default by message width and phases and of gf16 by message width, each with its own sum-product curve
 accuracy-split:
