@@ -778,8 +778,11 @@ Sizes at the wide-field build
      - 2,048 x 6 bits
 
 The lane tables of the wide-field build come to about 2.35 Mb of flops, more
-than any reduced layout of that build can take, so it is synthesized and
-timed but not laid out.
+than any reduced layout of that build can take, so it is not laid out. One
+lane table copy synthesizes to about 720,000 cells, so the whole build comes
+to about 6.3 million, and its synthesis would need about 28 GB of memory.
+The wide-field build is therefore synthesized and timed unit by unit, with
+one lane table copy standing for the eight.
 
 Budgets as measured
 -------------------

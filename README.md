@@ -89,16 +89,16 @@ test plan in `doc/verification.rst`. Software sees the block through
 
 ```
 make test      # unit and top-level tests (the CI test command)
-make lint      # Verilator -Wall and slang on every shipped build
+make lint      # Verilator -Wall and slang on every shipped build, the stop of an illegal field limit, and the generated GF inverse tables
 make elab      # elaboration with the chip rules: no latch but the clock gates' own, no loop, undriven or multiply driven net
 make mutants   # deliberate one-line faults, each against its test
 make formal    # SymbiYosys proofs at small sizes
 make coverage  # line, branch and cover-point coverage of the unit tests under Verilator
-make synth     # full-size synthesis and timing, outside CI
+make synth     # full-size synthesis and timing of one build (SYNTH_BUILD, the default build unless named), outside CI
 make pnr       # layout of the reduced build and equivalence of the routed netlist, outside CI
 make netlist   # the reduced build's netlist replays a decode and leaves reset known from x, outside CI
 make accuracy  # frame error rates of the table decoder against sum-product, outside CI
-make accuracy-split  # the default profile's loss by message width and phases, outside CI
+make accuracy-split  # the default and GF(16) profiles' loss by message width and phases, outside CI (hours)
 ```
 
 `.ci/run` installs what the checks need and runs `make test`, `make lint`,
@@ -110,9 +110,10 @@ and 6-bit messages. The 6-bit build with 16 lanes (`rtl/build_m6.f`) is the
 wide-field build, with `GF_M_MAX` = 6. Every other build has `GF_M_MAX` = 4,
 and an illegal pair of `GF_M_MAX` and `MSG_W` stops elaboration. Every
 top-level test file runs on the default build, and also once from a random
-register state, except the two files of GF(32) and GF(64) cases
-(`test_wide_fields.py` and `test_wide_tables.py`), which run on the
-wide-field build only. Each other build runs a chosen part of the top-level
+register state, except the GF(32) and GF(64) cases. The two files of them
+(`test_wide_fields.py` and `test_wide_tables.py`) run on the wide-field
+build only, and `test_review_cases.py` and `test_crc_rule.py` run their
+GF(32) and GF(64) tests there and the rest on the default build. Each other build runs a chosen part of the top-level
 set (load, encode, decode, rate matching with HARQ and the error cases),
 which `doc/verification.rst` lists.
 
