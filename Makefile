@@ -16,7 +16,7 @@ SLANG_LINT = slang --quiet --top kl_top -Weverything -Werror
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all test lint lint-stop lint-gf-tables elab synth pnr netlist versions clean accuracy accuracy-split mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
+.PHONY: all test lint lint-stop lint-gf-tables elab synth synth-wide pnr netlist versions clean accuracy accuracy-split mutants formal coverage $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
 
 all: test lint elab
 
@@ -62,6 +62,24 @@ SYNTH_BUILD ?= default
 
 synth:
 	$(SYNTH) --build $(SYNTH_BUILD) --out build/synth --threads $(SYNTH_THREADS)
+
+# the wide-field build unit by unit, one lane table copy standing for the
+# eight, because the whole build needs more memory than the machine has
+WIDE_UNITS := kl_lane_tbl_pair kl_cnp kl_vnp kl_frontend kl_frontend_chan kl_profile_tbl \
+  kl_encoder kl_output kl_iter_ctl kl_msgmem_perm
+WIDE_LANES := kl_cnp_lane kl_vnp_lane
+
+synth-wide:
+	@mkdir -p build/synth/wide
+	@for unit in $(WIDE_UNITS) $(WIDE_LANES); do \
+	  list=syn/wide_unit.f; \
+	  case " $(WIDE_LANES) " in *" $$unit "*) list=syn/wide_lane.f ;; esac; \
+	  $(SYNTH) --list $$list --top $$unit --out build/synth/wide/$$unit \
+	    --threads $(SYNTH_THREADS) > build/synth/wide/$$unit.log 2>&1 || \
+	    { tail -20 build/synth/wide/$$unit.log; echo "synth-wide: $$unit failed"; exit 1; }; \
+	  sed -n "s/^\(cells\|worst slack\|estimate slack\) /$$unit \1 /p" \
+	    build/synth/wide/$$unit/$$(basename $$list .f)/results.txt; \
+	done
 
 # layout of the reduced build and equivalence of the routed netlist, outside CI
 pnr:

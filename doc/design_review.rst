@@ -389,7 +389,8 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - low
      - The wide-field build is synthesized and timed, not laid out, and the
        README says so.
-     - ``make synth`` on the wide-field build, not run yet.
+     - ``make synth-wide``, which synthesizes the wide-field build unit by
+       unit, because the whole build needs more memory than the machine has.
    * - W8
      - Figures elsewhere in the plan were left at 402 words, 256 KB and 4-bit
        decisions and labels.
