@@ -149,6 +149,7 @@ the table images of commit 32bcbad.
 | cells at the default build, release RTL | 1,666,549, with 659,843 flops (482,689 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +225 ps by the layout estimate; +48.1 ps with ideal clocks and wires by fan-out alone | 0 or more | `make synth` |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
+| the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
 | synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
 | planted faults (36 rows, six of them drawn on the lines of the wide-field change) | 31 killed, 3 proved equivalent, 2 waived | all killed, proved or waived (at most 2) | `make mutants` |
@@ -194,19 +195,11 @@ none corrupts data or hangs the block.
   within the image layout came near the targets, and meeting them would need
   wider messages and larger tables, a change of the image layout that was
   not made.
-- The equivalence check of the routed netlist of the new layout (`make pnr`
-  on the release RTL with hold repaired at each corner) ended inconclusive
-  twice (exit 2, after about 3,300 s each, with the machine loaded by other
-  work and short of memory), and a third try had not finished when this
-  README was written, so that layout's equivalence to its RTL is not yet
-  shown. The release layout of the same RTL was proved equivalent in 721 s
-  with the machine to itself. The flow's hold repair does see both corners,
-  but the release's BC slack sat exactly at the 20 ps margin after the clock
-  tree and routing then ate it. The layout hooks now repeat the repair at
-  each corner after the clock tree and the global route and check the
-  extracted wires after detailed routing (`syn/config.mk`), which lifted BC
-  hold from -3.95 ps to +10.1 ps. The post-route repair path found nothing
-  to repair here, so it has only run on a small design.
+- The routed netlist of the layout with hold repaired at each corner was
+  proved equal to its RTL only when the equivalence stage of `make pnr` ran
+  again by itself. Four runs beside other work ended with no proof or were
+  stopped, because the check gives up its guided search once it has used
+  its share of time or memory (`tools/README.rst`).
 - The synthesis estimate with ideal clocks moves from run to run by more
   than 100 ps on paths that the RTL did not change: the frontend's group
   symbol sums were at -124.9 ps before their rewrite and are the worst path
@@ -268,12 +261,14 @@ none corrupts data or hangs the block.
   inside one unit. The lane table copies are searched one copy alone with its
   tables as black boxes, and the flop RAM word store and the table are
   searched once each at their own defaults, not at every size used.
-- The designed GF(64) tables do not recover the fully punctured parity
-  column of the `drops_gf64` case: about a third of its frames keep one or
-  two wrong symbols in that column at any Eb/N0, in the model and so in the
-  block, while the same tables decode every frame when the column is sent.
-  Its check (`tables_check_drops_gf64`) fails and is listed in
-  `dv/known_failures.txt`. The cause was not found.
+- The designed GF(64) tables of `gf64` and `z16_gf64` cannot decode an
+  erased symbol: with one parity column punctured, every frame fails in the
+  model at 30 dB, each erased symbol decided as the same value. The
+  `drops_gf64` tables decode a punctured column only because the designer
+  gives every symbol a letter of its own in their last phase, and they
+  still lose about 0.5% of frames there at 12 to 14 dB. Applying that rule
+  to every phase made the tables far worse, so it is used for that case
+  alone (`dv/tabdesign/README.rst`).
 - With a CRC-24 profile of 1,536 GF(64) information symbols, the byte-serial
   CRC of the output stage takes about 1,150 cycles, so the decision memory is
   released late and the next job's first variable-node pass waits. This was
@@ -292,10 +287,3 @@ none corrupts data or hangs the block.
   did not change. Unit syntheses of `kl_cnp_lane` and `kl_encoder` at the
   wide-field build's parameters gave +476 ps and +363 ps, also outside
   `make synth`. The wide-field build's lane tables were not synthesized.
-- The GF(64) figures of the wide-field build are measured at 20 iterations a
-  job, because the designed GF(64) tables (designed at 12 dB) do not
-  converge at 6 dB, and no Eb/N0 where the model averages four iterations
-  was searched for them.
-- No `make accuracy` run has measured the GF(32) and GF(64) profiles against
-  sum-product, and `make accuracy-split` has not split the GF(16) rate-2/3
-  loss by message width. The code paths were run on a few frames only.
