@@ -103,15 +103,3 @@ proc count_lane_table {top path} {
 }
 
 count_lane_table $top $out/results.txt
-
-# The slack of the worst path by the layout estimate, beside the ideal-clock
-# slack that report_results gives. A missing figure stops the run.
-set handle [open $out/estimate.txt]
-set estimate [read $handle]
-close $handle
-if {![regexp {slack (-?[0-9.]+)} $estimate -> estimate_slack]} {
-  error "no slack in $out/estimate.txt"
-}
-set handle [open $out/results.txt a]
-puts $handle "estimate slack $estimate_slack"
-close $handle
