@@ -48,6 +48,7 @@ module kl_encoder_unpack #(
   reg [LANE_CNT_W-1:0] group_symbols_reg;
   reg [FILL_W-1:0] need_reg;
   reg [FILL_W-1:0] fill_emitted_reg;
+  reg group_ready_reg;
 
   // symbols and bits of the next group, set up one group ahead
   wire [`KL_SYM_IDX_W-1:0] group_symbols_wide = {
@@ -61,9 +62,10 @@ module kl_encoder_unpack #(
   wire [FILL_W-1:0] symbols_wide = {{(FILL_W - LANE_CNT_W) {1'b0}}, symbols_next};
   wire [FILL_W-1:0] need_next;
   // Both outcomes of a cycle, with and without a group leaving, are formed
-  // from registers and only then selected by emit, which keeps the compare
-  // out of the shifters' select paths.
-  wire emit = active && !drain && (fill_reg >= need_reg);
+  // from registers and only then selected by emit. Whether the accumulator
+  // holds a whole group is decided a cycle ahead, so the compare stays out
+  // of the select's wide fan-out.
+  wire emit = active && !drain && group_ready_reg;
   wire [FILL_W-1:0] fill_emitted = fill_emitted_reg;
   wire [ACC_W-1:0] acc_emitted = acc_reg >> need_reg;
   wire [ACC_W-1:0] beat_wide = {{GROUP_BITS{1'b0}}, s_data};
@@ -96,13 +98,15 @@ module kl_encoder_unpack #(
 
   // The fill left after a group leaves, fill_reg - need_reg, is kept in a
   // register of its own, so that the beat shift after an emit takes its
-  // amount straight from a flop.
+  // amount straight from a flop. group_ready_reg holds fill_reg >= need_reg
+  // of the next cycle.
   wire [FILL_W-1:0] fill_next = (!rst_n || start) ? {FILL_W{1'b0}} :
       (emit || take) ? fill_left + (take ? BEAT_BITS : {FILL_W{1'b0}}) : fill_reg;
   wire [FILL_W-1:0] need_after = (start || emit) ? need_next : need_reg;
 
   always @(posedge clk) begin
     fill_emitted_reg <= fill_next - need_after;
+    group_ready_reg  <= (fill_next >= need_after);
   end
 
   // bits of a group, m a symbol
