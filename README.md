@@ -130,12 +130,12 @@ loaded apart:
 
 ## Measured results
 
-The decoder figures were measured on the RTL of commit 68e231c, which has
-the wide-field build and the split table sets. The synthesis, netlist and
-layout figures are those of the release RTL (commit af7e837, and 34ae319 for
-the layout, whose RTL is the same), because `make synth` and `make netlist`
-have not run since. The accuracy figures come from the reference model and
-the table images of commit 32bcbad.
+The decoder and synthesis figures were measured on the RTL of this version.
+The netlist and layout figures are those of the release RTL (commit af7e837,
+and 34ae319 for the layout, whose RTL is the same), because `make netlist`
+and `make pnr` have not run since. The accuracy figures of the default and
+GF(16) profiles come from the reference model and the table images of
+commit 32bcbad, which this version keeps.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -144,10 +144,12 @@ the table images of commit 32bcbad.
 | check-node lane activity | 1.031 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | variable-node lane activity | 1.009 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | table set loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
-| GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables, 6.00 dB, 20 iterations a job): latency, throughput, check-node, variable-node and syndrome activity, set loads a job | 9,022 cycles; 147.0 Mb/s; 1.062, 1.019 and 1.006 x edges x iterations; 8 | none | `make test` (`top_targets_m6`) |
+| GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables): latency at 20 iterations, with its check-node, variable-node and syndrome activity and set loads | 9,022 cycles; 1.062, 1.019 and 1.006 x edges x iterations; 8 set loads | none | `make test` (`top_targets_m6`) |
+| the same profile, 24 back-to-back decodes at 10.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 810.3 Mb/s (4.21 iterations a job); 0.75 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
 | clock gates | 18,502 at the default build and 25,811 at the wide-field build, and no other latch | | `make elab` |
-| cells at the default build, release RTL | 1,666,549, with 659,843 flops (482,689 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
-| worst setup slack at the slow corner, 2.60 ns, same run | +225 ps by the layout estimate; +48.1 ps with ideal clocks and wires by fan-out alone | 0 or more | `make synth` |
+| cells at the default build | 1,640,631, with 655,027 flops (477,605 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
+| worst setup slack at the slow corner, 2.60 ns, same run | +440 ps by the layout estimate; +135.9 ps with ideal clocks and wires by fan-out alone | 0 or more | `make synth` |
+| the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by both estimates but the lane table copy, which misses by 185 ps between its own ports (see known issues) | 0 or more | `make synth-wide` |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
 | the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
 | synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
@@ -167,14 +169,27 @@ sum-product decoding of the same 4-bit samples, as Eb/N0 at FER 1e-2:
 | GF(16) rate 2/3 | 6 bits | 2.21 dB | 5.18 dB | 2.98 dB | | `make accuracy` |
 
 All figures come from one `make accuracy` run with its own sum-product curves.
-`make accuracy-split` splits the gap of the default profile by message
-width and phases:
+`make accuracy-split` splits the gap of the default and GF(16) profiles by
+message width and phases (its GF(16) figures come from the target's steps,
+designs and curves, run one after the other by hand):
 
 | default profile, tables against sum-product at FER 1e-2 | gap | measured by |
 |---|---|---|
 | 5-bit messages, four phases (the image) / one table set per iteration | 1.08 dB / 1.16 dB | `make accuracy-split` |
 | 7-bit messages, four phases / one table set per iteration | 0.64 dB / 0.61 dB | `make accuracy-split` |
 | 8-bit messages, four phases / one table set per iteration | 0.51 dB / 0.51 dB | `make accuracy-split` |
+
+| GF(16) rate-2/3 profile, tables against sum-product (2.21 dB) at FER 1e-2 | gap | measured by |
+|---|---|---|
+| 5-bit messages, four phases (the image) / one table set per iteration | 3.28 dB / 3.17 dB | `make accuracy-split` |
+| 7-bit messages, four phases | 2.66 dB | `make accuracy-split` |
+| 8-bit messages, four phases (a design of 70 minutes) | 2.22 dB | `make accuracy-split` |
+
+At q = 16 the wider messages gain 1.06 dB from 5 to 8 bits and are still
+gaining 0.3 to 0.45 dB a bit at 8 bits, and the 64-letter channel index
+alone costs sum-product 0.89 dB in density evolution. So most of the GF(16)
+loss is in the alphabets, of the messages and of the channel index, and the
+1.33 dB left at 8-bit messages mixes alphabet and method.
 
 `dv/accuracy/README.rst` has the curves, the gap to unquantized sum-product,
 the split of the loss and what was tried.
@@ -191,24 +206,25 @@ none corrupts data or hangs the block.
   way are 0.51 dB away (`make accuracy-split`). One table set per iteration
   instead of four phases gains nothing measurable. Density evolution puts
   0.13 dB of the rest on the 64-letter channel index and, by an extrapolation
-  over the alphabet size, about 0.2 dB on the method itself. No design change
-  within the image layout came near the targets, and meeting them would need
-  wider messages and larger tables, a change of the image layout that was
-  not made.
+  over the alphabet size, about 0.2 dB on the method itself. Of the GF(16)
+  profile's 3.28 dB, 1.06 dB goes with 8-bit messages and 0.89 dB is the
+  channel index (`make accuracy-split`). No design change within the image
+  layout came near the targets, and meeting them would need wider messages
+  and larger tables, a change of the image layout that was not made.
 - The routed netlist of the layout with hold repaired at each corner was
   proved equal to its RTL only when the equivalence stage of `make pnr` ran
   again by itself. Four runs beside other work ended with no proof or were
   stopped, because the check gives up its guided search once it has used
   its share of time or memory (`tools/README.rst`).
 - The synthesis estimate with ideal clocks moves from run to run by more
-  than 100 ps on paths that the RTL did not change: the frontend's group
-  symbol sums were at -124.9 ps before their rewrite and are the worst path
-  at +48.1 ps now, and a one-line change elsewhere once moved the encoder's
-  pack strobe path from +155 ps to -99.9 ps (`make synth`). The layout
+  than 100 ps on paths that the RTL did not change (`make synth`). The
+  encoder unpacker's group path went from +208.6 ps to -28.2 ps with a change
+  to its bit count that left the unit's own netlist the same, and the
+  unpacker now decides a cycle ahead whether a group is whole. The layout
   estimate also splits its budget at the boundary of each kept lane table
-  copy, and there the check-node lanes' CN_CONV addresses miss the share
-  given to them by up to 18 ps, although the whole path meets the clock.
-- The default build comes to 1.67 million cells against the plan's 1.3
+  copy, and there a variable-node lane's VN_A address misses the share given
+  to it by up to 5.0 ps, although the whole path meets the clock.
+- The default build comes to 1.64 million cells against the plan's 1.3
   million, because each lane pair now holds its own copy of the tables
   (480,000 table flops in all).
 - The netlist decode check replays the ports of the RTL run, which the model
@@ -278,12 +294,19 @@ none corrupts data or hangs the block.
   most of the broadcast.
 - `BUILD` has no free field, so the field limit is read from `BUILD_GF`
   beside it. A block without that register reads 0 there.
-- `make synth` has not run since the table sets were split, neither on the
-  default build nor on the wide-field build, so the cell counts and slacks
-  in the results table are those of the release RTL. A synthesis of
-  `kl_lane_tbl` alone at the default build after the split, outside
-  `make synth`, met the clock by the layout estimate (+146 ps) but missed it
-  by 50.1 ps with ideal clocks, on the VN_B address to data path whose RTL
-  did not change. Unit syntheses of `kl_cnp_lane` and `kl_encoder` at the
-  wide-field build's parameters gave +476 ps and +363 ps, also outside
-  `make synth`. The wide-field build's lane tables were not synthesized.
+- The wide-field build is synthesized unit by unit (`make synth-wide`),
+  because the whole build, about 6.3 million cells, would need about 28 GB
+  of memory in synthesis by an estimate from one copy's 4.5 GB, more than
+  the machine has. A lane table copy
+  (717,932 cells) misses the clock by 185 ps by the layout estimate and by
+  154.2 ps with ideal clocks between its own ports, from a check-node lane's
+  CN_CONV address to its data, because a unit run gives each port a fixed
+  share of the period. In the block that path runs from registers of the
+  check-node lane to registers of the same lane. A trial synthesis of the
+  check-node and variable-node units with one lane table copy, outside any
+  make target and before the last changes to the syndrome's field and the
+  variable-node address enables, met every register-to-register path, by
+  +561.8 ps at the least, and the paths from the bank select by +4.5 ps with
+  that select arriving later than in the default build. The wide-field build's timing
+  therefore rests on the unit runs and that trial, not on a synthesis of the
+  whole.
