@@ -102,20 +102,21 @@ make accuracy-split  # the default and GF(16) profiles' loss by message width an
 ```
 
 `.ci/run` installs what the checks need and runs `make test`, `make lint`,
-`make elab`, `make mutants`, `make formal` and `make coverage`. The tools that run each step, and their
-versions, are listed in `tools/README.rst`. Build parameters select the
-shipped builds in `rtl/build_*.f`: the default (16 lanes, 6,144 edges, 5-bit
-messages) and test builds with 8 and 32 lanes, 2,048 and 12,288 edges, and 4-
-and 6-bit messages. The 6-bit build with 16 lanes (`rtl/build_m6.f`) is the
-wide-field build, with `GF_M_MAX` = 6. Every other build has `GF_M_MAX` = 4,
-and an illegal pair of `GF_M_MAX` and `MSG_W` stops elaboration. Every
-top-level test file runs on the default build, and also once from a random
-register state, except the GF(32) and GF(64) cases. The two files of them
-(`test_wide_fields.py` and `test_wide_tables.py`) run on the wide-field
-build only, and `test_review_cases.py` and `test_crc_rule.py` run their
-GF(32) and GF(64) tests there and the rest on the default build. Each other build runs a chosen part of the top-level
-set (load, encode, decode, rate matching with HARQ and the error cases),
-which `doc/verification.rst` lists.
+`make elab`, `make mutants`, `make formal` and `make coverage`. The tools
+that run each step, and their versions, are listed in `tools/README.rst`.
+Build parameters select the shipped builds in `rtl/build_*.f`: the default
+(16 lanes, 6,144 edges, 5-bit messages) and test builds with 8 and 32 lanes,
+2,048 and 12,288 edges, and 4- and 6-bit messages. The 6-bit build with 16
+lanes (`rtl/build_m6.f`) is the wide-field build, with `GF_M_MAX` = 6. Every
+other build has `GF_M_MAX` = 4, and an illegal pair of `GF_M_MAX` and
+`MSG_W` stops elaboration. Every top-level test file runs on the default
+build, and also once from a random register state, except the GF(32) and
+GF(64) cases. The two files of them (`test_wide_fields.py` and
+`test_wide_tables.py`) run on the wide-field build only, and
+`test_review_cases.py` and `test_crc_rule.py` run their GF(32) and GF(64)
+tests there and the rest on the default build. Each other build runs a
+chosen part of the top-level set (load, encode, decode, rate matching with
+HARQ and the error cases), which `doc/verification.rst` lists.
 
 The phase table store and the table load time follow the message width and
 the field limit. A phase image is a check-node set and a variable-node set,
@@ -202,15 +203,16 @@ none corrupts data or hangs the block.
 - Accuracy targets missed: the default profile is 1.10 dB from sum-product
   at FER 1e-2 (target 0.4 dB) and the GF(16) rate-2/3 profile 3.28 dB
   (target 0.8 dB), at 5-bit messages (`make accuracy`). About 0.6 dB of the
-  1.10 dB is the 32-letter alphabet, because 8-bit messages designed the same
-  way are 0.51 dB away (`make accuracy-split`). One table set per iteration
-  instead of four phases gains nothing measurable. Density evolution puts
-  0.13 dB of the rest on the 64-letter channel index and, by an extrapolation
-  over the alphabet size, about 0.2 dB on the method itself. Of the GF(16)
-  profile's 3.28 dB, 1.06 dB goes with 8-bit messages and 0.89 dB is the
-  channel index (`make accuracy-split`). No design change within the image
-  layout came near the targets, and meeting them would need wider messages
-  and larger tables, a change of the image layout that was not made.
+  1.10 dB is the 32-letter alphabet, because 8-bit messages designed the
+  same way are 0.51 dB away (`make accuracy-split`). One table set per
+  iteration instead of four phases gains nothing measurable. Density
+  evolution puts 0.13 dB of the rest on the 64-letter channel index and, by
+  an extrapolation over the alphabet size, about 0.2 dB on the method
+  itself. Of the GF(16) profile's 3.28 dB, 8-bit messages take back 1.06 dB
+  and 0.89 dB is the channel index (`make accuracy-split`). No design change
+  within the image layout came near the targets, and meeting them would need
+  wider messages and larger tables, a change of the image layout that was
+  not made.
 - The routed netlist of the layout with hold repaired at each corner was
   proved equal to its RTL only when the equivalence stage of `make pnr` ran
   again by itself. Four runs beside other work ended with no proof or were
@@ -297,16 +299,15 @@ none corrupts data or hangs the block.
 - The wide-field build is synthesized unit by unit (`make synth-wide`),
   because the whole build, about 6.3 million cells, would need about 28 GB
   of memory in synthesis by an estimate from one copy's 4.5 GB, more than
-  the machine has. A lane table copy
-  (717,932 cells) misses the clock by 185 ps by the layout estimate and by
-  154.2 ps with ideal clocks between its own ports, from a check-node lane's
-  CN_CONV address to its data, because a unit run gives each port a fixed
-  share of the period. In the block that path runs from registers of the
-  check-node lane to registers of the same lane. A trial synthesis of the
-  check-node and variable-node units with one lane table copy, outside any
-  make target and before the last changes to the syndrome's field and the
-  variable-node address enables, met every register-to-register path, by
-  +561.8 ps at the least, and the paths from the bank select by +4.5 ps with
-  that select arriving later than in the default build. The wide-field build's timing
-  therefore rests on the unit runs and that trial, not on a synthesis of the
-  whole.
+  the machine has. A lane table copy (717,932 cells) misses the clock by 185
+  ps by the layout estimate and by 154.2 ps with ideal clocks between its
+  own ports, from a check-node lane's CN_CONV address to its data, because a
+  unit run gives each port a fixed share of the period. In the block that
+  path runs from registers of the check-node lane to registers of the same
+  lane. A trial synthesis of the check-node and variable-node units with one
+  lane table copy, outside any make target and before the last changes to
+  the syndrome's field and the variable-node address enables, met every
+  register-to-register path, by +561.8 ps at the least, and the paths from
+  the bank select by +4.5 ps with that select arriving later than in the
+  default build. The wide-field build's timing therefore rests on the unit
+  runs and that trial, not on a synthesis of the whole.
