@@ -3,11 +3,11 @@
 // Phase tables of the decoder lanes, with one copy of the banks for every lane
 // pair (kl_lane_tbl_pair). A phase image is split into a check-node set and a
 // variable-node set, and each set has two banks with a tag (slot, generation,
-// phase) and a bank select of its own. One set is loaded at a time: its words
-// are broadcast one 256-bit word a cycle, registered here and again in every
-// copy, and written into the idle bank of that set in all copies in the same
-// cycle. A tag is valid only after a complete load and is dropped as soon as
-// its profile slot is being rewritten.
+// phase), read through the set's bank select from kl_iter_ctl. One set is
+// loaded at a time: its words are broadcast one 256-bit word a cycle,
+// registered here and again in every copy, and written into the idle bank of
+// that set in all copies in the same cycle. A tag is valid only after a
+// complete load and is dropped as soon as its profile slot is being rewritten.
 module kl_lane_tbl #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -18,7 +18,7 @@ module kl_lane_tbl #(
     input wire rst_n,
     input wire test_en,
 
-    // bank control from kl_iter_ctl, tag and loading bits at set * 2 + bank
+    // bank control from kl_iter_ctl, select at bit set, tags and loading at set * 2 + bank
     input  wire [              1:0] sel_bank,
     input  wire                     s_load_valid,
     output wire                     s_load_ready,
