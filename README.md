@@ -168,8 +168,13 @@ sum-product decoding of the same 4-bit samples, as Eb/N0 at FER 1e-2:
 | GF(16) rate 2/3 | 5 bits | 2.21 dB | 5.49 dB | 3.28 dB | at most 0.8 dB, missed | `make accuracy` |
 | default | 6 bits | 1.72 dB | 2.57 dB | 0.85 dB | | `make accuracy` |
 | GF(16) rate 2/3 | 6 bits | 2.21 dB | 5.18 dB | 2.98 dB | | `make accuracy` |
+| GF(32) rate 1/2, 8 x 16 | 6 bits | not reached (7.4e-1 at 1.0 dB when stopped) | 6.69 dB | not measured | none | `make accuracy` (GF(32) and GF(64) alone) |
+| GF(64) rate 1/2, 4 x 8 | 6 bits | above 1.4 dB (1.46e-2 there when stopped) | 11.64 dB | at most 10.24 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
 
-All figures come from one `make accuracy` run with its own sum-product curves.
+The default and GF(16) figures come from one `make accuracy` run with its
+own sum-product curves. The GF(32) and GF(64) figures come from a run of
+those two profiles alone, whose sum-product curves were stopped before they
+crossed FER 1e-2.
 `make accuracy-split` splits the gap of the default and GF(16) profiles by
 message width and phases (its GF(16) figures come from the target's steps,
 designs and curves, run one after the other by hand):
@@ -286,7 +291,10 @@ none corrupts data or hangs the block.
   gives every symbol a letter of its own in their last phase, and they
   still lose about 0.5% of frames there at 12 to 14 dB. Applying that rule
   to every phase made the tables far worse, so it is used for that case
-  alone (`dv/tabdesign/README.rst`).
+  alone (`dv/tabdesign/README.rst`). The GF(32) and GF(64) images are
+  designed with two refinement passes a phase and the best of three starts,
+  where the smaller fields take six and ten, and the `gf64` tables cross
+  FER 1e-2 at most about 10.2 dB behind sum-product (`make accuracy`).
 - With a CRC-24 profile of 1,536 GF(64) information symbols, the byte-serial
   CRC of the output stage takes about 1,150 cycles, so the decision memory is
   released late and the next job's first variable-node pass waits. This was
