@@ -520,7 +520,8 @@ def report(merged, exclusions, out):
         line_pct = percent(counts[0], counts[1])
         branch_pct = percent(counts[2], counts[3])
         measured = name in lines
-        procedural = re.search(r"\b(always|initial|function|task)\b", (ROOT / name).read_text())
+        code = re.sub(r"//[^\n]*|/\*.*?\*/", "", (ROOT / name).read_text(), flags=re.S)
+        procedural = re.search(r"\b(always|initial|function|task)\b", code)
         if not measured and not procedural:
             note = "no procedural code"
         elif not measured:
