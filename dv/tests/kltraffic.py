@@ -190,20 +190,41 @@ def hold_writes(env, start, length):
 
 
 # port monitors
-class WriteResponses:
-    """Cycle and ID of every B handshake on the memory port."""
+class Handshakes:
+    """Cycle and ID of every handshake of one memory port channel ("b" or "r")."""
 
-    def __init__(self, env):
+    def __init__(self, env, channel):
         self.env = env
+        self.channel = channel
         self.seen = []
         self.task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
         dut = self.env.dut
+        valid = getattr(dut, f"m_axi_{self.channel}valid")
+        ready = getattr(dut, f"m_axi_{self.channel}ready")
+        identifier = getattr(dut, f"m_axi_{self.channel}id")
         while True:
             await RisingEdge(dut.clk)
-            if str(dut.m_axi_bvalid.value) == "1" and str(dut.m_axi_bready.value) == "1":
-                self.seen.append((self.env.cycle(), int(dut.m_axi_bid.value)))
+            if str(valid.value) == "1" and str(ready.value) == "1":
+                self.seen.append((self.env.cycle(), int(identifier.value)))
+
+    def stop(self):
+        self.task.cancel()
+
+
+class ReadBeats(Handshakes):
+    """Cycle and ID of every R handshake on the memory port."""
+
+    def __init__(self, env):
+        super().__init__(env, "r")
+
+
+class WriteResponses(Handshakes):
+    """Cycle and ID of every B handshake on the memory port."""
+
+    def __init__(self, env):
+        super().__init__(env, "b")
 
     def record_id(self, ring):
         """AXI ID of the ring's completion record writes."""

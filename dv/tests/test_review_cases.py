@@ -1,7 +1,6 @@
 """Table set loads around failed and aborted jobs, and four resident GF(64) profiles."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 import kltb
 import klwide
@@ -349,25 +348,6 @@ async def four_gf64_slots(dut):
     await env.run(body(), 400000)
 
 
-class ReadBeats:
-    """Cycle and ID of every R handshake on the memory port."""
-
-    def __init__(self, env):
-        self.env = env
-        self.seen = []
-        self.task = cocotb.start_soon(self._watch())
-
-    async def _watch(self):
-        dut = self.env.dut
-        while True:
-            await RisingEdge(dut.clk)
-            if str(dut.m_axi_rvalid.value) == "1" and str(dut.m_axi_rready.value) == "1":
-                self.seen.append((self.env.cycle(), int(dut.m_axi_rid.value)))
-
-    def stop(self):
-        self.task.cancel()
-
-
 @cocotb.test()
 async def gf64_harq_fill_rate(dut):
     """Fill rate of a GF(64) decode with and without HARQ input, reported with no target.
@@ -390,7 +370,7 @@ async def gf64_harq_fill_rate(dut):
         await klwide.load(env, ring, 1, data, label="load GF(64), Z = 128")
         await ring.collect()
         watched = len(env.reads_seen)
-        beats = ReadBeats(env)
+        beats = kltraffic.ReadBeats(env)
         word = klwide.codeword(env, profile)
         harq = env.alloc(profile.n, "HARQ buffer")
         rates = []
