@@ -1,4 +1,5 @@
 `include "kl_defs.vh"
+`include "kl_sym_bits.vh"
 
 // Frontend of the decode pipeline: fills one half of the ping-pong channel
 // memory per DECODE job while the decoder reads the other half. A job loads the
@@ -325,10 +326,7 @@ module kl_frontend #(
     if (state_reg == ST_SETUP && !setup_step_reg) begin
       n_reg <= {{(IDX_W - `KL_NB_W) {1'b0}}, nb_reg} * {{(IDX_W - `KL_Z_W) {1'b0}}, z_reg};
       k_reg <= {{(IDX_W - `KL_NB_W) {1'b0}}, info_cols} * {{(IDX_W - `KL_Z_W) {1'b0}}, z_reg};
-      sample_nibs_reg <= (gf_m_reg == 3'd2) ? e_wide << 1 :
-          (gf_m_reg == 3'd3) ? (e_wide << 1) + e_wide :
-          (GF_M_MAX < 5 || gf_m_reg == 3'd4) ? e_wide << 2 :
-          (gf_m_reg == 3'd5) ? (e_wide << 2) + e_wide : (e_wide << 2) + (e_wide << 1);
+      sample_nibs_reg <= `KL_SYM_BITS(gf_m_reg, e_wide);
       groups_reg <= (e_reg >> 2) + {{(`KL_LEN_W - 1) {1'b0}}, (e_reg[1:0] != 2'b00)};
     end
     if (state_reg == ST_SETUP && setup_step_reg) begin
