@@ -238,6 +238,42 @@ class WriteResponses(Handshakes):
         return cycles[-1] if cycles else None
 
 
+class ReadStalls:
+    """Runs of cycles in which the memory offers an R beat and the block does not take it.
+
+    Each run is (first cycle, length, ID of the beat offered).
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.runs = []
+        self.open = None
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            waiting = str(dut.m_axi_rvalid.value) == "1" and str(dut.m_axi_rready.value) != "1"
+            if waiting and self.open is None:
+                self.open = (self.env.cycle(), int(dut.m_axi_rid.value))
+            elif not waiting and self.open is not None:
+                self._close()
+
+    def _close(self):
+        start, identifier = self.open
+        self.runs.append((start, self.env.cycle() - start, identifier))
+        self.open = None
+
+    def longest(self):
+        return max(self.runs, key=lambda run: run[1], default=(None, 0, None))
+
+    def stop(self):
+        self.task.cancel()
+        if self.open is not None:
+            self._close()
+
+
 class RegisterWrites:
     """Edge at which the register port took each write, with its address and data.
 
