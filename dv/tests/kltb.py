@@ -808,10 +808,17 @@ def default_profile(rng):
 
 
 def fit_profile(profile, lanes, edges):
-    """Shrink Z so that a profile fits a smaller build (the code changes, the structure stays)."""
+    """Change Z so that a profile fits the build (the code changes, the structure stays).
+
+    Z shrinks until it fits the edges and is a multiple of the lanes, and a Z
+    below the lane count grows to it.
+    """
     z = profile.z
-    while profile.count * z > edges or z % lanes:
+    while z > 0 and (profile.count * z > edges or z % lanes):
         z -= 16
+    if z <= 0:
+        z = lanes
+    check(profile.count * z <= edges, f"no Z fits {profile.count} circulants in {edges} edges")
     if z == profile.z:
         return profile
     circulants = [(r, c, s % z, h) for r, c, s, h in profile.circulants]

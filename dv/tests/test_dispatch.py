@@ -19,7 +19,10 @@ async def encodes_and_load_pass_long_decodes(dut):
         others = env.ring(1, size=8, cpl_size=8)
         await decodes.program()
         await others.program()
-        long_code, _, _, data = kltraffic.small_profile(env, z=64)
+        # images of 6-bit messages take several times longer to load, so the
+        # long decode grows with them
+        size = {"mb": 8, "z": 128} if env.msg_w >= 6 else {"z": 64}
+        long_code, _, _, data = kltraffic.small_profile(env, **size)
         await kltb.load_profile(env, decodes, 0, data, label="load for decodes")
         short_code, _, _, data = kltraffic.small_profile(env)
         await kltb.load_profile(env, others, 1, data, label="load for encodes")
