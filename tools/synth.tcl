@@ -60,18 +60,21 @@ report_checks -path_count 50 -format end > $out/endpoints.txt
 report_checks > $out/worst_path.txt
 report_estimate -path_count 20 > $out/estimate.txt
 
+# Worst paths from register to register and through the ports, with ideal
+# clocks. A unit run splits the period at its ports, so these tell a path
+# that only the unit's own budget fails from one that fails in the block.
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] > $out/register_path.txt
+report_checks -from [all_inputs -no_clocks] > $out/input_path.txt
+report_checks -to [all_outputs] > $out/output_path.txt
+
 # Lane table flops, in all and for each copy, added to results.txt. A copy
 # that synthesis merged into another shows as a missing line or a low count.
-# A unit run names the registers from its own top, so only kl_top and
-# kl_lane_tbl are counted, and any other unit says so in a line of its own.
+# Registers are named from the top, so a top other than kl_lane_tbl is
+# counted through its instance u_lane_tbl. A unit without one says so in a
+# line of its own, and kl_top or kl_lane_tbl without a copy stops the run.
 proc count_lane_table {top path} {
   set handle [open $path a]
-  if {$top ni {kl_top kl_lane_tbl}} {
-    puts $handle "lane table flops not counted in $top, which is not kl_top or kl_lane_tbl"
-    close $handle
-    return
-  }
-  set prefix [expr {$top eq "kl_top" ? "u_lane_tbl." : ""}]
+  set prefix [expr {$top eq "kl_lane_tbl" ? "" : "u_lane_tbl."}]
   set shared 0
   set copies [dict create]
   foreach cell [all_registers -cells] {
@@ -87,6 +90,11 @@ proc count_lane_table {top path} {
     }
   }
   if {[dict size $copies] == 0} {
+    if {$top ni {kl_top kl_lane_tbl}} {
+      puts $handle "lane table flops not counted in $top, which holds no lane table copy"
+      close $handle
+      return
+    }
     close $handle
     error "no lane table copy among the registers of the netlist"
   }
