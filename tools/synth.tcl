@@ -111,3 +111,59 @@ proc count_lane_table {top path} {
 }
 
 count_lane_table $top $out/results.txt
+
+# Named paths of a list FILE.f, read from FILE.paths beside it. A line gives
+# a name, the registers that start the path and the registers that end it,
+# split by |, each as names with * and ? (brackets are part of the name).
+# The worst path of each goes to path_NAME.txt and its slack to results.txt.
+# A pattern that finds no register, or a pair without a timed path, stops
+# the run.
+proc report_named_paths {paths_file out} {
+  set names [dict create]
+  foreach cell [all_registers -cells] {
+    dict set names [get_full_name $cell] $cell
+  }
+  set handle [open $paths_file]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  set results [open $out/results.txt a]
+  foreach line $lines {
+    set line [string trim [regsub {#.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    set parts [split $line |]
+    if {[llength $parts] != 3} {
+      close $results
+      error "$paths_file: '$line' is not NAME | FROM | TO"
+    }
+    set name [string trim [lindex $parts 0]]
+    foreach side {from to} part [lrange $parts 1 2] {
+      set cells($side) {}
+      foreach pattern $part {
+        set glob [string map {[ \\[ ] \\]} $pattern]
+        set found [dict values [dict filter $names key $glob]]
+        if {[llength $found] == 0} {
+          close $results
+          error "$paths_file: no register matches '$pattern' of path $name"
+        }
+        lappend cells($side) {*}$found
+      }
+    }
+    report_checks -from $cells(from) -to $cells(to) > $out/path_$name.txt
+    set report [open $out/path_$name.txt]
+    set first [gets $report]
+    close $report
+    if {![regexp {^Endpoint .*, slack ([-0-9.]+)$} $first -> slack]} {
+      close $results
+      error "no timed path $name from [lindex $parts 1] to [lindex $parts 2]"
+    }
+    puts $results "path $name slack $slack"
+  }
+  close $results
+}
+
+set paths_file [file rootname $list].paths
+if {[file exists $paths_file]} {
+  report_named_paths $paths_file $out
+}
