@@ -69,15 +69,22 @@ WIDE_UNITS := kl_lane_tbl_pair kl_cnp kl_vnp kl_frontend kl_frontend_chan kl_pro
   kl_encoder kl_output kl_iter_ctl kl_msgmem_perm
 WIDE_LANES := kl_cnp_lane kl_vnp_lane
 
+# The unit runs give every port a share of the period, so the lanes are also
+# synthesized together with one lane table copy (syn/kl_syn_lanes.v), where
+# their table lookups run from register to register as in the block. The
+# lookup paths are named in syn/wide_together.paths.
+WIDE_TOGETHER := kl_syn_lanes
+
 synth-wide:
 	@mkdir -p build/synth/wide
-	@for unit in $(WIDE_UNITS) $(WIDE_LANES); do \
+	@for unit in $(WIDE_UNITS) $(WIDE_LANES) $(WIDE_TOGETHER); do \
 	  list=syn/wide_unit.f; \
 	  case " $(WIDE_LANES) " in *" $$unit "*) list=syn/wide_lane.f ;; esac; \
+	  case " $(WIDE_TOGETHER) " in *" $$unit "*) list=syn/wide_together.f ;; esac; \
 	  $(SYNTH) --list $$list --top $$unit --out build/synth/wide/$$unit \
 	    --threads $(SYNTH_THREADS) > build/synth/wide/$$unit.log 2>&1 || \
 	    { tail -20 build/synth/wide/$$unit.log; echo "synth-wide: $$unit failed"; exit 1; }; \
-	  sed -n "s/^\(cells\|worst slack\|estimate slack\) /$$unit \1 /p" \
+	  sed -n "/^\(cells\|registers\|lane table copy\|.*slack\) /s/^/$$unit /p" \
 	    build/synth/wide/$$unit/$$(basename $$list .f)/results.txt; \
 	done
 

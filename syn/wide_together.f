@@ -1,0 +1,2 @@
+-F wide_unit.f
+kl_syn_lanes.v
