@@ -60,18 +60,21 @@ report_checks -path_count 50 -format end > $out/endpoints.txt
 report_checks > $out/worst_path.txt
 report_estimate -path_count 20 > $out/estimate.txt
 
+# Worst paths from register to register and through the ports, with ideal
+# clocks. A unit run splits the period at its ports, so these tell a path
+# that only the unit's own budget fails from one that fails in the block.
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] > $out/register_path.txt
+report_checks -from [all_inputs -no_clocks] > $out/input_path.txt
+report_checks -to [all_outputs] > $out/output_path.txt
+
 # Lane table flops, in all and for each copy, added to results.txt. A copy
 # that synthesis merged into another shows as a missing line or a low count.
-# A unit run names the registers from its own top, so only kl_top and
-# kl_lane_tbl are counted, and any other unit says so in a line of its own.
+# Registers are named from the top, so a top other than kl_lane_tbl is
+# counted through its instance u_lane_tbl. A unit without one says so in a
+# line of its own, and kl_top or kl_lane_tbl without a copy stops the run.
 proc count_lane_table {top path} {
   set handle [open $path a]
-  if {$top ni {kl_top kl_lane_tbl}} {
-    puts $handle "lane table flops not counted in $top, which is not kl_top or kl_lane_tbl"
-    close $handle
-    return
-  }
-  set prefix [expr {$top eq "kl_top" ? "u_lane_tbl." : ""}]
+  set prefix [expr {$top eq "kl_lane_tbl" ? "" : "u_lane_tbl."}]
   set shared 0
   set copies [dict create]
   foreach cell [all_registers -cells] {
@@ -87,6 +90,11 @@ proc count_lane_table {top path} {
     }
   }
   if {[dict size $copies] == 0} {
+    if {$top ni {kl_top kl_lane_tbl}} {
+      puts $handle "lane table flops not counted in $top, which holds no lane table copy"
+      close $handle
+      return
+    }
     close $handle
     error "no lane table copy among the registers of the netlist"
   }
@@ -103,3 +111,59 @@ proc count_lane_table {top path} {
 }
 
 count_lane_table $top $out/results.txt
+
+# Named paths of a list FILE.f, read from FILE.paths beside it. A line gives
+# a name, the registers that start the path and the registers that end it,
+# split by |, each as names with * and ? (brackets are part of the name).
+# The worst path of each goes to path_NAME.txt and its slack to results.txt.
+# A pattern that finds no register, or a pair without a timed path, stops
+# the run.
+proc report_named_paths {paths_file out} {
+  set names [dict create]
+  foreach cell [all_registers -cells] {
+    dict set names [get_full_name $cell] $cell
+  }
+  set handle [open $paths_file]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  set results [open $out/results.txt a]
+  foreach line $lines {
+    set line [string trim [regsub {#.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    set parts [split $line |]
+    if {[llength $parts] != 3} {
+      close $results
+      error "$paths_file: '$line' is not NAME | FROM | TO"
+    }
+    set name [string trim [lindex $parts 0]]
+    foreach side {from to} part [lrange $parts 1 2] {
+      set cells($side) {}
+      foreach pattern $part {
+        set glob [string map {[ \\[ ] \\]} $pattern]
+        set found [dict values [dict filter $names key $glob]]
+        if {[llength $found] == 0} {
+          close $results
+          error "$paths_file: no register matches '$pattern' of path $name"
+        }
+        lappend cells($side) {*}$found
+      }
+    }
+    report_checks -from $cells(from) -to $cells(to) > $out/path_$name.txt
+    set report [open $out/path_$name.txt]
+    set first [gets $report]
+    close $report
+    if {![regexp {^Endpoint .*, slack ([-0-9.]+)$} $first -> slack]} {
+      close $results
+      error "no timed path $name from [lindex $parts 1] to [lindex $parts 2]"
+    }
+    puts $results "path $name slack $slack"
+  }
+  close $results
+}
+
+set paths_file [file rootname $list].paths
+if {[file exists $paths_file]} {
+  report_named_paths $paths_file $out
+}
