@@ -268,18 +268,24 @@ of ``review_cases``, which need the wide-field build. The ``_rs`` runs in
 value (``KL_RANDOM_STATE``), so logic that relies on a value it was never
 reset to shows up as a mismatch with the model.
 
-The other shipped builds run the files below. The runner passes the build's
-parameters to the testbench, and where a whole file would take too long on a
-large build, ``COCOTB_TEST_FILTER`` picks its tests by name. A test whose
-designed image does not fit the build uses the same profile with Z reduced
-until it fits, and random tables.
+Every other shipped build runs every top-level file too, with three
+exceptions. ``wide_fields`` and ``wide_tables`` need the wide-field build,
+and the narrow-field cases of ``review_cases`` and ``review_rates`` run on
+the default build only. ``targets`` measures the requirements' figures at the
+default profile, which does not fit the 2,048 edges of l8 and m4, so it runs
+on the default, l32 and m6 builds. The runner passes the build's parameters
+to the testbench, and where a whole file would take too long on a large
+build, ``COCOTB_TEST_FILTER`` splits it over two runs by test name. A test
+whose designed image does not fit the build uses the same profile with Z
+changed until it fits (a multiple of the lanes within the edges), and random
+tables.
 
 .. list-table::
    :header-rows: 1
 
    * - build
      - ``LANES``, ``EDGES``, ``MSG_W``
-     - top-level tests
+     - top-level files
    * - default
      - 16, 6,144, 5
      - every file but ``wide_fields`` and ``wide_tables``, and
@@ -287,28 +293,20 @@ until it fits, and random tables.
        random register state
    * - l8
      - 8, 2,048, 4
-     - every file except ``targets``, ``races``, ``record_race``,
-       ``resets`` and ``dispatch``
+     - every file but ``targets``, ``wide_fields``, ``wide_tables``,
+       ``review_cases`` and ``review_rates``
    * - m4
      - 16, 2,048, 4
-     - every file except ``targets``, ``races``, ``record_race``,
-       ``resets``, ``dispatch``, ``quiesce`` and ``ring_priority``
+     - the same as l8
    * - m6
      - 16, 6,144, 6
-     - ``registers`` (reset values, access types, first-cycle access),
-       ``load_decode``, ``encode_decode``, ``rate_match`` (puncture mask,
-       HARQ, invalid fields), ``errors`` (read and write errors, HALT and
-       resume), ``phase_switch``, ``wide_fields``, ``wide_tables``,
-       ``review_cases``, ``wide_refusals`` and ``targets`` (GF(64) figures
-       only), one ``wide_fields``, ``wide_tables`` or ``review_cases`` test
-       a line
+     - every file, with ``crc_rule`` and ``review_rates`` at their GF(32)
+       and GF(64) cases, and ``targets`` at the default profile and at
+       GF(64)
    * - l32
      - 32, 12,288, 6
-     - ``registers`` (as on m6), ``profile_order`` (build limits),
-       ``load_decode`` (designed tables, converging), ``encode_decode``
-       (GF(16)), ``rate_match`` (shortening and puncturing, HARQ, invalid
-       fields), ``errors`` (read errors, completion write error, abort),
-       ``degree_drop``, ``phase_switch``
+     - every file but ``wide_fields``, ``wide_tables``, ``review_cases``
+       and ``review_rates``
 
 ``wide_refusals`` runs on every shipped build. The m6 build is the
 wide-field build (``GF_M_MAX`` = 6), and every other build has

@@ -112,11 +112,11 @@ other build has `GF_M_MAX` = 4, and an illegal pair of `GF_M_MAX` and
 `MSG_W` stops elaboration. Every top-level test file runs on the default
 build, and also once from a random register state, except the GF(32) and
 GF(64) cases. The two files of them (`test_wide_fields.py` and
-`test_wide_tables.py`) run on the wide-field build only, and
-`test_review_cases.py` and `test_crc_rule.py` run their GF(32) and GF(64)
-tests there and the rest on the default build. Each other build runs a
-chosen part of the top-level set (load, encode, decode, rate matching with
-HARQ and the error cases), which `doc/verification.rst` lists.
+`test_wide_tables.py`) run on the wide-field build only. Every other build
+runs the other files too, but for the review cases of the narrow fields,
+which run on the default build, and the requirements' targets, which need the
+default profile and so run where it fits (default, 32-lane and wide-field
+builds). `doc/verification.rst` lists them.
 
 The phase table store and the table load time follow the message width and
 the field limit. A phase image is a check-node set and a variable-node set,
