@@ -151,6 +151,7 @@ commit 32bcbad, which this version keeps.
 | cells at the default build | 1,640,631, with 655,027 flops (477,605 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +440 ps by the layout estimate; +135.9 ps with ideal clocks and wires by fan-out alone | 0 or more | `make synth` |
 | the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by both estimates but the lane table copy, which misses by 185 ps between its own ports (see known issues) | 0 or more | `make synth-wide` |
+| the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (822,959 cells, 302,337 flops) | +32 ps by the layout estimate (a port-to-port path of the variable-node unit) and +173.5 ps with ideal clocks (the check-node syndrome); the lookups of lanes 0 and 1 meet register to register by +556.9 ps at the least (CN_CONV), and the bank select port by +71.0 ps by the layout estimate | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
 | the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
 | synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
@@ -312,10 +313,12 @@ none corrupts data or hangs the block.
   own ports, from a check-node lane's CN_CONV address to its data, because a
   unit run gives each port a fixed share of the period. In the block that
   path runs from registers of the check-node lane to registers of the same
-  lane. A trial synthesis of the check-node and variable-node units with one
-  lane table copy, outside any make target and before the last changes to
-  the syndrome's field and the variable-node address enables, met every
-  register-to-register path, by +561.8 ps at the least, and the paths from
-  the bank select by +4.5 ps with that select arriving later than in the
-  default build. The wide-field build's timing therefore rests on the unit
-  runs and that trial, not on a synthesis of the whole.
+  lane. The same target therefore also synthesizes the check-node and
+  variable-node units with one copy serving lanes 0 and 1
+  (`syn/kl_syn_lanes.v`). There every table lookup runs register to register
+  as in the block, and CN_CONV meets the clock by +556.9 ps with ideal
+  clocks. In that run the bank select and the table load broadcast drive one
+  copy instead of eight, and the other lanes' lookups are ports with the
+  usual budgets, so the bank select's +71.0 ps is the figure most likely to
+  shrink in the block. The wide-field build's timing therefore rests on
+  partial runs, not on a synthesis of the whole.
