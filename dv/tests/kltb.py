@@ -171,6 +171,8 @@ class Env:
         self.reset_watch = None
         self.resets_seen = []  # ResetSeen per reset, in order
         self.reset_errors = []
+        # functions called by finish() after the memory is compared
+        self.end_checks = []
 
         self.clock = Clock(dut.clk, PERIOD_PS, unit="ps")
         self.clock.start()
@@ -559,6 +561,8 @@ class Env:
             await ring.check_no_more()
         self.compare_memory()
         check(not self.protocol_errors, f"AXI protocol: {self.protocol_errors[:4]}")
+        for end_check in self.end_checks:
+            end_check()
 
 
 class Ring:

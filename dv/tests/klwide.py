@@ -158,23 +158,90 @@ def transmitted(env, job, profile):
     return formats.unpack_symbols(data, profile.m, e)
 
 
+# rate matching and symbol packing as the interface specification gives them,
+# kept apart from the model so that an encode is checked without it
+def buffer_positions(profile, s, p):
+    """Codeword positions B[0] to B[T - 1]."""
+    z = profile.z
+    k = (profile.nb - profile.mb) * z
+    n = profile.nb * z
+    positions = []
+    for i in range(n):
+        if k - s <= i < k:
+            continue
+        if profile.puncture_mask >> (i // z) & 1 or i >= n - p:
+            continue
+        positions.append(i)
+    return np.array(positions, dtype=np.int64)
+
+
+def unpacked(data, m, count):
+    bits = np.unpackbits(np.frombuffer(bytes(data), dtype=np.uint8), bitorder="little")
+    check(bits.size >= count * m, f"{len(data)} bytes hold fewer than {count} symbols of {m} bits")
+    weights = 1 << np.arange(m)
+    return bits[: count * m].reshape(count, m).astype(np.int64) @ weights
+
+
+def check_transmission(env, job):
+    """An OK encode's DST against the codeword that galois takes for its information."""
+    profile, information = job.encoded
+    d = job.descriptor
+    z = profile.z
+    k = (profile.nb - profile.mb) * z
+    word = np.asarray(job.expected.codeword, dtype=np.int64).reshape(-1)
+    weight = nonzero_checks(profile, word)
+    check(weight == 0, f"{job.label}: codeword has {weight} nonzero checks of H c")
+    check(len(information) >= k - d.s and np.array_equal(word[: k - d.s], information[: k - d.s]),
+          f"{job.label}: codeword does not start with the information symbols")
+    check(not np.any(word[k - d.s: k]), f"{job.label}: shortened symbols of the codeword not zero")
+    buffer = buffer_positions(profile, d.s, d.p)
+    check(buffer.size > 0, f"{job.label}: empty circular buffer")
+    positions = buffer[(d.k0 + np.arange(d.e)) % buffer.size]
+    data = env.ram.read(d.dst, (d.e * profile.m + 7) // 8)
+    seen = unpacked(data, profile.m, d.e)
+    wrong = np.nonzero(seen != word[positions])[0]
+    first = int(wrong[0]) if wrong.size else -1
+    check(wrong.size == 0, f"{job.label}: {wrong.size} of {d.e} transmitted symbols differ from "
+                           f"the codeword, the first at transmission position {first}")
+
+
+def _check_encodes(env):
+    checked = 0
+    for job in env.wide_encodes:
+        if job.record is None or job.record.status != formats.OK:
+            continue
+        if not job.transmission_checked:
+            check_transmission(env, job)
+            job.transmission_checked = True
+        checked += 1
+    env.log.info("%d encoder outputs checked with galois", checked)
+
+
 async def encode(env, ring, slot, profile, information, label="encode", **options):
-    """post_encode whose model codeword must satisfy H c = 0."""
+    """post_encode whose model codeword must satisfy H c = 0.
+
+    Every OK encode posted here has its transmission checked against galois,
+    by check_encode or at the end of the test.
+    """
     job = await kltb.post_encode(env, ring, slot, profile, information, label=label, **options)
     if job.expected.codeword is not None:
         weight = nonzero_checks(profile, job.expected.codeword)
         check(weight == 0, f"{label}: model codeword has {weight} nonzero checks of H c")
+    if not hasattr(env, "wide_encodes"):
+        env.wide_encodes = []
+        env.end_checks.append(lambda: _check_encodes(env))
+    job.encoded = (profile, np.array(information, dtype=np.int64))
+    job.transmission_checked = False
+    env.wide_encodes.append(job)
     return job
 
 
 async def check_encode(env, ring, job, profile, label):
-    """The block's full-length transmission satisfies H c = 0."""
+    """The block's transmission matches the codeword that galois takes for its information."""
     await ring.collect()
     check(job.record is not None and job.record.status == formats.OK, f"{label}: no OK record")
-    if job.descriptor.e == profile.n and job.descriptor.s == 0 and job.descriptor.p == 0 \
-            and job.descriptor.k0 == 0 and profile.puncture_mask == 0:
-        weight = nonzero_checks(profile, transmitted(env, job, profile))
-        check(weight == 0, f"{label}: the block's codeword has {weight} nonzero checks of H c")
+    check_transmission(env, job)
+    job.transmission_checked = True
 
 
 def codeword(env, profile, s=0, crc_length=0):
