@@ -278,17 +278,38 @@ async def harq_third_transmission_busy_reads(dut):
         word = klwide.codeword(env, profile, s=s)
         harq = env.alloc(profile.n, "HARQ buffer")
         plan = [(False, True, 0, t), (True, True, t // 3, t // 2), (True, True, 2 * t // 3, t + 11)]
+        competitors = []
         for number, (harq_in, harq_out, k0, e) in enumerate(plan, 1):
             samples = kltb.transmission_samples(env, profile, word, s, p, k0, e, ebn0=0.5)
             if number == 3:
                 # a competing reader: a profile image and an encode on the other ring
-                await klwide.load(env, other, 0, competing, label="competing image read")
-                await klwide.encode(env, other, 2, profile,
-                                    env.rng.integers(0, 64, size=profile.k),
-                                    label="competing information read")
-            await kltb.post_decode(env, ring, 2, profile, samples, max_iter=5, s=s, p=p, k0=k0, e=e,
-                                   harq_in=harq_in, harq_out=harq_out, harq=harq,
-                                   label=f"transmission {number}")
+                competitors.append(await klwide.load(env, other, 0, competing,
+                                                     label="competing image read"))
+                competitors.append(await klwide.encode(env, other, 2, profile,
+                                                       env.rng.integers(0, 64, size=profile.k),
+                                                       label="competing information read"))
+            job = await kltb.post_decode(env, ring, 2, profile, samples, max_iter=5, s=s, p=p,
+                                         k0=k0, e=e, harq_in=harq_in, harq_out=harq_out, harq=harq,
+                                         label=f"transmission {number}")
+        await env.wait_all()
+
+        # competing bursts must be requested while the third transmission reads its samples
+        def bursts(start, length):
+            start &= ~0xF
+            return [cycle for cycle, address, _, _ in env.reads_seen
+                    if start <= address < start + length]
+
+        cycles = bursts(job.descriptor.src, 16 * formats.sample_beats(job.descriptor.e, 6))
+        check(len(cycles) > 1, f"{len(cycles)} sample bursts of the third transmission seen")
+        first, last = cycles[0], cycles[-1]
+        others = [read for competitor in competitors for read in competitor.expected.reads]
+        check(others, "model: the competing jobs read nothing")
+        beside = [cycle for start, length in others for cycle in bursts(start, length)
+                  if first < cycle < last]
+        env.log.info("third transmission sample bursts from cycle %d to %d, %d competing bursts "
+                     "between", first, last, len(beside))
+        check(beside, f"no competing burst between cycles {first} and {last}, while the third "
+                      f"transmission read its samples")
         await env.finish()
 
     await env.run(body(), 400000)
