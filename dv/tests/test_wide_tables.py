@@ -6,7 +6,7 @@ import kltb
 import klwide
 import kltraffic
 from kltb import check
-from klmodel import formats
+from klmodel import formats, image
 from test_phase_switch import TableLoadLog
 from test_quiesce import quiet_after_record
 
@@ -34,8 +34,10 @@ async def sample_reads_done(env, job, profile):
 async def abort_during_set_load(dut):
     """ABORT in the middle of a 288-word set of a 576-word GF(64) phase image.
 
-    First the ring whose decode the load serves is aborted; the decode after it
-    on the same slot must run on correct tables. Then another ring, whose
+    First the ring whose decode the load serves is aborted. The load under way
+    is cancelled, so TABLE_LOADS counts only the loads that ended before the
+    abort, and the decode after it on the same slot must run on correct
+    tables. Then another ring, whose
     encode waits on a held read, is aborted while the decode of the first ring
     loads a set; that load must go on, so the decode matches the model and
     TABLE_LOADS ends where it did without the abort. A reference round without
@@ -83,6 +85,11 @@ async def abort_during_set_load(dut):
         env.log.info("reference decode: %d set loads, ending %s cycles after the doorbell", total, ends)
         check(total >= 6, f"only {total} table set loads in six iterations over four phases")
         # a set load broadcasts one word a cycle, so each load runs at this point
+        check(image.set_words(env.msg_w, env.gf_m_max) == (SET_WORDS, SET_WORDS),
+              f"sets of {image.set_words(env.msg_w, env.gf_m_max)} words on this build")
+        gaps = [later - earlier for earlier, later in zip(ends, ends[1:])]
+        check(all(gap >= SET_WORDS for gap in gaps),
+              f"set loads ending at {ends} cycles after the doorbell, closer than {SET_WORDS}")
         middles = [end - SET_WORDS // 2 for end in ends if end > SET_WORDS]
         check(len(middles) >= 5, f"set loads ending at {ends} cycles after the doorbell")
 
@@ -98,9 +105,15 @@ async def abort_during_set_load(dut):
             await env.write(control, kltb.RING_ENABLE | kltb.RING_ABORT)
             await kltraffic.poll(env, control, 0x3, 0)
             await env.wait_all()
+
+            # the load under way serves no job after the abort, so it is cancelled and not counted
+            counted = await env.read(kltb.TABLE_LOADS) - before
+            finished = len([end for end in ends if end < middle])
             env.log.info("%d set loads counted in the aborted round, %d of the reference ended "
-                         "before the abort", await env.read(kltb.TABLE_LOADS) - before,
-                         len([end for end in ends if end < middle]))
+                         "before the abort", counted, finished)
+            check(counted == finished,
+                  f"aborted round {number}: {counted} set loads counted, {finished} ended before "
+                  f"the abort in the reference round")
             await env.write(control, kltb.RING_ENABLE)
             await kltb.post_decode(env, decodes, 0, profile, kltraffic.samples(env, profile),
                                    max_iter=6, label=f"decode after abort {number}")
