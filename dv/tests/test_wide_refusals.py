@@ -12,7 +12,8 @@ BUILD_GF = 0x01C
 
 
 async def refused_then_invalid(env, ring, slot, profile, data, label):
-    """A refused load, then a DECODE and an ENCODE on the slot that answer PROFILE_INVALID."""
+    """A refused load over a valid slot, then a DECODE and an ENCODE that answer PROFILE_INVALID."""
+    await good_load(env, ring, slot)
     await klwide.load(env, ring, slot, data, label=label, status=formats.PROFILE_REFUSED)
     decode = await kltb.post_decode(env, ring, slot, profile,
                                     kltb.random_samples(env.rng, profile.n, profile.m),
@@ -26,6 +27,15 @@ async def refused_then_invalid(env, ring, slot, profile, data, label):
     await ring.collect()
     status = await kltb.profile_status(env, slot)
     check(status & 0x7 == 0, f"PROFILE_STATUS of slot {slot} is 0x{status:02x} after {label}")
+
+
+async def good_load(env, ring, slot):
+    profile = klwide.small_code(env.rng, 2, z=32)
+    _, _, _, data = klwide.image_bytes(env, profile)
+    await klwide.load(env, ring, slot, data, label=f"good load of slot {slot}")
+    await ring.collect()
+    status = await kltb.profile_status(env, slot)
+    check(status & 0x7 == 1, f"PROFILE_STATUS of slot {slot} is 0x{status:02x} after a good load")
 
 
 async def good_load_and_decode(env, ring, slot):
