@@ -303,8 +303,13 @@ class SetBanks:
         self.states = {new for state in self.states
                        for new in self._use(state, kind, tag, free, count)}
 
-    def decode(self, slot, generation, profile, max_iter, record, idle=False):
-        """Follow one decode; idle when no other job holds a bank at its start."""
+    def decode(self, slot, generation, profile, max_iter, record, idle=False,
+               cancel_may_count=False):
+        """Follow one decode; idle when no other job holds a bank at its start.
+
+        With cancel_may_count, a set load that the rules cancel may also have
+        completed first (a preload for this job that ended before it stopped).
+        """
         if record.status not in DECODED:
             return
         iterations = record.iterations
@@ -328,7 +333,13 @@ class SetBanks:
                     self.use("vn", tag, free=idle and first)
                 elif new_phase:
                     # the set loading for a pass that never runs is cancelled
+                    cancelled = self.states
                     self.use("vn", tag, free=idle and first, count=False)
+                    if cancel_may_count:
+                        kept = self.states
+                        self.states = cancelled
+                        self.use("vn", tag, free=idle and first)
+                        self.states |= kept
             results |= self.states
         self.states = results
 

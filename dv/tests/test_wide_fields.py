@@ -376,6 +376,14 @@ async def switch_on_last_iteration_gf64(dut):
                           label="bring-up tables")
         profiles.append(hard)
 
+        await ring.collect()
+        base = await env.read(kltb.TABLE_LOADS)
+
+        # The decoder may run dry between two jobs, so every job is followed
+        # with both bank choices open at its start. The bring-up job stops in
+        # its first pass, and its variable-node set may have been preloaded
+        # in full behind the job before it.
+        banks = klwide.SetBanks()
         plan = [(0, 4), (1, 5), (0, 3), (2, 3), (1, 9), (0, 2), (2, 2), (0, 4), (3, 2), (1, 1),
                 (0, 4)]
         for slot, max_iter in plan:
@@ -384,9 +392,15 @@ async def switch_on_last_iteration_gf64(dut):
                 samples = kltb.transmission_samples(env, profile, klwide.codeword(env, profile))
             else:
                 samples = kltb.random_samples(env.rng, profile.n, profile.m)
-            await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
-                                   doorbell=False, label=f"slot {slot} MAX_ITER {max_iter}")
+            job = await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
+                                         doorbell=False, label=f"slot {slot} MAX_ITER {max_iter}")
+            banks.decode(slot, env.block.slots[slot].generation, profile, max_iter,
+                         job.expected.record, idle=True, cancel_may_count=True)
         await ring.doorbell()
         await env.finish()
+        loads = await env.read(kltb.TABLE_LOADS) - base
+        env.log.info("%d set loads in the run, the load rules give %s", loads, banks.counts())
+        check(loads in banks.counts(),
+              f"TABLE_LOADS counted {loads} set loads, the load rules give {banks.counts()}")
 
     await env.run(body(), 400000)
