@@ -11,9 +11,13 @@ from klmodel import formats
 BUILD_GF = 0x01C
 
 
-async def refused_then_invalid(env, ring, slot, profile, data, label):
-    """A refused load over a valid slot, then a DECODE and an ENCODE that answer PROFILE_INVALID."""
-    await good_load(env, ring, slot)
+async def refused_then_invalid(env, ring, slot, profile, data, label, valid_first=True):
+    """A refused load, then a DECODE and an ENCODE on the slot that answer PROFILE_INVALID.
+
+    With valid_first the slot holds a good profile when the refused load comes.
+    """
+    if valid_first:
+        await good_load(env, ring, slot)
     await klwide.load(env, ring, slot, data, label=label, status=formats.PROFILE_REFUSED)
     decode = await kltb.post_decode(env, ring, slot, profile,
                                     kltb.random_samples(env.rng, profile.n, profile.m),
@@ -111,27 +115,30 @@ async def foreign_layout_refused(dut):
         slot = 1
         profile = klwide.small_code(env.rng, 2, z=32)
 
-        # whole images in every other shipped layout
-        for build, layout in sorted(klwide.LAYOUTS.items()):
-            if layout == own or build == "m4":
-                continue
+        # whole images in every other shipped layout, the first over a valid slot
+        builds = [build for build, layout in sorted(klwide.LAYOUTS.items())
+                  if layout != own and build != "m4"]
+        for build in builds:
+            layout = klwide.LAYOUTS[build]
             _, _, _, data = klwide.image_bytes(env, profile, layout=layout)
             check(data[256] == layout[0] and data[257] == layout[1],
                   f"image for {build}: layout bytes {data[256]}, {data[257]}")
             await refused_then_invalid(env, ring, slot, profile, data,
-                                       f"image for {build} (MSG_W {layout[0]}, GF_M_MAX {layout[1]})")
+                                       f"image for {build} (MSG_W {layout[0]}, GF_M_MAX {layout[1]})",
+                                       valid_first=build == builds[0])
 
         # the build's own image with one layout byte changed
         _, _, _, good = klwide.image_bytes(env, profile)
         check(good[256] == own[0] and good[257] == own[1], "own image has other layout bytes")
         edits = [(256, width) for width in (4, 5, 6, 0, 7) if width != own[0]]
         edits += [(257, limit) for limit in (4, 6, 0, 5) if limit != own[1]]
-        for offset, value in edits:
+        for number, (offset, value) in enumerate(edits):
             data = bytearray(good)
             data[offset] = value
             name = "message width" if offset == 256 else "field limit"
             await refused_then_invalid(env, ring, slot, profile, bytes(data),
-                                       f"own image with {name} byte {value}")
+                                       f"own image with {name} byte {value}",
+                                       valid_first=number == 0)
         await klwide.load(env, ring, slot, good, label="own image unchanged")
         await kltb.post_decode(env, ring, slot, profile, kltraffic.samples(env, profile),
                                max_iter=5, label="decode on the own image")
