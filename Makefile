@@ -30,14 +30,20 @@ lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-stop lint-gf-tables
 
 LINT_STOP_MODULE = kl_build_gf_m_max_is_4_or_6_with_msg_w_6
 
+# each pair is a build and the field limit forced on it
+LINT_STOP_PAIRS = default:5 default:6 default:7 m6:5 m6:7
+
 lint-stop:
-	@out=$$($(VERILATOR_LINT) lint/verilator.vlt -F rtl/models.f -F rtl/build_default.f \
-	  -F rtl/checkers.f -GGF_M_MAX=5 2>&1); \
-	if echo "$$out" | grep -q '$(LINT_STOP_MODULE)'; then \
-	  echo "lint-stop: GF_M_MAX = 5 stops at elaboration"; \
-	else \
-	  echo "$$out" | tail -5; echo "lint-stop: GF_M_MAX = 5 did not stop"; exit 1; \
-	fi
+	@for pair in $(LINT_STOP_PAIRS); do \
+	  build=$${pair%%:*}; limit=$${pair##*:}; \
+	  out=$$($(VERILATOR_LINT) lint/verilator.vlt -F rtl/models.f -F rtl/build_$$build.f \
+	    -F rtl/checkers.f -GGF_M_MAX=$$limit 2>&1); \
+	  if echo "$$out" | grep -q '$(LINT_STOP_MODULE)'; then \
+	    echo "lint-stop: GF_M_MAX = $$limit on the $$build build stops at elaboration"; \
+	  else \
+	    echo "$$out" | tail -5; echo "lint-stop: GF_M_MAX = $$limit on the $$build build did not stop"; exit 1; \
+	  fi; \
+	done
 
 # the generated inverse tables of the GF header against its polynomials
 lint-gf-tables:
