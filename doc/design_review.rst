@@ -356,15 +356,17 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - At m = 5 and 6 the frontend runs at the rate the read channel leaves,
        and the fill still overlaps the previous decode (see X10 for the
        figure).
-     - ``top_wide_fields_harq_m6`` (third transmission with a busy read
-       channel).
+     - ``top_wide_fields_harq_m6`` (third transmission with image and
+       information reads requested between its first and last sample reads,
+       and the R channel paused 70% of cycles).
    * - W4
      - A GF(64) profile offered to the default build could leave the slot's old
        contents usable or answer PROFILE_INVALID, depending on DMA timing.
      - medium
      - A refused load leaves the slot answering PROFILE_INVALID until a later
        load of it succeeds.
-     - ``top_wide_refusals`` (GF(32) and GF(64) refused, jobs answered
+     - ``top_wide_refusals`` on every shipped build (each GF(32) and GF(64)
+       image loaded over a valid slot and refused, jobs answered
        PROFILE_INVALID, then a good load and decode).
    * - W5
      - A GF(16) profile made for the default build passes every check on the
@@ -381,8 +383,9 @@ requirements and the changed architecture only, whose rows are X1 to X16.
        the default way rejects correct codewords.
      - low
      - Every model and test passes the polynomial explicitly.
-     - ``model_selftest`` (known answers of GF(32) and GF(64)) and
-       ``common_gf``.
+     - ``model_selftest`` (known answers of GF(32) and GF(64)),
+       ``common_gf``, and every wide-field test, which checks each encoder
+       output with galois.
    * - W7
      - The wide-field build's lane tables come to several million cells, so no
        reduced size of it can be laid out.
@@ -405,7 +408,8 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - Document fixed: a set load is held back only while its slot is invalid
        or being rewritten (``prof_busy``), as the RTL already did. The load-
        pending flag only holds later jobs at dispatch.
-     - ``top_profile_order`` (a load between decodes of one slot).
+     - ``top_profile_order`` (a load between decodes of one slot), on the
+       wide-field build ``top_profile_order_reload_m6``.
    * - X2
      - An abort of the current job's ring cancels the check-node set load of
        its next phase. Nothing says what the decoder does with the aborted job,
@@ -415,14 +419,16 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - Document fixed: an abort ends the aborted ring's job at the end of its
        running pass, or at once while it waits for a set, and a pass whose set
        is not in a bank always wants it.
-     - ``top_wide_tables_abort_m6``, ``top_errors`` (``abort_in_flight``).
+     - ``top_wide_tables_abort_m6`` (the cancelled load is not counted),
+       ``top_errors`` (``abort_in_flight``).
    * - X3
      - A LOAD_PROFILE fails with held decodes behind it, and the decodes would
        wait forever for sets from an invalid slot.
      - medium
      - None needed: held jobs are checked again at dispatch when the load fails
        and complete with PROFILE_INVALID, so they never reach the decoder.
-     - ``top_profile_order`` (refused image with held jobs).
+     - ``top_profile_order`` (refused image with held jobs), on the
+       wide-field build ``top_profile_order_refused_m6``.
    * - X4
      - The rule that skips a load when a bank already holds the set was given
        for a job's first pass only, so back-to-back jobs of one profile would
@@ -430,7 +436,8 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - medium
      - Document fixed: every rule only wants a set, and a set is loaded only
        when no bank of its kind holds it or is loading it.
-     - ``top_targets`` (``steady_state_table_loads``).
+     - ``top_targets`` (``steady_state_table_loads``) and
+       ``top_targets_loads_m6``.
    * - X5
      - The idle bank, the cycle at which a select moves and the next job were
        not defined, so a preload for the next job could overwrite the set of
@@ -449,7 +456,9 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - Document fixed: the current job's next pass goes first, then the next
        job's check-node set and then its variable-node set, and a request
        blocked on its slot holds nothing.
-     - ``top_wide_fields_phase_switch_m6``.
+     - ``top_wide_fields_phase_switch_m6`` (results, and ``TABLE_LOADS``
+       against the load rules). The order of the loads is not seen at the
+       ports.
    * - X7
      - A next job whose fill ended in an error would still get its tables
        preloaded, which loads sets that are never read.
@@ -501,8 +510,9 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - low
      - Fixed: ``kl_top`` stops elaboration for any pair but ``GF_M_MAX`` = 4,
        or 6 with ``MSG_W`` = 6.
-     - ``make lint`` (``lint-stop``, which expects the stop for an illegal
-       pair).
+     - ``make lint`` (``lint-stop``, which expects the stop for
+       ``GF_M_MAX`` = 5, 6 and 7 on the default build and 5 and 7 on the
+       wide-field build).
    * - X13
      - The cancel had no bound in cycles, and whether a cancelled load counts
        in ``TABLE_LOADS`` was not said.
