@@ -24,6 +24,7 @@ kl_profile_tbl.v
 kl_profile_tbl_bcast.v
 kl_profile_tbl_check.v
 kl_profile_tbl_lists.v
+kl_profile_tbl_buffer.v
 kl_frontend.v
 kl_frontend_chan.v
 kl_frontend_chmem.v

@@ -1,12 +1,14 @@
 `include "kl_defs.vh"
 
-// Profile slots and their table stores. A LOAD_PROFILE job reads the whole
-// image in one request. Header beats are range-checked and stored as they
-// arrive, then three passes over the lists check the list rules one entry a
-// cycle and fill in the precomputed flags and degrees, while the table words
-// stream into the phase and frontend stores. Broadcasts read a store one word
-// a cycle and win its port over the load, whose words wait in a small FIFO
-// that back-pressures the image read.
+// Profile slots and their table stores. A LOAD_PROFILE job reads its image
+// as the header and then requests of at most 32 beats. Header beats are
+// range-checked and stored as they arrive, then three passes over the lists
+// check the list rules one entry a cycle and fill in the precomputed flags and
+// degrees, while the table words stream into the phase and frontend stores.
+// Broadcasts read a store one word a cycle and win its port over the load,
+// whose words wait in a 64-word buffer. A table request is issued only when
+// the buffer has room for all of its words, so the unit takes every image
+// beat in the cycle it arrives and never holds the shared read channel.
 module kl_profile_tbl #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -124,11 +126,22 @@ module kl_profile_tbl #(
   localparam [`KL_PHASE_W-1:0] PHASE_LAST = PHASE_LAST_I[`KL_PHASE_W-1:0];
 
   // load states
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_REQ = 3'd1;
-  localparam [2:0] ST_DATA = 3'd2;
-  localparam [2:0] ST_FINISH = 3'd3;
-  localparam [2:0] ST_DONE = 3'd4;
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_DATA = 2'd1;
+  localparam [1:0] ST_FINISH = 2'd2;
+  localparam [1:0] ST_DONE = 2'd3;
+
+  // Image reads and the load buffer, with room counted in table words. Four
+  // requests of two bursts each fill the buffer, so the loader keeps as many
+  // beats in flight as the DMA's eight bursts.
+  localparam integer LOAD_DEPTH = 64;
+  localparam integer CREDIT_W = $clog2(LOAD_DEPTH) + 1;
+  localparam integer CHUNK_BEATS = 2 * `KL_BURST_MAX;
+  localparam integer ASK_W = 6;
+  localparam integer DUE_W = $clog2(`KL_PROF_HDR_BEATS + 2 * LOAD_DEPTH + 1);
+  localparam [CREDIT_W-1:0] CREDIT_FULL = LOAD_DEPTH[CREDIT_W-1:0];
+  localparam [`KL_LEN_W-1:0] IMAGE_BEATS = PROF_BEATS[`KL_LEN_W-1:0];
+  localparam [`KL_LEN_W-1:0] CHUNK_LEN = CHUNK_BEATS[`KL_LEN_W-1:0];
 
   // header beat layout: scalars, row-order list, column-order list, layout
   localparam integer HDR_BEATS = `KL_PROF_HDR_BEATS;
@@ -183,11 +196,10 @@ module kl_profile_tbl #(
   // ---------------------------------------------------------------------------
   // Load job
 
-  reg [2:0] state_reg;
+  reg [1:0] state_reg;
   reg [`KL_TAG_W-1:0] tag_reg;
   reg [`KL_RING_W-1:0] ring_reg;
   reg [`KL_SLOT_W-1:0] slot_reg;
-  reg [`KL_ADDR_W-1:0] src_reg;
   reg abort_reg;
   reg error_reg;
   reg refuse_reg;
@@ -243,20 +255,33 @@ module kl_profile_tbl #(
   wire drop = error_reg || abort_reg;
 
   wire check_done;
-  wire fifo_s_ready;
-  wire fifo_m_valid;
+  wire load_pop;
+  wire [CREDIT_W-1:0] load_count;
+
+  // image requests
+  reg rreq_valid_reg;
+  reg [`KL_ADDR_W-1:0] read_addr_reg;
+  reg [ASK_W-1:0] rreq_beats_reg;
+  reg [`KL_LEN_W-1:0] unasked_reg;
+  reg [CREDIT_W-1:0] credit_reg;
+  reg [DUE_W-1:0] due_reg;
+
+  // After an error or an abort no further request is issued, and the load
+  // ends once the beats already asked for have arrived.
+  wire read_end = (due_reg == {DUE_W{1'b0}}) && ((unasked_reg == {`KL_LEN_W{1'b0}}) || drop);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_IDLE;
     end else begin
       case (state_reg)
-        ST_IDLE: if (job_accept) state_reg <= ST_REQ;
-        ST_REQ: if (rreq_accept) state_reg <= ST_DATA;
-        ST_DATA: if (beat_accept && m_prof_rdata_last) state_reg <= ST_FINISH;
-        ST_FINISH: if (check_done && !fifo_m_valid && !half_reg) state_reg <= ST_DONE;
-        ST_DONE: if (done_accept) state_reg <= ST_IDLE;
-        default: state_reg <= ST_IDLE;
+        ST_IDLE: if (job_accept) state_reg <= ST_DATA;
+        ST_DATA: if (read_end) state_reg <= ST_FINISH;
+        ST_FINISH: begin
+          if ((check_done || in_header) && load_count == {CREDIT_W{1'b0}} && !half_reg)
+            state_reg <= ST_DONE;
+        end
+        default: if (done_accept) state_reg <= ST_IDLE;
       endcase
     end
   end
@@ -266,8 +291,58 @@ module kl_profile_tbl #(
       tag_reg  <= s_job_tag;
       ring_reg <= s_job_ring;
       slot_reg <= s_job_slot;
-      src_reg  <= s_job_src;
     end
+  end
+
+  // The header comes first and needs no room, because its beats are taken
+  // into registers. Each later request is charged its words at issue.
+  wire ask_header = (unasked_reg == IMAGE_BEATS);
+  wire [ASK_W-1:0] ask_beats = ask_header ? {1'b0, HDR_BEATS_ID} :
+      (unasked_reg < CHUNK_LEN) ? unasked_reg[ASK_W-1:0] : CHUNK_LEN[ASK_W-1:0];
+  wire [CREDIT_W-1:0] ask_words = ask_header ? {CREDIT_W{1'b0}} :
+      {{(CREDIT_W - ASK_W + 1) {1'b0}}, ask_beats[ASK_W-1:1]};
+  wire ask = (state_reg == ST_DATA) && !drop && !rreq_valid_reg &&
+      (unasked_reg != {`KL_LEN_W{1'b0}}) && (credit_reg >= ask_words);
+
+  always @(posedge clk) begin
+    if (!rst_n) rreq_valid_reg <= 1'b0;
+    else if (ask) rreq_valid_reg <= 1'b1;
+    else if (m_prof_rreq_ready) rreq_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (ask) rreq_beats_reg <= ask_beats;
+  end
+
+  always @(posedge clk) begin
+    if (job_accept) begin
+      read_addr_reg <= s_job_src;
+      unasked_reg   <= IMAGE_BEATS;
+    end else if (rreq_accept) begin
+      read_addr_reg <= read_addr_reg + {{(`KL_ADDR_W - ASK_W - 4) {1'b0}}, rreq_beats_reg, 4'd0};
+      unasked_reg   <= unasked_reg - {{(`KL_LEN_W - ASK_W) {1'b0}}, rreq_beats_reg};
+    end
+  end
+
+  // beats asked for and not yet arrived
+  always @(posedge clk) begin
+    if (!rst_n) due_reg <= {DUE_W{1'b0}};
+    else if (ask)
+      due_reg <= due_reg + {{(DUE_W - ASK_W) {1'b0}}, ask_beats} -
+          {{(DUE_W - 1) {1'b0}}, beat_accept};
+    else if (beat_accept) due_reg <= due_reg - 1'b1;
+  end
+
+  // Credit is the buffer room not yet promised to a request. A word gives its
+  // place back when it leaves for a store, or when it is dropped.
+  wire word_dropped = table_beat && half_reg && drop;
+  wire [CREDIT_W-1:0] credit_back = {{(CREDIT_W - 1) {1'b0}}, load_pop} +
+      {{(CREDIT_W - 1) {1'b0}}, word_dropped};
+
+  always @(posedge clk) begin
+    if (!rst_n) credit_reg <= CREDIT_FULL;
+    else if (ask) credit_reg <= credit_reg - ask_words + credit_back;
+    else credit_reg <= credit_reg + credit_back;
   end
 
   // outcome flags
@@ -603,37 +678,36 @@ module kl_profile_tbl #(
     if (table_beat && !half_reg) low_beat_reg <= m_prof_rdata;
   end
 
-  wire fifo_m_ready;
-  wire [LOAD_W-1:0] fifo_m_data;
-  wire [1:0] fifo_count;
+  wire load_valid;
+  wire [LOAD_W-1:0] load_data;
 
-  kl_fifo #(
+  kl_profile_tbl_buffer #(
       .WIDTH(LOAD_W),
-      .DEPTH(2)
-  ) u_load_fifo (
+      .DEPTH(LOAD_DEPTH)
+  ) u_load_buffer (
       .clk    (clk),
       .rst_n  (rst_n),
+      .test_en(test_en),
       .s_valid(load_push),
-      .s_ready(fifo_s_ready),
       .s_data (load_entry),
-      .m_valid(fifo_m_valid),
-      .m_ready(fifo_m_ready),
-      .m_data (fifo_m_data),
-      .count  (fifo_count)
+      .m_valid(load_valid),
+      .m_ready(load_pop),
+      .m_data (load_data),
+      .count  (load_count)
   );
 
-  wire head_fe = fifo_m_data[LOAD_W-1];
-  wire [STORE_AW-1:0] head_addr = fifo_m_data[`KL_TBL_DW+:STORE_AW];
-  wire [`KL_TBL_DW-1:0] head_data = fifo_m_data[`KL_TBL_DW-1:0];
+  wire head_fe = load_data[LOAD_W-1];
+  wire [STORE_AW-1:0] head_addr = load_data[`KL_TBL_DW+:STORE_AW];
+  wire [`KL_TBL_DW-1:0] head_data = load_data[`KL_TBL_DW-1:0];
 
-  // broadcasts win the store port, and a blocked word waits in the FIFO
+  // broadcasts win the store port, and a blocked word waits in the buffer
   wire tl_rd_en;
   wire [PH_STORE_AW-1:0] tl_rd_addr;
   wire ft_rd_en;
   wire [FE_STORE_AW-1:0] ft_rd_addr;
-  wire ph_write = fifo_m_valid && !head_fe && !tl_rd_en;
-  wire fe_write = fifo_m_valid && head_fe && !ft_rd_en;
-  assign fifo_m_ready = ph_write || fe_write;
+  wire ph_write = load_valid && !head_fe && !tl_rd_en;
+  wire fe_write = load_valid && head_fe && !ft_rd_en;
+  assign load_pop = ph_write || fe_write;
 
   wire [`KL_TBL_DW-1:0] ph_rdata;
   wire [`KL_TBL_DW-1:0] fe_rdata;
@@ -730,13 +804,10 @@ module kl_profile_tbl #(
   assign m_done_tag = tag_reg;
   assign m_done_status = status_reg;
 
-  assign m_prof_rreq_valid = (state_reg == ST_REQ);
-  assign m_prof_rreq_addr = src_reg;
-  assign m_prof_rreq_beats = PROF_BEATS[`KL_LEN_W-1:0];
-  // Room is judged from the FIFO count alone, not from its ready, so that the
-  // store arbitration and its macro enables stay off the read data ready path.
-  assign m_prof_rdata_ready = (state_reg == ST_DATA) && (in_header || drop || !half_reg
-      || (fifo_count != 2'd2));
+  assign m_prof_rreq_valid = rreq_valid_reg;
+  assign m_prof_rreq_addr = read_addr_reg;
+  assign m_prof_rreq_beats = {{(`KL_LEN_W - ASK_W) {1'b0}}, rreq_beats_reg};
+  assign m_prof_rdata_ready = (state_reg == ST_DATA);
 
   assign prof_valid = valid_reg;
   assign prof_busy = busy_reg;
@@ -786,6 +857,7 @@ module kl_profile_tbl #(
     end
   endgenerate
 
-  assign busy = (state_reg != ST_IDLE) || tl_active || ft_active || (fifo_count != 2'd0);
+  assign busy = (state_reg != ST_IDLE) || tl_active || ft_active ||
+      (load_count != {CREDIT_W{1'b0}});
 
 endmodule

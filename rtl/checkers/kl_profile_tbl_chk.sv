@@ -5,12 +5,15 @@ module kl_profile_tbl_chk #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
     parameter integer MSG_W = 5,
-    parameter [2:0] ST_IDLE = 3'd0,
-    parameter [2:0] ST_DATA = 3'd2,
+    parameter [1:0] ST_IDLE = 2'd0,
+    parameter [1:0] ST_DATA = 2'd1,
     parameter integer STORE_AW = 11,
     parameter integer PH_STORE_AW = 11,
     parameter integer PH_STORE_DEPTH = 2048,
-    parameter integer GF_M_MAX = 4
+    parameter integer GF_M_MAX = 4,
+    parameter integer LOAD_DEPTH = 64,
+    parameter integer CREDIT_W = 7,
+    parameter integer DUE_W = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -57,12 +60,19 @@ module kl_profile_tbl_chk #(
     input wire                    busy,
 
     // internal
-    input wire [2:0] state_reg,
+    input wire [1:0] state_reg,
     input wire [`KL_SLOT_W-1:0] slot_reg,
     input wire load_push,
-    input wire fifo_s_ready,
-    input wire fifo_m_valid,
-    input wire [1:0] fifo_count,
+    input wire load_pop,
+    input wire load_valid,
+    input wire [CREDIT_W-1:0] load_count,
+    input wire [CREDIT_W-1:0] credit_reg,
+    input wire [DUE_W-1:0] due_reg,
+    input wire ask,
+    input wire ask_header,
+    input wire [CREDIT_W-1:0] ask_words,
+    input wire word_dropped,
+    input wire half_reg,
     input wire tl_rd_en,
     input wire ft_rd_en,
     input wire ph_write,
@@ -109,9 +119,71 @@ module kl_profile_tbl_chk #(
   assert_ft_req_hold :
   assert property (s_ft_req_valid && !s_ft_req_ready |=> s_ft_req_valid && $stable(s_ft_req_slot));
 
-  // a whole image in one request
+  // the header first, then requests of 1 to 16 beat pairs
   assert_rreq_beats :
-  assert property (m_prof_rreq_valid |-> m_prof_rreq_beats == PROF_BEATS[`KL_LEN_W-1:0]);
+  assert property (m_prof_rreq_valid |-> (m_prof_rreq_beats == `KL_PROF_HDR_BEATS) ||
+                   (m_prof_rreq_beats != '0 && m_prof_rreq_beats <= 2 * `KL_BURST_MAX &&
+                    !m_prof_rreq_beats[0]));
+
+  // Image requests in order: each starts where the one before ended, and
+  // together they cover the image exactly once.
+  reg [`KL_ADDR_W-1:0] next_addr;
+  reg [`KL_LEN_W:0] asked;
+
+  always @(posedge clk) begin
+    if (s_job_valid && s_job_ready) begin
+      next_addr <= s_job_src;
+      asked <= '0;
+    end else if (m_prof_rreq_valid && m_prof_rreq_ready) begin
+      next_addr <= next_addr + `KL_ADDR_W'({m_prof_rreq_beats, 4'd0});
+      asked <= asked + (`KL_LEN_W + 1)'(m_prof_rreq_beats);
+    end
+  end
+
+  assert_rreq_addr :
+  assert property (m_prof_rreq_valid |-> m_prof_rreq_addr == next_addr);
+  assert_rreq_within_image :
+  assert property (m_prof_rreq_valid |-> int'(asked) + int'(m_prof_rreq_beats) <= PROF_BEATS);
+  assert_rreq_header_first :
+  assert property (m_prof_rreq_valid && asked == '0 |->
+                   m_prof_rreq_beats == `KL_PROF_HDR_BEATS);
+  assert_rreq_loading :
+  assert property (m_prof_rreq_valid |-> state_reg == ST_DATA);
+
+  // Every beat presented is taken in the same cycle, and only beats that were
+  // asked for arrive, so the unit never holds the shared read channel.
+  assert_rdata_taken :
+  assert property (m_prof_rdata_valid |-> m_prof_rdata_ready);
+  assert_rdata_asked :
+  assert property (m_prof_rdata_valid |-> due_reg != '0);
+
+  // Credit: the buffer room not yet promised. The words promised are those
+  // of table requests issued (charged at issue) less the words that left the
+  // buffer or were dropped, so credit plus promised words is the depth.
+  int promised;
+
+  always @(posedge clk) begin
+    if (!checked_rst_n) promised <= 0;
+    else promised <= promised + (ask ? int'(ask_words) : 0) - int'(load_pop) - int'(word_dropped);
+  end
+
+  assert_credit_range :
+  assert property (int'(credit_reg) <= LOAD_DEPTH);
+  assert_credit_covers_ask :
+  assert property (ask |-> credit_reg >= ask_words);
+  assert_credit_sum :
+  assert property (int'(credit_reg) + promised == LOAD_DEPTH);
+  assert_header_free :
+  assert property (ask && ask_header |-> ask_words == '0);
+  assert_credit_idle :
+  assert property (state_reg == ST_IDLE |-> int'(credit_reg) == LOAD_DEPTH && due_reg == '0);
+
+  // the buffer holds only words that were promised a place, so it never
+  // overflows
+  assert_buffer_promised :
+  assert property (int'(load_count) + int'(half_reg) <= promised);
+  assert_buffer_room :
+  assert property (load_push |-> int'(load_count) < LOAD_DEPTH || load_pop);
 
   // no broadcast starts from a slot being loaded
   assert_tl_not_busy :
@@ -131,13 +203,11 @@ module kl_profile_tbl_chk #(
   assert_rdata_only_loading :
   assert property (m_prof_rdata_ready |-> state_reg == ST_DATA);
 
-  // load FIFO and store ports
-  assert_fifo_push :
-  assert property (load_push |-> fifo_s_ready);
-  assert_fifo_count :
-  assert property (fifo_count <= 2'd2);
-  assert_fifo_empty_idle :
-  assert property (state_reg == ST_IDLE |-> !fifo_m_valid);
+  // load buffer and store ports
+  assert_buffer_count :
+  assert property (int'(load_count) <= LOAD_DEPTH);
+  assert_buffer_empty_idle :
+  assert property (state_reg == ST_IDLE |-> !load_valid && load_count == '0);
   assert_phase_port :
   assert property (!(ph_write && tl_rd_en));
   assert_frontend_port :
@@ -221,5 +291,8 @@ bind kl_profile_tbl kl_profile_tbl_chk #(
     .STORE_AW(STORE_AW),
     .PH_STORE_AW(PH_STORE_AW),
     .PH_STORE_DEPTH(PH_STORE_DEPTH),
-    .GF_M_MAX(GF_M_MAX)
+    .GF_M_MAX(GF_M_MAX),
+    .LOAD_DEPTH(LOAD_DEPTH),
+    .CREDIT_W(CREDIT_W),
+    .DUE_W(DUE_W)
 ) u_kl_profile_tbl_chk (.*);

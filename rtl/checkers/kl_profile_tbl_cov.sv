@@ -3,7 +3,8 @@
 
 module kl_profile_tbl_cov #(
     parameter integer MSG_W = 5,
-    parameter integer GF_M_MAX = 4
+    parameter integer GF_M_MAX = 4,
+    parameter integer CREDIT_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +25,7 @@ module kl_profile_tbl_cov #(
     input logic                    s_tl_req_set,
 
     // internal state
-    input logic [           2:0] state_reg,
+    input logic [           1:0] state_reg,
     input logic [`KL_RING_W-1:0] ring_reg,
     input logic                  scalar_beat,
     input logic                  scalar_bad,
@@ -34,7 +35,13 @@ module kl_profile_tbl_cov #(
     input logic [         127:0] header_data_reg,
     input logic [           7:0] image_m_reg,
     input logic                  layout_beat,
-    input logic                  layout_bad
+    input logic                  layout_bad,
+    input logic                  m_prof_rreq_valid,
+    input logic                  drop,
+    input logic [ `KL_LEN_W-1:0] unasked_reg,
+    input logic [  CREDIT_W-1:0] credit_reg,
+    input logic [  CREDIT_W-1:0] ask_words,
+    input logic                  tl_active
 );
 
   `include "kl_chk_start.svh"
@@ -43,7 +50,8 @@ module kl_profile_tbl_cov #(
   endclocking
   default disable iff (!checked_rst_n);
 
-  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [1:0] ST_IDLE = 2'd0;
+  localparam logic [1:0] ST_DATA = 2'd1;
 
   // refusals found in the header and in the row-order entries
   c_refused_header :
@@ -80,6 +88,12 @@ module kl_profile_tbl_cov #(
   c_broadcast_variable_node_set :
   cover property (s_tl_req_valid && s_tl_req_ready && s_tl_req_set);
 
+  // a table request held back for buffer room while a phase set broadcast
+  // has the store port
+  c_load_waits_for_room :
+  cover property (state_reg == ST_DATA && !drop && !m_prof_rreq_valid && unasked_reg != '0 &&
+                  credit_reg < ask_words && tl_active);
+
   c_read_error :
   cover property (m_prof_rdata_valid && m_prof_rdata_ready && m_prof_rdata_err);
 
@@ -97,5 +111,6 @@ endmodule
 
 bind kl_profile_tbl kl_profile_tbl_cov #(
     .MSG_W   (MSG_W),
-    .GF_M_MAX(GF_M_MAX)
+    .GF_M_MAX(GF_M_MAX),
+    .CREDIT_W(CREDIT_W)
 ) u_kl_profile_tbl_cov (.*);
