@@ -165,40 +165,86 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
-  // Memory model serving one image
+  // Memory model with the DMA's limits: up to four requests queued, cut into
+  // bursts of at most 16 beats, at most eight bursts outstanding and one
+  // issued a cycle. A burst's beats may start read_latency cycles after its
+  // issue, and the bursts are served in order.
+
+  localparam int REQUESTS_MAX = 4;
+  localparam int BURSTS_MAX = 8;
 
   bit [127:0] image[IMAGE_BEATS];
   int error_beat = -1;
   int stall_percent = 0;
+  int read_latency = 2;
   int sent = 0;
-  bit serving = 0;
+  int asked = 0;
   int requests = 0;
+  int beats_held = 0;
+  longint model_cycle = 0;
+  int requests_open = 0;
+  int burst_offset[$];
+  int burst_beats[$];
+  bit burst_last[$];
+  longint burst_start[$];
+  int bursts_issued = 0;
+  int beat_in_burst = 0;
 
   always @(posedge clk) begin
+    model_cycle++;
     if (!rst_n) begin
       m_prof_rreq_ready  <= 1'b0;
       m_prof_rdata_valid <= 1'b0;
-      serving = 0;
+      burst_offset.delete();
+      burst_beats.delete();
+      burst_last.delete();
+      burst_start.delete();
+      requests_open = 0;
+      bursts_issued = 0;
+      beat_in_burst = 0;
     end else begin
-      m_prof_rreq_ready <= ($urandom_range(0, 99) >= stall_percent);
+      if (m_prof_rdata_valid && !m_prof_rdata_ready) beats_held++;
       if (m_prof_rreq_valid && m_prof_rreq_ready) begin
-        if (serving) $error("second read request during a load");
-        expect_value("request beats", m_prof_rreq_beats, IMAGE_BEATS);
-        expect_value("request address", m_prof_rreq_addr, job_src);
-        serving = 1;
-        sent = 0;
+        expect_value("request address", m_prof_rreq_addr, job_src + 16 * asked);
+        expect_value("request inside the image", asked + m_prof_rreq_beats <= IMAGE_BEATS, 1);
+        expect_value("request not empty", m_prof_rreq_beats != 0, 1);
+        for (int first = 0; first < m_prof_rreq_beats; first += 16) begin
+          burst_offset.push_back(asked + first);
+          burst_beats.push_back((m_prof_rreq_beats - first < 16) ? m_prof_rreq_beats - first : 16);
+          burst_last.push_back(first + 16 >= m_prof_rreq_beats);
+          burst_start.push_back(0);
+        end
+        asked += m_prof_rreq_beats;
         requests++;
+        requests_open++;
       end
       if (m_prof_rdata_valid && m_prof_rdata_ready) begin
         sent++;
-        if (sent == IMAGE_BEATS) serving = 0;
+        beat_in_burst++;
+        if (beat_in_burst == burst_beats[0]) begin
+          if (burst_last[0]) requests_open--;
+          void'(burst_offset.pop_front());
+          void'(burst_beats.pop_front());
+          void'(burst_last.pop_front());
+          void'(burst_start.pop_front());
+          bursts_issued--;
+          beat_in_burst = 0;
+        end
       end
+      if (bursts_issued < burst_beats.size() && bursts_issued < BURSTS_MAX) begin
+        burst_start[bursts_issued] = model_cycle + read_latency;
+        bursts_issued++;
+      end
+      m_prof_rreq_ready <= (requests_open < REQUESTS_MAX) &&
+          ($urandom_range(0, 99) >= stall_percent);
       if (!m_prof_rdata_valid || m_prof_rdata_ready) begin
-        if (serving && sent < IMAGE_BEATS && $urandom_range(0, 99) >= stall_percent) begin
+        if (bursts_issued != 0 && model_cycle >= burst_start[0] &&
+            $urandom_range(0, 99) >= stall_percent) begin
+          automatic int beat = burst_offset[0] + beat_in_burst;
           m_prof_rdata_valid <= 1'b1;
-          m_prof_rdata <= image[sent];
-          m_prof_rdata_last <= (sent == IMAGE_BEATS - 1);
-          m_prof_rdata_err <= (sent == error_beat);
+          m_prof_rdata <= image[beat];
+          m_prof_rdata_last <= burst_last[0] && (beat_in_burst == burst_beats[0] - 1);
+          m_prof_rdata_err <= (beat == error_beat);
         end else begin
           m_prof_rdata_valid <= 1'b0;
           m_prof_rdata <= {$urandom, $urandom, $urandom, $urandom};
@@ -392,14 +438,21 @@ module tb;
   int error_beat_list[4] = '{0, 5, 300, IMAGE_BEATS - 1};
   int abort_beat_list[3] = '{2, 200, IMAGE_BEATS - 3};
   int reset_beat_list[2] = '{7, 400};
+  int latency_list[4] = '{2, 24, 64, 128};
+
+  longint load_cycles = 0;
 
   task automatic run_load(input int slot, input kl_profile profile, input int expected_status);
     int old_gen = model_gen[slot];
     int tag = $urandom_range(0, 3);
     int ring = $urandom_range(0, 3);
+    longint start_cycle;
     loading_slot = slot;
     while (tl_user == slot || ft_user == slot) @(posedge clk);
     build_image(profile);
+    sent = 0;
+    asked = 0;
+    beats_held = 0;
 
     job_valid <= 1'b1;
     job_tag   <= tag;
@@ -417,6 +470,7 @@ module tb;
     end
     job_valid <= 1'b0;
     model_valid[slot] = 0;
+    start_cycle = model_cycle;
 
     while (!done_valid) begin
       @(posedge clk);
@@ -441,6 +495,13 @@ module tb;
         return;
       end
     end
+    load_cycles = model_cycle - start_cycle;
+    expect_value("image beats held by the unit", beats_held, 0);
+    if (expected_status == `KL_ST_OK || expected_status == `KL_ST_PROFILE_REFUSED)
+      expect_value("image beats asked for", asked, IMAGE_BEATS);
+    // an error or abort in the header stops the reads well before the tables
+    if ((error_beat >= 0 && error_beat < HDR) || (abort_beat >= 0 && abort_beat < HDR))
+      expect_value("reads stopped early", asked < IMAGE_BEATS, 1);
     if (abort_at_done) abort_ring[ring] <= 1'b1;
     repeat ($urandom_range(0, 3)) @(posedge clk);
     expect_value("busy while done waits", prof_busy[slot], 1);
@@ -780,6 +841,27 @@ module tb;
                  (16 * PH_SLOT_WORDS + 255) / 256);
     expect_value("busy after reset", prof_busy, 0);
 
+    // Load time with no broadcast, from the memory's own latency to about a
+    // round trip through a large interconnect. Up to 24 cycles the load must
+    // stay within 5% of one beat a cycle.
+    foreach (latency_list[k]) begin
+      read_latency = latency_list[k];
+      profile = new();
+      if (GF_M_MAX >= 6)
+        profile.make_base_field((LANES > 16) ? LANES : 16, 6, 63, 33, 1,
+                                gen_gf_mul(6, 63, 33) ^ 4);
+      else profile.make_base((LANES > 16) ? LANES : 16);
+      run_load(0, profile, `KL_ST_OK);
+      $display("load time: GF(%0d) image of %0d beats in %0d cycles at read latency %0d",
+               1 << profile.m, IMAGE_BEATS, load_cycles, read_latency);
+      if (read_latency <= 24) begin
+        expect_value("load time near one beat a cycle",
+                     load_cycles <= (IMAGE_BEATS + read_latency) * 105 / 100 + 40, 1);
+      end
+    end
+    read_latency = 2;
+    check_slot(0);
+
     // the base code and its Mb = 3 form load
     profile = new();
     profile.make_base((LANES > 16) ? LANES : 16);
@@ -789,6 +871,23 @@ module tb;
     void'(refused_image(36, profile));
     run_load(1, profile, `KL_ST_OK);
     check_slot(1);
+
+    // A load that starts with back-to-back variable-node set broadcasts of
+    // another slot: its requests wait for buffer room, and no image beat waits
+    // for the unit.
+    profile = new();
+    profile.make_random(LANES, EDGES);
+    fork
+      begin
+        for (int ph = 0; ph < 4; ph++) phase_broadcast(0, ph, 1);
+      end
+      begin
+        repeat (2) @(posedge clk);
+        run_load(2, profile, `KL_ST_OK);
+      end
+    join
+    $display("load time: %0d cycles with set broadcasts of another slot", load_cycles);
+    check_slot(2);
 
     // entries past C are ignored
     profile = new();
