@@ -359,8 +359,15 @@ table words stream into the stores, and the lists with their precomputed
 flags sit in flops (``kl_profile_tbl_lists``). The phase table store is
 ``kl_ram_1p`` and maps to eight 256 x 256 SRAM macros at the default build,
 and the frontend store to twenty 128 x 64 macros. A broadcast
-(``kl_profile_tbl_bcast``) has priority on a store, and load words wait in a
-two-entry FIFO behind it. A broadcast word leaves two cycles after its read.
+(``kl_profile_tbl_bcast``) has priority on a store, and load words wait
+behind it in a 64-word buffer (``kl_profile_tbl_buffer``), a one-read
+one-write RAM read ahead into a two-entry FIFO. The loader reads the header
+first and then requests of at most 32 beats, and it issues a request only
+when the buffer has a free place for each of its words, so every image beat
+is taken in the cycle it arrives and a broadcast never holds the shared read
+channel. Four requests fill the buffer, which keeps as many beats in flight
+as the DMA's eight bursts. After a read error or an abort no new request is
+issued. A broadcast word leaves two cycles after its read.
 
 ``kl_frontend``
 ~~~~~~~~~~~~~~~

@@ -537,8 +537,18 @@ requirements and the changed architecture only, whose rows are X1 to X16.
        and holds the shared read channel, stopping every reader for most of the
        broadcast.
      - low
-     - Not changed: listed in the README known issues.
-     - None.
+     - Fixed in ``kl_profile_tbl``: the loader reads the header and then
+       requests of at most 32 beats, each issued only when its 64-word load
+       buffer has a place for every word of it, so it takes every image beat
+       in the cycle it arrives. A broadcast now holds back only the loader's
+       next request, never the shared read channel.
+     - ``top_review_read_channel_m6`` posts a LOAD_PROFILE on another ring
+       while a GF(64) decode loads 288-word sets and the next decode reads
+       HARQ input and samples, checks the jobs against the model and allows
+       no R beat to wait more than 16 cycles (the longest wait is now 1
+       cycle, 286 before the fix). ``profile_tbl_load`` at all four sizes
+       checks that no image beat waits, also behind back-to-back set
+       broadcasts, and ``c_load_waits_for_room`` marks a request held back.
    * - X16
      - The document claimed unchanged logic for the builds with ``GF_M_MAX`` =
        4 although the set split changes every build, and its budgets predate

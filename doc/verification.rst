@@ -405,7 +405,9 @@ cancels in ``kl_iter_ctl_chk``) are counted too.
        ``cg_record.cp_status.profile_invalid``,
        ``c_refused_header``, ``c_refused_entry_range``,
        ``c_refused_row_list``, ``c_refused_column_order``,
-       ``c_refused_column_list``, ``c_refused_degree``
+       ``c_refused_column_list``, ``c_refused_degree``,
+       ``c_load_waits_for_room`` (an image request held back until the load
+       buffer has room)
      - ``kl_regs_jobq_cov``, ``kl_profile_tbl_cov``,
        ``kl_profile_tbl_check_cov``
    * - decoding

@@ -300,9 +300,6 @@ none corrupts data or hangs the block.
   CRC of the output stage takes about 1,150 cycles, so the decision memory is
   released late and the next job's first variable-node pass waits. This was
   found by the review of the wide-field change and not measured.
-- A LOAD_PROFILE during a 288-word table set broadcast fills the loader's
-  small buffer and holds the shared read channel, so every reader waits for
-  most of the broadcast.
 - `BUILD` has no free field, so the field limit is read from `BUILD_GF`
   beside it. A block without that register reads 0 there.
 - The wide-field build is synthesized unit by unit (`make synth-wide`),
