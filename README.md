@@ -300,6 +300,12 @@ none corrupts data or hangs the block.
   CRC of the output stage takes about 1,150 cycles, so the decision memory is
   released late and the next job's first variable-node pass waits. This was
   found by the review of the wide-field change and not measured.
+- The frontend and the encoder take read beats at the rate they use them,
+  not at the rate they arrive: the sample buffer takes a beat when 32 nibbles
+  are free, HARQ input at 8 lanes takes a beat every second cycle, and the
+  encoder takes one as its groups leave (every 8 cycles at 8 lanes and
+  GF(4)). Their bursts therefore pace the shared read channel while they
+  return. Only the profile loader asks for no more than it has room for.
 - `BUILD` has no free field, so the field limit is read from `BUILD_GF`
   beside it. A block without that register reads 0 there.
 - The wide-field build is synthesized unit by unit (`make synth-wide`),
