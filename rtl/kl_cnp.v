@@ -167,6 +167,11 @@ module kl_cnp #(
 
   wire chain_en = t_valid_reg && !t_end_reg;
 
+  // The chain stops at edge 0, so b_1 goes to its store entry and never back
+  // into the chain register.
+  wire t_edge_one = t_entry_reg[1] || t_entry_reg[`KL_DEG_MAX+1];
+  wire backward_en = chain_en && !t_edge_one;
+
   // Store gates, one per entry and shared by all lanes, under one gate for
   // each store. Entry k of the t store and of the label rows is written by edge k,
   // and b_k goes to entry k - 1 of the b store because b_0 is never used.
@@ -286,6 +291,10 @@ module kl_cnp #(
   reg [GF_M_MAX-1:0] read_row_reg;
   wire [4:0] row_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
 
+  // The last departing edge takes its message from the forward chain alone,
+  // so the lanes do not read t_(d-1) and b_d.
+  wire read_en = depart_active_reg && !depart_last;
+
   always @(posedge clk) begin
     if (!rst_n) read_valid_reg <= 1'b0;
     else read_valid_reg <= depart_active_reg;
@@ -364,11 +373,11 @@ module kl_cnp #(
           .y_en        (in_valid_reg),
           .mul_row     (y_row_reg),
           .t_en        (y_valid_reg),
-          .chain_en    (chain_en),
+          .chain_en    (backward_en),
           .chain_start (t_start_reg),
           .t_store_clk (t_store_clk),
           .b_store_clk (b_store_clk),
-          .read_en     (depart_active_reg),
+          .read_en     (read_en),
           .read_slot   (depart_slot_reg),
           .read_edge   (depart_edge_reg),
           .forward_en  (read_valid_reg && !read_last_reg),
@@ -398,7 +407,7 @@ module kl_cnp #(
 
   // Activity. The lanes share one control, so every lane has the same enable.
   wire datapath_enable = in_table || in_valid_reg || y_valid_reg || t_valid_reg
-      || depart_active_reg || read_valid_reg || combine_valid_reg;
+      || read_en || read_valid_reg || combine_valid_reg;
   wire syn_enable = in_syn || in_syn_valid_reg;
 
   wire table_held = in_valid_reg || y_valid_reg || t_valid_reg || arrived_reg != 2'b00
