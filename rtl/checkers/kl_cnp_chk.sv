@@ -53,6 +53,7 @@ module kl_cnp_chk #(
   logic [4:0] since_table_end_reg;
   logic last_table_en_reg;
   logic seen_edge_reg;
+  logic table_arriving_reg;
 
   wire in_mode_changed = {cn_in_first_pass, cn_in_table_en, cn_in_syn_en} != mode_reg;
 
@@ -63,6 +64,7 @@ module kl_cnp_chk #(
       table_seen_reg <= 1'b0;
       since_table_end_reg <= '0;
       seen_edge_reg <= 1'b0;
+      table_arriving_reg <= 1'b0;
     end else begin
       if (since_table_end_reg != 5'd31) since_table_end_reg <= since_table_end_reg + 5'd1;
       if (cn_in_valid) begin
@@ -74,6 +76,7 @@ module kl_cnp_chk #(
         last_table_en_reg <= cn_in_table_en;
         seen_edge_reg <= 1'b1;
         if (cn_in_node_start) seen_group_reg <= 1'b1;
+        if (cn_in_table_en) table_arriving_reg <= !cn_in_node_end;
         if (cn_in_node_end && cn_in_table_en) begin
           table_seen_reg <= 1'b1;
           table_degree_reg <= cn_in_degree;
@@ -154,6 +157,16 @@ module kl_cnp_chk #(
         since_table_end_reg,
         table_degree_reg
     );
+
+  // The lanes drain within d + 5 cycles of the last table edge, edge 0 of a
+  // group of degree d: three arrival stages, d reads and the last combine and
+  // CN_INV. A longer tail means a register enabled with nothing left to do.
+  a_drain :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      table_seen_reg && !table_arriving_reg && !(cn_in_valid && cn_in_table_en)
+      && since_table_end_reg > {1'b0, table_degree_reg} + 5'd5 |-> cn_active_count == '0)
+  else $error("kl_cnp: lanes enabled %0d cycles after a row group of degree %0d ended",
+              since_table_end_reg, table_degree_reg);
 
   // A lane holds at most two row groups: a group starts writing its slot only when
   // the group that used the slot before has left.

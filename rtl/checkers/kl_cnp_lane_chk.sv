@@ -18,6 +18,9 @@ module kl_cnp_lane_chk #(
     input wire [    MSG_W-1:0] t_reg,
     input wire                 chain_en,
     input wire [    MSG_W-1:0] backward_reg,
+    input wire                 read_en,
+    input wire [    MSG_W-1:0] read_t_reg,
+    input wire [    MSG_W-1:0] read_b_reg,
     input wire                 forward_en,
     input wire [    MSG_W-1:0] forward_reg,
     input wire                 combine_en,
@@ -50,6 +53,11 @@ module kl_cnp_lane_chk #(
   a_backward_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n) !chain_en |=> $stable(backward_reg))
   else $error("kl_cnp_lane: backward chain changed without its enable");
+
+  a_read_hold :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      !read_en |=> $stable(read_t_reg) && $stable(read_b_reg))
+  else $error("kl_cnp_lane: store read changed without its enable");
 
   a_forward_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n) !forward_en |=> $stable(forward_reg))
@@ -85,6 +93,9 @@ bind kl_cnp_lane kl_cnp_lane_chk #(
     .t_reg       (t_reg),
     .chain_en    (chain_en),
     .backward_reg(backward_reg),
+    .read_en     (read_en),
+    .read_t_reg  (read_t_reg),
+    .read_b_reg  (read_b_reg),
     .forward_en  (forward_en),
     .forward_reg (forward_reg),
     .combine_en  (combine_en),
