@@ -306,6 +306,19 @@ none corrupts data or hangs the block.
   encoder takes one as its groups leave (every 8 cycles at 8 lanes and
   GF(4)). Their bursts therefore pace the shared read channel while they
   return. Only the profile loader asks for no more than it has room for.
+- The activity target is missed where a check-node pass takes 160 cycles,
+  4 cycles a circulant at row degree 5: `CN_ACTIVE` is 1.062 x edges x
+  iterations at the default profile on the 32-lane build (`top_targets_l32`,
+  a listed known failure), and the same for GF(64) on the wide-field build
+  (`top_targets_m6`, which reports it without a bound). The check-node lanes
+  stay enabled d + 5 cycles after the last edge of each pass, d being the
+  degree of its last row group: three arrival stages (CH2MSG, CN_MUL and the
+  store write), then the last group's store reads, combine and CN_INV. Each
+  of those cycles does work, so the target holds only when a pass takes
+  20 (d + 5) cycles or more, as at the default build (1.031). Starting each
+  departure two cycles earlier would shorten the tail to d + 3 and reach
+  1.050 at 160 cycles a pass, with no margin; that change was tried on a
+  copy and not made.
 - `BUILD` has no free field, so the field limit is read from `BUILD_GF`
   beside it. A block without that register reads 0 there.
 - The wide-field build is synthesized unit by unit (`make synth-wide`),
