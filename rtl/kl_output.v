@@ -4,8 +4,10 @@
 // Result stage of the decode pipeline. For each decoded job we read the
 // information symbols from the decision memory one aligned word a cycle, pack
 // them m bits each into 128-bit beats and write them to the result buffer.
-// The same byte stream feeds a byte-serial CRC; zero bits are prepended so the
-// payload ends on a byte boundary, which leaves an init-0 CRC unchanged.
+// Every beat also steps a CRC 128 bits at once. The CRC runs over whole
+// beats, the received field and the zero tail of the last beat included, and
+// the field matches when the register ends at zero. The field itself is cut
+// from the last beat for the completion.
 // Jobs that arrive with an error status, or whose ring is being aborted,
 // complete without a result write.
 module kl_output #(
@@ -118,8 +120,7 @@ module kl_output #(
   reg  [       BEATS_W-1:0] beats_reg;
   reg  [       WORDS_W-1:0] words_reg;
   reg  [               4:0] last_bytes_reg;
-  reg  [               2:0] pad_reg;
-  reg  [        BITS_W-1:0] crc_bytes_reg;
+  reg  [               7:0] field_shift_reg;
   reg                       wreq_sent_reg;
   reg                       wdone_seen_reg;
   reg                       werr_reg;
@@ -159,16 +160,14 @@ module kl_output #(
   // Job sizes, one cycle after acceptance
   wire [  BITS_W-1:0] k_syms;
   wire [  BITS_W-1:0] sym_bits;
-  wire [  BITS_W-1:0] payload_bits;
-  wire [  BITS_W-1:0] total_bytes;
+  wire [         6:0] last_bit;
 
   wire [`KL_NB_W-1:0] info_cols;
 
   assign info_cols = job_nb_reg - {1'b0, job_mb_reg};
   assign k_syms = {{(BITS_W - `KL_NB_W) {1'b0}}, info_cols} * {{(BITS_W - `KL_Z_W) {1'b0}}, job_z_reg};
   assign sym_bits = `KL_SYM_BITS(gf_m_reg, info_syms_reg);
-  assign payload_bits = total_bits_reg - ((crc_type_reg == CRC_16) ? 14'd16 : 14'd24);
-  assign total_bytes = (total_bits_reg + 14'd7) >> 3;
+  assign last_bit = total_bits_reg[6:0] - 7'd1;
 
   wire [BITS_W-1:0] beats_calc;
   wire [BITS_W-1:0] words_calc;
@@ -202,11 +201,12 @@ module kl_output #(
         2'd0: info_syms_reg <= info_calc[BITS_W-1:0];
         2'd1: total_bits_reg <= sym_bits;
         default: begin
-          beats_reg      <= beats_calc[BEATS_W-1:0];
-          words_reg      <= words_calc[WORDS_W-1:0];
-          last_bytes_reg <= total_bytes[3:0] == 4'd0 ? 5'd16 : {1'b0, total_bytes[3:0]};
-          pad_reg        <= 3'd0 - payload_bits[2:0];
-          crc_bytes_reg  <= total_bytes;
+          beats_reg       <= beats_calc[BEATS_W-1:0];
+          words_reg       <= words_calc[WORDS_W-1:0];
+          last_bytes_reg  <= {1'b0, last_bit[6:3]} + 5'd1;
+          // start of the received field in the last beat, above the top 24 bits
+          // of the beat before it
+          field_shift_reg <= {1'b0, last_bit} + ((crc_type_reg == CRC_16) ? 8'd9 : 8'd1);
         end
       endcase
     end
@@ -231,15 +231,15 @@ module kl_output #(
   wire                  room;
   wire                  issue_read;
   wire [FIFO_CNT_W-1:0] beat_count;
-  wire [FIFO_CNT_W-1:0] crc_count;
   wire                  crc_on;
 
   assign crc_on = (crc_type_reg != CRC_NONE);
   assign reads_done = (read_word_reg == words_reg);
 
   // A word yields at most one beat, so two free entries cover the word in the
-  // read stage and the one being packed.
-  assign room = (beat_count <= ROOM_MAX) && (!crc_on || (crc_count <= ROOM_MAX));
+  // read stage and the one being packed. The CRC takes a beat every cycle and
+  // never holds the reads back.
+  assign room = (beat_count <= ROOM_MAX);
   assign issue_read = (state_reg == ST_STREAM) && !reads_done && room;
 
   assign dec_rd_en = issue_read;
@@ -415,138 +415,120 @@ module kl_output #(
     end
   end
 
-  // CRC byte stream
-  wire                  crc_fifo_ready;
-  wire                  crc_beat_valid;
-  wire [`KL_AXI_DW-1:0] crc_beat;
-  reg  [           3:0] byte_index_reg;
-  reg  [    BITS_W-1:0] bytes_seen_reg;
-  reg  [           7:0] prev_byte_reg;
-  reg  [          23:0] crc_reg;
-  reg                   crc_byte_valid_reg;
-  reg  [           7:0] crc_byte_reg;
-  reg  [          23:0] rx_reg;
-  wire                  take_byte;
-  wire                  crc_beat_pop;
-  wire [           7:0] cur_byte;
-  wire [           7:0] virtual_byte;
-  wire [    BITS_W-1:0] crc_payload_bytes;
-  wire                  crc_done;
+  // CRC over whole beats
+  localparam integer MATRIX_W = 24 * `KL_AXI_DW;
+  localparam integer WINDOW_W = `KL_AXI_DW + 24;
 
-  kl_fifo #(
-      .WIDTH(`KL_AXI_DW),
-      .DEPTH(FIFO_DEPTH)
-  ) u_crc_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(push_beat && crc_on),
-      .s_ready(crc_fifo_ready),
-      .s_data (push_data),
-      .m_valid(crc_beat_valid),
-      .m_ready(crc_beat_pop),
-      .m_data (crc_beat),
-      .count  (crc_count)
-  );
-
-  assign crc_payload_bytes = (payload_bits + {{(BITS_W - 3) {1'b0}}, pad_reg}) >> 3;
-  assign crc_done = (bytes_seen_reg == crc_bytes_reg);
-  assign take_byte = crc_beat_valid && !crc_done && (state_reg != ST_SETUP);
-  assign crc_beat_pop = crc_beat_valid && (crc_done || (take_byte && ((byte_index_reg == 4'd15) ||
-                                           (bytes_seen_reg + 1'b1 == crc_bytes_reg))));
-  assign cur_byte = crc_beat[byte_index_reg*8+:8];
-  assign virtual_byte = (pad_reg == 3'd0) ? cur_byte :
-      ((cur_byte << pad_reg) | (prev_byte_reg >> (4'd8 - {1'b0, pad_reg})));
-
-  function [23:0] crc_step8;
-    input [23:0] crc;
-    input [7:0] data;
-    input wide;
+  // Row r holds the block bits that feed bit r of the CRC of one beat taken
+  // from a zero register, stream bit 0 first. Each CRC bit is a masked XOR
+  // reduction rather than the bit-serial loop, so that synthesis builds
+  // balanced trees of seven or eight levels.
+  function [MATRIX_W-1:0] block_matrix;
+    input [23:0] poly;
+    input integer width;
     integer bit_index;
-    reg feedback;
+    integer row;
+    reg [23:0] column;
     begin
-      crc_step8 = crc;
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        feedback  = (wide ? crc_step8[23] : crc_step8[15]) ^ data[bit_index];
-        crc_step8 = {crc_step8[22:0], 1'b0} ^ (feedback ? (wide ? POLY_24 : POLY_16) : 24'd0);
-      end
-      if (!wide) begin
-        crc_step8[23:16] = 8'd0;
-      end
-    end
-  endfunction
-
-  function [7:0] reverse8;
-    input [7:0] data;
-    integer bit_index;
-    begin
-      reverse8 = 8'd0;
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        reverse8[7-bit_index] = data[bit_index];
-      end
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      byte_index_reg <= 4'd0;
-      bytes_seen_reg <= {BITS_W{1'b0}};
-      prev_byte_reg  <= 8'd0;
-      crc_reg        <= 24'd0;
-      rx_reg         <= 24'd0;
-    end else if (state_reg == ST_SETUP) begin
-      byte_index_reg <= 4'd0;
-      bytes_seen_reg <= {BITS_W{1'b0}};
-      prev_byte_reg  <= 8'd0;
-      crc_reg        <= 24'd0;
-      rx_reg         <= 24'd0;
-    end else begin
-      if (crc_beat_pop) begin
-        byte_index_reg <= 4'd0;
-      end else if (take_byte) begin
-        byte_index_reg <= byte_index_reg + 4'd1;
-      end
-      if (take_byte) begin
-        bytes_seen_reg <= bytes_seen_reg + 1'b1;
-        prev_byte_reg  <= cur_byte;
-        if (bytes_seen_reg >= crc_payload_bytes) begin
-          rx_reg <= {rx_reg[15:0], reverse8(virtual_byte)};
+      block_matrix = {MATRIX_W{1'b0}};
+      column = poly;
+      for (bit_index = `KL_AXI_DW - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        for (row = 0; row < 24; row = row + 1) begin
+          block_matrix[row*`KL_AXI_DW+bit_index] = column[row];
+        end
+        column = {column[22:0], 1'b0} ^ (column[width-1] ? poly : 24'd0);
+        if (width == 16) begin
+          column[23:16] = 8'd0;
         end
       end
-      // Both widths are stepped with a constant polynomial and selected after,
-      // so each flattens to an XOR network without a select in its chain.
-      if (crc_byte_valid_reg) begin
-        crc_reg <= (crc_type_reg == CRC_16) ? crc_step8(crc_reg, crc_byte_reg, 1'b0) :
-            crc_step8(crc_reg, crc_byte_reg, 1'b1);
+    end
+  endfunction
+
+  function [23:0] reverse24;
+    input [23:0] data;
+    integer bit_index;
+    begin
+      reverse24 = 24'd0;
+      for (bit_index = 0; bit_index < 24; bit_index = bit_index + 1) begin
+        reverse24[23-bit_index] = data[bit_index];
+      end
+    end
+  endfunction
+
+  localparam [MATRIX_W-1:0] MATRIX_16 = block_matrix(POLY_16, 16);
+  localparam [MATRIX_W-1:0] MATRIX_24 = block_matrix(POLY_24, 24);
+
+  reg                      crc_beat_valid_reg;
+  reg                      crc_last_reg;
+  reg     [`KL_AXI_DW-1:0] crc_beat_reg;
+  reg     [          23:0] crc_tail_reg;
+  reg     [          23:0] crc_reg;
+  reg     [          23:0] rx_reg;
+  reg     [`KL_AXI_DW-1:0] block_16;
+  reg     [`KL_AXI_DW-1:0] block_24;
+  reg     [          23:0] step_16;
+  reg     [          23:0] step_24;
+  wire    [  WINDOW_W-1:0] field_window;
+  wire    [          23:0] field_bits;
+  integer                  step_row;
+
+  // Beats enter the CRC a cycle after they are pushed, to keep the packer's
+  // shift and the XOR network in separate cycles.
+  always @(posedge clk) begin
+    if (!rst_n || state_reg == ST_SETUP) begin
+      crc_beat_valid_reg <= 1'b0;
+      crc_last_reg       <= 1'b0;
+    end else begin
+      crc_beat_valid_reg <= push_beat && crc_on;
+      crc_last_reg       <= push_beat && crc_on && (beats_out_reg + 1'b1 == beats_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_beat && crc_on) crc_beat_reg <= push_data;
+  end
+
+  // The register enters as the first bits of the block, most significant
+  // first. Both widths have their own constant matrix and are selected after.
+  always @(*) begin
+    block_16 = crc_beat_reg ^ {{(`KL_AXI_DW - 24) {1'b0}}, reverse24({crc_reg[15:0], 8'd0})};
+    block_24 = crc_beat_reg ^ {{(`KL_AXI_DW - 24) {1'b0}}, reverse24(crc_reg)};
+    for (step_row = 0; step_row < 24; step_row = step_row + 1) begin
+      step_16[step_row] = ^(block_16 & MATRIX_16[step_row*`KL_AXI_DW+:`KL_AXI_DW]);
+      step_24[step_row] = ^(block_24 & MATRIX_24[step_row*`KL_AXI_DW+:`KL_AXI_DW]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || state_reg == ST_SETUP) begin
+      crc_reg <= 24'd0;
+    end else if (crc_beat_valid_reg) begin
+      crc_reg <= (crc_type_reg == CRC_16) ? step_16 : step_24;
+    end
+  end
+
+  // Received field, from the last beat and the top of the one before
+  assign field_window = {crc_beat_reg, crc_tail_reg};
+  assign field_bits   = field_window[field_shift_reg+:24];
+
+  always @(posedge clk) begin
+    if (crc_beat_valid_reg) begin
+      crc_tail_reg <= crc_beat_reg[`KL_AXI_DW-1:`KL_AXI_DW-24];
+      if (crc_last_reg) begin
+        rx_reg <= reverse24((crc_type_reg == CRC_16) ? {field_bits[15:0], 8'd0} : field_bits);
       end
     end
   end
 
-  // A payload byte enters the CRC one cycle after it is taken, to keep the
-  // byte select and the CRC update in separate cycles. The last update lands
-  // at least a cycle before ST_DONE, where the CRC is compared.
-  always @(posedge clk) begin
-    if (!rst_n || state_reg == ST_SETUP) begin
-      crc_byte_valid_reg <= 1'b0;
-    end else begin
-      crc_byte_valid_reg <= take_byte && (bytes_seen_reg < crc_payload_bytes);
-    end
-  end
+  wire crc_match;
 
-  always @(posedge clk) begin
-    if (take_byte) crc_byte_reg <= virtual_byte;
-  end
-
-  wire [23:0] rx_crc;
-  wire        crc_match;
-
-  assign rx_crc = (crc_type_reg == CRC_16) ? {8'd0, rx_reg[15:0]} : rx_reg;
-  assign crc_match = (rx_crc == crc_reg);
+  assign crc_match = (crc_reg == 24'd0);
 
   // Control
   wire stream_done;
 
   assign stream_done = wreq_sent_reg && reads_done && !read_valid_reg && !beats_left &&
-                       (beats_sent_reg == beats_reg) && (!crc_on || crc_done);
+                       (beats_sent_reg == beats_reg) && !crc_beat_valid_reg;
 
   always @(*) begin
     state_next = state_reg;
@@ -610,7 +592,7 @@ module kl_output #(
   assign m_done_status = final_status;
   assign m_done_iterations = iterations_reg;
   assign m_done_weight = weight_reg;
-  assign m_done_crc = (result_written && crc_on && !werr_reg) ? rx_crc : {`KL_CRC_W{1'b0}};
+  assign m_done_crc = (result_written && crc_on && !werr_reg) ? rx_reg : {`KL_CRC_W{1'b0}};
   assign m_done_crc_checked = result_written && crc_on && !werr_reg;
   assign m_done_crc_ok = result_written && crc_on && !werr_reg && crc_match;
 

@@ -35,7 +35,10 @@ module kl_output_chk (
     input push_beat,
     input beat_fifo_ready,
     input crc_on,
-    input crc_fifo_ready,
+    input [`KL_AXI_DW-1:0] push_data,
+    input crc_beat_valid_reg,
+    input crc_last_reg,
+    input [13:0] total_bits_reg,
     input [7:0] beats_reg,
     input [7:0] beats_sent_reg,
     input [7:0] beats_out_reg
@@ -44,7 +47,9 @@ module kl_output_chk (
   `include "kl_chk_start.svh"
 
   localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SETUP = 3'd1;
   localparam [2:0] ST_STREAM = 3'd2;
+  localparam [2:0] ST_DRAIN = 3'd3;
   localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
   localparam [`KL_STATUS_W-1:0] STATUS_NOT_CONVERGED = `KL_ST_NOT_CONVERGED;
   localparam [`KL_STATUS_W-1:0] STATUS_DMA_WRITE_ERR = `KL_ST_DMA_WRITE_ERR;
@@ -87,15 +92,43 @@ module kl_output_chk (
   )))
   else $error("kl_output: completion changed while stalled");
 
-  // beat FIFOs never overrun
+  // beat FIFO never overruns
   a_beat_room :
   assert property (@(posedge clk) disable iff (!checked_rst_n) push_beat |-> beat_fifo_ready)
   else $error("kl_output: beat pushed into a full FIFO");
 
-  a_crc_room :
+  // the CRC steps once for every beat of the job, and only while streaming
+  logic [7:0] crc_steps_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == ST_SETUP) crc_steps_reg <= 8'd0;
+    else if (crc_beat_valid_reg) crc_steps_reg <= crc_steps_reg + 8'd1;
+  end
+
+  a_crc_step_window :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (push_beat && crc_on) |-> crc_fifo_ready)
-  else $error("kl_output: beat pushed into a full CRC FIFO");
+      crc_beat_valid_reg |-> (state_reg == ST_STREAM && crc_on))
+  else $error("kl_output: CRC step outside a CRC job's stream");
+
+  a_crc_steps :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      (state_reg == ST_DRAIN && crc_on) |-> crc_steps_reg == beats_reg)
+  else $error("kl_output: CRC took %0d beats of %0d", crc_steps_reg, beats_reg);
+
+  a_crc_last :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      crc_last_reg |-> (crc_beat_valid_reg && crc_steps_reg + 8'd1 == beats_reg))
+  else $error("kl_output: CRC last beat flag on beat %0d of %0d", crc_steps_reg, beats_reg);
+
+  // The check runs over whole beats, so the bits past the stream's end in
+  // the last beat must be zero.
+  wire [13:0] last_beat_bits = total_bits_reg - {beats_reg[6:0] - 7'd1, 7'd0};
+
+  a_crc_tail_zero :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      (push_beat && beats_out_reg + 8'd1 == beats_reg) |->
+      (push_data >> last_beat_bits) == '0)
+  else $error("kl_output: last beat has stream bits past bit %0d", last_beat_bits);
 
   // exactly the requested beats
   a_beats_made :
@@ -230,7 +263,10 @@ bind kl_output kl_output_chk u_kl_output_chk (
     .push_beat           (push_beat),
     .beat_fifo_ready     (beat_fifo_ready),
     .crc_on              (crc_on),
-    .crc_fifo_ready      (crc_fifo_ready),
+    .push_data           (push_data),
+    .crc_beat_valid_reg  (crc_beat_valid_reg),
+    .crc_last_reg        (crc_last_reg),
+    .total_bits_reg      (total_bits_reg),
     .beats_reg           (beats_reg),
     .beats_sent_reg      (beats_sent_reg),
     .beats_out_reg       (beats_out_reg)

@@ -18,7 +18,9 @@ module kl_output_cov (
     // internal state
     input logic [`KL_GF_M_W-1:0] gf_m_reg,
     input logic [`KL_CRC_TYPE_W-1:0] crc_type_reg,
-    input logic [13:0] total_bits_reg
+    input logic [13:0] total_bits_reg,
+    input logic crc_beat_valid_reg,
+    input logic crc_last_reg
 );
 
   `include "kl_chk_start.svh"
@@ -58,6 +60,14 @@ module kl_output_cov (
   cover property (crc_done && gf_m_reg == 3'd5);
   c_pack_gf64_crc :
   cover property (crc_done && gf_m_reg == 3'd6);
+  // CRC steps on a whole beat, on a last beat that the stream only partly
+  // fills, and on two beats in a row
+  c_crc_full_beat :
+  cover property (crc_beat_valid_reg && !crc_last_reg);
+  c_crc_partial_last :
+  cover property (crc_beat_valid_reg && crc_last_reg && total_bits_reg[6:0] != 7'd0);
+  c_crc_back_to_back :
+  cover property (crc_beat_valid_reg ##1 crc_beat_valid_reg);
   c_result_write_error :
   cover property (m_res_wdone_valid && m_res_wdone_err);
 
