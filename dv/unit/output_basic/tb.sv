@@ -128,6 +128,7 @@ module tb;
   integer wreqs;
   integer expected_beats;
   reg inject_werr;
+  reg full_rate;
 
   initial begin
     cycle = 0;
@@ -145,7 +146,7 @@ module tb;
   integer done_delay;
   integer byte_index;
   always @(posedge clk) begin
-    m_res_wreq_ready  <= ($random & 3) != 0;
+    m_res_wreq_ready  <= full_rate || (($random & 3) != 0);
     m_res_wdone_valid <= 1'b0;
     m_res_wdone_err   <= 1'b0;
     if (m_res_wreq_valid && m_res_wreq_ready) begin
@@ -168,10 +169,10 @@ module tb;
         end
       end
       beats_left = beats_left - 1;
-      if (beats_left == 0) done_delay = 1 + ($random & 7);
+      if (beats_left == 0) done_delay = full_rate ? 1 : 1 + ($random & 7);
     end
     // as in the DMA, beats are taken only for a request already taken
-    m_res_wdata_ready <= (beats_left > 0) && (($random & 3) != 0);
+    m_res_wdata_ready <= (beats_left > 0) && (full_rate || (($random & 3) != 0));
     if (done_delay > 0) begin
       done_delay = done_delay - 1;
       if (done_delay == 0) begin
@@ -179,6 +180,23 @@ module tb;
         m_res_wdone_err   <= inject_werr;
       end
     end
+  end
+
+  // Job timing: cycles from acceptance to the decision release and to the
+  // completion
+  integer clock_count;
+  integer accept_cycle;
+  integer release_cycle;
+  integer done_cycle;
+  initial clock_count = 0;
+  always @(posedge clk) begin
+    clock_count = clock_count + 1;
+    if (out_job_valid && out_job_ready) begin
+      accept_cycle = clock_count;
+      done_cycle   = 0;
+    end
+    if (dec_release_valid) release_cycle = clock_count;
+    if (done_valid && done_cycle == 0) done_cycle = clock_count;
   end
 
   // Model helpers
@@ -202,7 +220,10 @@ module tb;
     end
   endfunction
 
-  task automatic run_job(input integer job);
+  // A negative measure_crc draws a random job. Otherwise the job has 1,536
+  // symbols of the widest field, the given CRC type, status OK and a DMA at
+  // full rate.
+  task automatic run_job(input integer job, input integer measure_crc);
     integer m, z, mb, nb, k, s, l, total_bits, crc_type, crc_len, i, b;
     integer status_kind;
     reg [23:0] crc_value;
@@ -240,6 +261,16 @@ module tb;
         s = $urandom % (k / 2);
         while (((crc_len - (k - s) * m) & 7) != ((m == 5) ? job - 16 : (job - 24) & 6)) s = s + 1;
       end
+      if (measure_crc >= 0) begin
+        m = (GF_M_MAX >= 6) ? 6 : 4;
+        z = 128;
+        mb = 4;
+        nb = 16;
+        k = 1536;
+        s = 0;
+        crc_type = measure_crc;
+        crc_len = (crc_type == 1) ? 16 : 24;
+      end
       l = k - s;
       total_bits = l * m;
       status_kind = $urandom % 8;
@@ -247,6 +278,12 @@ module tb;
       inject_werr = ($urandom % 10) == 0;
       if (job < 16 || (GF_M_MAX > 4 && job < 32)) begin
         status_kind = 2 + (job % 6);
+        inject_werr = 1'b0;
+      end
+      full_rate = (measure_crc >= 0);
+      if (full_rate) begin
+        status_kind = 4;
+        corrupt = 1'b0;
         inject_werr = 1'b0;
       end
 
@@ -366,9 +403,35 @@ module tb;
     end
   endtask
 
+  // A CRC job must take exactly as long as the same job without a CRC.
+  integer plain_release;
+  integer plain_done;
+  integer crc_type_index;
+  task automatic measure_jobs(input integer job);
+    begin
+      run_job(job, 0);
+      plain_release = release_cycle - accept_cycle;
+      plain_done = done_cycle - accept_cycle;
+      $display("no CRC: %0d bytes, release after %0d cycles, completion after %0d", expected_len,
+               plain_release, plain_done);
+      for (crc_type_index = 1; crc_type_index <= 2; crc_type_index = crc_type_index + 1) begin
+        run_job(job + crc_type_index, crc_type_index);
+        $display("CRC-%0d: %0d bytes, release after %0d cycles, completion after %0d",
+                 (crc_type_index == 1) ? 16 : 24, expected_len, release_cycle - accept_cycle,
+                 done_cycle - accept_cycle);
+        if (release_cycle - accept_cycle != plain_release || done_cycle - accept_cycle != plain_done) begin
+          $error("CRC-%0d job slower than the same job without a CRC",
+                 (crc_type_index == 1) ? 16 : 24);
+          errors = errors + 1;
+        end
+      end
+    end
+  endtask
+
   integer job;
   initial begin
     errors = 0;
+    full_rate = 1'b0;
     out_job_valid = 1'b0;
     abort_mask = 4'b0000;
     done_ready = 1'b0;
@@ -381,7 +444,8 @@ module tb;
     prof_crc = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    for (job = 0; job < JOBS; job = job + 1) run_job(job);
+    for (job = 0; job < JOBS; job = job + 1) run_job(job, -1);
+    measure_jobs(JOBS);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
