@@ -464,6 +464,7 @@ module kl_output #(
   reg     [          23:0] crc_tail_reg;
   reg     [          23:0] crc_reg;
   reg     [          23:0] rx_reg;
+  reg     [          23:0] field_value;
   reg     [`KL_AXI_DW-1:0] block_16;
   reg     [`KL_AXI_DW-1:0] block_24;
   reg     [          23:0] step_16;
@@ -488,8 +489,15 @@ module kl_output #(
     if (push_beat && crc_on) crc_beat_reg <= push_data;
   end
 
+  // Received field window
+  assign field_window = {crc_beat_reg, crc_tail_reg};
+  assign field_bits   = field_window[field_shift_reg+:24];
+
   // The register enters as the first bits of the block, most significant
   // first. Both widths have their own constant matrix and are selected after.
+  // Every call of reverse24 sits in this one block, because the formal
+  // frontend reports a function called from two processes as a net with two
+  // drivers.
   always @(*) begin
     block_16 = crc_beat_reg ^ {{(`KL_AXI_DW - 24) {1'b0}}, reverse24({crc_reg[15:0], 8'd0})};
     block_24 = crc_beat_reg ^ {{(`KL_AXI_DW - 24) {1'b0}}, reverse24(crc_reg)};
@@ -497,6 +505,7 @@ module kl_output #(
       step_16[step_row] = ^(block_16 & MATRIX_16[step_row*`KL_AXI_DW+:`KL_AXI_DW]);
       step_24[step_row] = ^(block_24 & MATRIX_24[step_row*`KL_AXI_DW+:`KL_AXI_DW]);
     end
+    field_value = reverse24((crc_type_reg == CRC_16) ? {field_bits[15:0], 8'd0} : field_bits);
   end
 
   always @(posedge clk) begin
@@ -508,14 +517,11 @@ module kl_output #(
   end
 
   // Received field, from the last beat and the top of the one before
-  assign field_window = {crc_beat_reg, crc_tail_reg};
-  assign field_bits   = field_window[field_shift_reg+:24];
-
   always @(posedge clk) begin
     if (crc_beat_valid_reg) begin
       crc_tail_reg <= crc_beat_reg[`KL_AXI_DW-1:`KL_AXI_DW-24];
       if (crc_last_reg) begin
-        rx_reg <= reverse24((crc_type_reg == CRC_16) ? {field_bits[15:0], 8'd0} : field_bits);
+        rx_reg <= field_value;
       end
     end
   end
