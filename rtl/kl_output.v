@@ -417,7 +417,7 @@ module kl_output #(
 
   // CRC over whole beats
   localparam integer MATRIX_W = 24 * `KL_AXI_DW;
-  localparam integer WINDOW_W = `KL_AXI_DW + 24;
+  localparam integer WINDOW_W = 256 + 24;
 
   // Row r holds the block bits that feed bit r of the CRC of one beat taken
   // from a zero register, stream bit 0 first. Each CRC bit is a masked XOR
@@ -489,9 +489,10 @@ module kl_output #(
     if (push_beat && crc_on) crc_beat_reg <= push_data;
   end
 
-  // Received field window
-  assign field_window = {crc_beat_reg, crc_tail_reg};
-  assign field_bits   = field_window[field_shift_reg+:24];
+  // Received field window, padded so that no offset of field_shift_reg reads
+  // past its end
+  assign field_window = {{(WINDOW_W - `KL_AXI_DW - 24) {1'b0}}, crc_beat_reg, crc_tail_reg};
+  assign field_bits   = field_window[{1'b0, field_shift_reg}+:24];
 
   // The register enters as the first bits of the block, most significant
   // first. Both widths have their own constant matrix and are selected after.
