@@ -468,10 +468,16 @@ and the decision one cycle later.
 
 The output stage reads one aligned decision word a cycle, packs the symbols
 m bits each into a 256-bit accumulator and pushes 128-bit beats into a FIFO
-toward the DMA. A second FIFO feeds a byte-serial CRC. Zero bits are placed
-in front of the stream so that the payload ends on a byte boundary, which
-leaves an init-0 CRC unchanged, and the received CRC field then fills whole
-bytes. Reads stop while either FIFO lacks room for two beats.
+toward the DMA. Each pushed beat is also registered, and a cycle later it
+steps the CRC by 128 bits at once. Every CRC bit is an XOR of a constant
+subset of the beat and the register, one matrix for each polynomial, which
+makes trees of seven levels. We run the CRC over whole beats, the received
+field and the zeros after the end of the stream included. A message
+followed by its own CRC and any number of zeros leaves an init-0 CRC with a
+zero remainder, so the field matches exactly when the register ends at zero.
+The received field for the completion record is cut from the last beat and
+the top 24 bits of the beat before it. Reads stop only while the DMA FIFO
+lacks room for two beats, so a CRC job takes the same cycles as one without.
 
 Clock gating and power
 ----------------------

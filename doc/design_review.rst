@@ -530,8 +530,19 @@ requirements and the changed architecture only, whose rows are X1 to X16.
        takes about 1,152 cycles, so the decision memory is released late and
        the next job's first variable-node pass waits in every job.
      - low
-     - Not changed: listed in the README known issues.
-     - None.
+     - Fixed in ``kl_output``: the CRC takes a whole 128-bit beat a cycle, one
+       cycle behind the packer, through a constant XOR matrix for each
+       polynomial, and has no FIFO of its own. It runs over whole beats with
+       the received field, which matches when the remainder is zero. A CRC
+       job of 1,536 GF(64) symbols now completes 104 cycles after its first
+       read in the output unit test, as without a CRC (1,161 before).
+     - ``top_review_crc_rate`` (GF(16), default build) and
+       ``top_review_crc_rate_m6`` (GF(64)) time back-to-back converging
+       decodes of a 3 x 16, Z = 128 code with 1,664 information symbols with
+       CRC-24 and without it, check every result against the model and
+       allow the CRC 32 cycles a job (it now costs 0, 523 and 939 before). ``output_basic`` and its builds require
+       the same cycles with CRC-16, CRC-24 and no CRC, and ``a_crc_steps``
+       and ``a_crc_tail_zero`` check the steps.
    * - X15
      - A LOAD_PROFILE during a 288-word set broadcast fills the loader's FIFO
        and holds the shared read channel, stopping every reader for most of the

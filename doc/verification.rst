@@ -442,7 +442,8 @@ cancels in ``kl_iter_ctl_chk``) are counted too.
      - ``kl_frontend_cov``, ``kl_frontend_combine_cov``
    * - output and CRC
      - ``cg_result`` (m = 2, 3 and 4, CRC-16 and CRC-24 passing and failing),
-       ``c_result_ends_in_byte``, ``c_result_write_error``
+       ``c_result_ends_in_byte``, ``c_result_write_error``,
+       ``c_crc_full_beat``, ``c_crc_partial_last``, ``c_crc_back_to_back``
      - ``kl_output_cov``
    * - errors
      - ``cg_record.cp_status`` (every status code in a completion record),

@@ -296,10 +296,6 @@ none corrupts data or hangs the block.
   designed with two refinement passes a phase and the best of three starts,
   where the smaller fields take six and ten, and the `gf64` tables cross
   FER 1e-2 at most about 10.2 dB behind sum-product (`make accuracy`).
-- With a CRC-24 profile of 1,536 GF(64) information symbols, the byte-serial
-  CRC of the output stage takes about 1,150 cycles, so the decision memory is
-  released late and the next job's first variable-node pass waits. This was
-  found by the review of the wide-field change and not measured.
 - The frontend and the encoder take read beats at the rate they use them,
   not at the rate they arrive: the sample buffer takes a beat when 32 nibbles
   are free, HARQ input at 8 lanes takes a beat every second cycle, and the
