@@ -540,7 +540,7 @@ requirements and the changed architecture only, whose rows are X1 to X16.
        ``top_review_crc_rate_m6`` (GF(64)) time back-to-back converging
        decodes of a 3 x 16, Z = 128 code with 1,664 information symbols with
        CRC-24 and without it, check every result against the model and
-       allow the CRC 32 cycles a job (it now costs 0, 523 and 939 before). ``output_basic`` and its builds require
+       allow the CRC 32 cycles a job (it now costs 0 cycles, against 523 and 939 before the fix). ``output_basic`` and its builds require
        the same cycles with CRC-16, CRC-24 and no CRC, and ``a_crc_steps``
        and ``a_crc_tail_zero`` check the steps.
    * - X15
