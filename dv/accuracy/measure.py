@@ -1,11 +1,13 @@
 """FER of the table decoder against sum-product: python3 -m accuracy.measure (from dv/)."""
 
 import argparse
+import collections
 import math
 import multiprocessing
 import os
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import numpy as np
@@ -50,30 +52,79 @@ class SumProductRun:
         self.decoder = SumProduct(profile)
 
     def frames(self, information, codewords, sigma, rng):
+        return self.decode(information, self.channel(codewords, sigma, rng), sigma)
+
+    def channel(self, codewords, sigma, rng):
         samples, received = channel.symbol_samples(codewords, self.profile.m, sigma, rng)
+        return samples if self.reference == "quantized" else received
+
+    def decode(self, information, stimulus, sigma):
         if self.reference == "quantized":
-            posterior = channel.quantized_posterior(samples, self.profile.m, sigma)
+            posterior = channel.quantized_posterior(stimulus, self.profile.m, sigma)
         else:
-            posterior = channel.symbol_posterior(received, self.profile.m, sigma)
+            posterior = channel.symbol_posterior(stimulus, self.profile.m, sigma)
         decisions, iterations = self.decoder.decode(posterior, ITERATIONS)
         errors = (decisions[:, : self.profile.k] != information).any(axis=1)
         return errors, iterations
 
 
-def simulate(run, profile, ebn0_db, seed, min_errors, max_frames, batch):
+class BatchPool:
+    """Decodes the sum-product batches of a curve in the worker processes.
+
+    The caller draws every batch in order from the point's generator, so the
+    frames are those of the sequential loop, and counts the results in the
+    same order. Batches drawn beyond the stop are decoded and dropped.
+    """
+
+    def __init__(self, pool, size):
+        self.pool = pool
+        self.size = size
+
+    def submit(self, key, information, stimulus, sigma):
+        return self.pool.apply_async(_decode_batch, (key, information, stimulus, sigma))
+
+
+_RUNS = {}
+
+
+def _decode_batch(key, information, stimulus, sigma):
+    if key not in _RUNS:
+        reference, name, msg_w = key
+        _RUNS[key] = SumProductRun(TableRun(name, msg_w).profile, reference)
+    return _RUNS[key].decode(information, stimulus, sigma)
+
+
+def simulate(run, profile, ebn0_db, seed, min_errors, max_frames, batch, batches=None, key=None):
     rng = np.random.default_rng(seed)
     # sum-product keeps q probabilities per edge, so wide fields take fewer frames a batch
     batch = max(1, batch * 16 // max(16, 1 << profile.m))
     sigma = channel.noise_sigma(ebn0_db, profile.k / profile.n)
     errors = frames = 0
     iterations = []
-    while errors < min_errors and frames < max_frames:
-        information = rng.integers(0, 1 << profile.m, size=(batch, profile.k))
-        codewords = codes.encode(profile, information)
-        frame_errors, frame_iterations = run.frames(information, codewords, sigma, rng)
-        errors += int(frame_errors.sum())
-        frames += batch
-        iterations.append(frame_iterations)
+    if batches is None:
+        while errors < min_errors and frames < max_frames:
+            information = rng.integers(0, 1 << profile.m, size=(batch, profile.k))
+            codewords = codes.encode(profile, information)
+            frame_errors, frame_iterations = run.frames(information, codewords, sigma, rng)
+            errors += int(frame_errors.sum())
+            frames += batch
+            iterations.append(frame_iterations)
+    else:
+        pending = collections.deque()
+        drawn = 0
+        while True:
+            while len(pending) < batches.size and drawn < max_frames:
+                information = rng.integers(0, 1 << profile.m, size=(batch, profile.k))
+                codewords = codes.encode(profile, information)
+                stimulus = run.channel(codewords, sigma, rng)
+                pending.append(batches.submit(key, information, stimulus, sigma))
+                drawn += batch
+            frame_errors, frame_iterations = pending.popleft().get()
+            errors += int(frame_errors.sum())
+            frames += batch
+            iterations.append(frame_iterations)
+            if errors >= min_errors or frames >= max_frames:
+                break
     return {
         "ebn0": ebn0_db,
         "frames": frames,
@@ -83,13 +134,15 @@ def simulate(run, profile, ebn0_db, seed, min_errors, max_frames, batch):
     }
 
 
-def curve(run, profile, start, step, args, label):
+def curve(run, profile, start, step, args, label, batches=None, key=None):
     """Points from start upwards until the FER is below the target with enough errors."""
     points = []
     ebn0 = start
     while ebn0 <= args.highest + 1e-9:
         began = time.time()
-        point = simulate(run, profile, ebn0, args.seed + len(points), args.errors, args.max_frames, args.batch)
+        point = simulate(
+            run, profile, ebn0, args.seed + len(points), args.errors, args.max_frames, args.batch, batches, key
+        )
         points.append(point)
         print(
             f"{label} {ebn0:5.2f} dB  FER {point['fer']:.3e}  ({point['errors']}/{point['frames']})"
@@ -149,18 +202,23 @@ def _task(job):
     kind, name, msg_w, args = job
     table_run = TableRun(name, msg_w)
     profile = table_run.profile
-    sp_start, table_start = STARTS.get(name, (1.0, 1.0))
-    if kind in REFERENCES:
-        run = SumProductRun(profile, kind)
-        return curve(run, profile, sp_start, args.step, args, f"{name} sum-product {kind}")
+    table_start = STARTS.get(name, (1.0, 1.0))[1]
     if kind == "tables":
         start = table_start + TABLE_OFFSET.get((name, msg_w), 0.0)
         return curve(table_run, profile, start, args.step, args, f"{name} tables MSG_W={msg_w}")
     return four_iterations(table_run, profile, ITERATION_START.get(name, table_start), args)
 
 
+def _sum_product_curve(job, batches):
+    kind, name, msg_w, args = job
+    profile = TableRun(name, msg_w).profile
+    start = args.sum_product_start.get(name, STARTS.get(name, (1.0, 1.0))[0])
+    run = SumProductRun(profile, kind)
+    return curve(run, profile, start, args.step, args, f"{name} sum-product {kind}", batches, (kind, name, msg_w))
+
+
 # first Eb/N0 of each curve (sum-product, tables) and the extra start of some widths
-STARTS = {"default": (1.0, 2.0), "gf16": (1.5, 3.0), "gf32": (1.0, 3.0), "gf64": (1.0, 4.0)}
+STARTS = {"default": (1.0, 2.0), "gf16": (1.5, 3.0), "gf32": (1.2, 3.0), "gf64": (1.3, 4.0)}
 TABLE_OFFSET = {("gf16", 5): 2.0, ("gf16", 4): 4.0}
 
 # The GF(32) and GF(64) profiles exist only at MSG_W = 6 on the wide-field
@@ -199,24 +257,46 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--tables-only", action="store_true", help="skip the sum-product curves")
+    parser.add_argument("--sum-product-only", action="store_true", help="skip the table curves and operating points")
+    parser.add_argument("--references", nargs="*", choices=REFERENCES, default=list(REFERENCES))
+    parser.add_argument(
+        "--sum-product-start",
+        nargs="*",
+        default=[],
+        metavar="PROFILE=EBN0",
+        help="first Eb/N0 of a sum-product curve, for example gf64=1.4",
+    )
     parser.add_argument("--out", type=Path, default=Path("../build/tables/accuracy.rst"))
     args = parser.parse_args(argv)
+    args.sum_product_start = dict(
+        (name, float(value)) for name, value in (item.split("=") for item in args.sum_product_start)
+    )
 
     began = time.time()
     jobs = []
     for name in args.profiles:
         widths = widths_of(name, args)
         if not args.tables_only:
-            jobs += [(reference, name, widths[0], args) for reference in REFERENCES]
+            jobs += [(reference, name, widths[0], args) for reference in args.references]
+        if args.sum_product_only:
+            continue
         jobs += [("tables", name, msg_w, args) for msg_w in widths]
         if name in OPERATING_PROFILES:
             jobs.append(("iterations", name, operating_width(name, args), args))
-    # Sum-product at GF(32) and GF(64) runs for hours, so it goes last and the
-    # table curves and operating points are printed early.
-    jobs.sort(key=lambda job: (job[0] in REFERENCES, job[1] in WIDTHS))
-    with multiprocessing.Pool(max(1, min(args.jobs, len(jobs)))) as pool:
-        results = pool.map(_task, jobs, chunksize=1)
-    found = {(kind, name, msg_w): result for (kind, name, msg_w, _), result in zip(jobs, results)}
+    # The table curves and operating points are whole tasks, queued first so
+    # that they print early. The sum-product curves are walked here, one
+    # thread each, and their batches share the same workers, because one
+    # GF(64) point below FER 1e-2 is hours of decoding for a single process.
+    curve_jobs = [job for job in jobs if job[0] in REFERENCES]
+    task_jobs = [job for job in jobs if job[0] not in REFERENCES]
+    with multiprocessing.Pool(max(1, args.jobs)) as pool:
+        tasks = pool.map_async(_task, task_jobs, chunksize=1)
+        batches = BatchPool(pool, max(1, args.jobs))
+        with ThreadPoolExecutor(max(1, len(curve_jobs))) as threads:
+            walks = list(threads.map(lambda job: _sum_product_curve(job, batches), curve_jobs))
+        results = tasks.get()
+    found = {(kind, name, msg_w): result for (kind, name, msg_w, _), result in zip(task_jobs, results)}
+    found.update({(kind, name, msg_w): points for (kind, name, msg_w, _), points in zip(curve_jobs, walks)})
 
     lines = ["Accuracy against sum-product", "============================", ""]
     summary = []
@@ -226,7 +306,7 @@ def main(argv=None):
         references = {r: found.get((r, name, widths[0]), []) for r in REFERENCES}
         reference_at = {r: crossing(points) for r, points in references.items()}
         for msg_w in widths:
-            table_points = found[("tables", name, msg_w)]
+            table_points = found.get(("tables", name, msg_w), [])
             table_at = crossing(table_points)
             gaps = {
                 r: None if at is None or table_at is None else table_at - at
@@ -239,7 +319,7 @@ def main(argv=None):
             summary.append((name, msg_w, reference_at, table_at, gaps, target, met))
             curves = [(f"sum-product {r}", references[r]) for r in REFERENCES]
             lines += table_rows(name, msg_w, curves + [("tables", table_points)]) + [""]
-        if name in OPERATING_PROFILES:
+        if name in OPERATING_PROFILES and not args.sum_product_only:
             msg_w = operating_width(name, args)
             point = found[("iterations", name, msg_w)]
             note = (
