@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from tabdesign import codes, gf
+from tabdesign import gf
 
 FLOOR = 1e-30
 
@@ -65,10 +65,10 @@ def letter_sum(values):
 class SumProduct:
     """Flooding sum-product over one profile, vectorized over frames and edges.
 
-    Check-node messages are held as (frames, row slot, letter, row, Z), so
-    that the butterflies and the prefix and suffix products run over long
-    contiguous blocks, and variable-node messages as (frames, column, column
-    slot, Z, letter). One gather per half-iteration moves the messages between
+    Check-node messages are held as (frames, row slot, letter, row, Z) and
+    variable-node messages as (frames, column, column slot, letter, Z), so
+    that the butterflies, products, maxima and sums over the letters run over
+    long contiguous blocks. One gather per half-iteration moves the messages between
     the two, with the circulant shift and the label permutation folded into
     its index. The stop rule is a zero syndrome of the hard decisions after a
     variable-node pass.
@@ -109,24 +109,30 @@ class SumProduct:
         self.columns_used, self.column_degree = len(column_ids), int(column_fill.max())
         positions = np.arange(z)
 
-        # check input of edge e at (p, a) = variable message[e, (p + shift) % z, a / label]
-        column_base = (column_of * self.column_degree + column_slot) * z * q
+        # check input of edge e at (a, p) = variable message[e, a / label, (p + shift) % z]
+        column_base = (column_of * self.column_degree + column_slot) * q * z
         source_position = (positions[None, :] + shifts[:, None]) % z
         source_letter = field.mul[field.inv[labels]]
         to_check = np.zeros((self.row_degree, q, self.rows_used, z), dtype=np.int64)
-        to_check[row_slot, :, row_of] = np.moveaxis(
-            column_base[:, None, None] + source_position[:, :, None] * q + source_letter[:, None, :], -1, 1
+        to_check[row_slot, :, row_of] = (
+            column_base[:, None, None] + source_letter[:, :, None] * z + source_position[:, None, :]
         )
 
-        # variable input of edge e at (s, a) = check message[e, (s - shift) % z, a x label]
+        # variable input of edge e at (a, s) = check message[e, a x label, (s - shift) % z]
         letter_stride = self.rows_used * z
         row_base = (row_slot * q * self.rows_used + row_of) * z
         source_position = (positions[None, :] - shifts[:, None]) % z
         source_letter = field.mul[labels]
-        to_variable = np.zeros((self.columns_used, self.column_degree, z, q), dtype=np.int64)
+        to_variable = np.zeros((self.columns_used, self.column_degree, q, z), dtype=np.int64)
         to_variable[column_of, column_slot] = (
-            row_base[:, None, None] + source_position[:, :, None] + source_letter[:, None, :] * letter_stride
+            row_base[:, None, None] + source_letter[:, :, None] * letter_stride + source_position[:, None, :]
         )
+
+        # symbols and labels of the check sums, label 0 in a padded slot
+        self.check_symbols = np.zeros((self.rows_used, self.row_degree, z), dtype=np.int64)
+        self.check_symbols[row_of, row_slot] = columns[:, None] * z + (positions[None, :] + shifts[:, None]) % z
+        self.check_labels = np.zeros((self.rows_used, self.row_degree, 1), dtype=np.int64)
+        self.check_labels[row_of, row_slot, 0] = labels
 
         self.to_check = to_check.reshape(-1)
         self.to_variable = to_variable.reshape(-1)
@@ -177,11 +183,10 @@ class SumProduct:
         alive = np.arange(frames)
 
         # channel and first messages in the column layout
-        channel = log_channel[:, self.symbol_columns].reshape(frames, columns, 1, z, q)
-        variable = np.broadcast_to(
-            posterior[:, self.symbol_columns].reshape(frames, columns, 1, z, q),
-            (frames, columns, column_degree, z, q),
-        ).copy()
+        column_shape = (frames, columns, 1, z, q)
+        channel = np.ascontiguousarray(log_channel[:, self.symbol_columns].reshape(column_shape).swapaxes(3, 4))
+        variable = posterior[:, self.symbol_columns].reshape(column_shape).swapaxes(3, 4)
+        variable = np.broadcast_to(variable, (frames, columns, column_degree, q, z)).copy()
         decisions = np.argmax(log_channel, axis=-1)
         if totals_out is not None:
             totals_out[...] = log_channel
@@ -219,27 +224,30 @@ class SumProduct:
 
             # variable nodes in the log domain
             logs = self._gather(extrinsic, "to_variable", alive_count)
-            logs = logs.reshape(alive_count, columns, column_degree, z, q)
+            logs = logs.reshape(alive_count, columns, column_degree, q, z)
             if len(self.column_pads):
                 logs[:, self.column_pads[:, 0], self.column_pads[:, 1]] = 0.0
             total = channel[:, :, 0] + logs[:, :, 0]
             for k in range(1, column_degree):
                 total += logs[:, :, k]
             np.subtract(total[:, :, None], logs, out=logs)
-            logs -= logs.max(axis=-1, keepdims=True)
+            logs -= logs.max(axis=3, keepdims=True)
             np.exp(logs, out=logs)
-            logs /= logs.sum(axis=-1, keepdims=True)
+            letters_second = logs.reshape(-1, q, z)
+            letters_second /= letter_sum(letters_second)[:, None]
             variable = logs
-            decisions[:, self.symbol_columns] = np.argmax(total, axis=-1).reshape(alive_count, -1)
+            decisions[:, self.symbol_columns] = np.argmax(total, axis=2).reshape(alive_count, -1)
 
-            done = ~codes.syndrome(profile, decisions).any(axis=1)
+            # check sums of the decisions
+            sums = field.mul[self.check_labels, decisions[:, self.check_symbols]]
+            done = ~np.bitwise_xor.reduce(sums, axis=2).any(axis=(1, 2))
             if iteration == max_iter:
                 done[:] = True
             if done.any():
                 decisions_out[alive[done]] = decisions[done]
                 iterations_out[alive[done]] = iteration
                 if totals_out is not None:
-                    finished = total[done].reshape(int(done.sum()), -1, q)
+                    finished = total[done].swapaxes(2, 3).reshape(int(done.sum()), -1, q)
                     totals_out[alive[done][:, None], self.symbol_columns[None, :]] = finished
                 keep = ~done
                 alive = alive[keep]
