@@ -2,6 +2,7 @@
 
 import sys
 
+import galois
 import numpy as np
 
 from klmodel import image
@@ -111,6 +112,19 @@ CASES = (
 )
 
 
+def check_field():
+    """The field tables of the reference against galois, with the polynomials of the design."""
+    ok = True
+    for m in range(2, 7):
+        field = gf.field(m)
+        reference = galois.GF(2**m, irreducible_poly=galois.Poly.Int(gf.POLYNOMIALS[m]))
+        letters = reference(np.arange(field.q))
+        ok &= np.array_equal(field.mul, np.array(letters[:, None] * letters[None, :], dtype=np.int64))
+        ok &= np.array_equal(field.inv[1:], np.array(letters[1:] ** -1, dtype=np.int64))
+    print(f"multiplication and inverse tables of GF(4) to GF(64) against galois: {'pass' if ok else 'FAIL'}", flush=True)
+    return ok
+
+
 def check_transform(rng):
     """The transform is bit-exact with the butterfly and equals the Hadamard matrix."""
     ok = True
@@ -126,7 +140,8 @@ def check_transform(rng):
 
 def main():
     rng = np.random.default_rng(23)
-    failed = not check_transform(rng)
+    failed = not check_field()
+    failed |= not check_transform(rng)
     for name, build, frames, ebn0 in CASES:
         profile = build()
         information = rng.integers(0, 1 << profile.m, size=(frames, profile.k))
