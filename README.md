@@ -169,13 +169,15 @@ sum-product decoding of the same 4-bit samples, as Eb/N0 at FER 1e-2:
 | GF(16) rate 2/3 | 5 bits | 2.21 dB | 5.49 dB | 3.28 dB | at most 0.8 dB, missed | `make accuracy` |
 | default | 6 bits | 1.72 dB | 2.57 dB | 0.85 dB | | `make accuracy` |
 | GF(16) rate 2/3 | 6 bits | 2.21 dB | 5.18 dB | 2.98 dB | | `make accuracy` |
-| GF(32) rate 1/2, 8 x 16 | 6 bits | not reached (7.4e-1 at 1.0 dB when stopped) | 6.69 dB | not measured | none | `make accuracy` (GF(32) and GF(64) alone) |
-| GF(64) rate 1/2, 4 x 8 | 6 bits | above 1.4 dB (1.46e-2 there when stopped) | 11.64 dB | at most 10.24 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
+| GF(32) rate 1/2, 8 x 16 | 6 bits | above 1.2 dB (1.10e-1 there; the 1.4 dB point had not finished when stopped) | 6.69 dB | at most 5.49 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
+| GF(64) rate 1/2, 4 x 8 | 6 bits | above 1.4 dB (1.46e-2 there; the 1.5 dB point had not finished when stopped) | 11.64 dB | at most 10.24 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
 
 The default and GF(16) figures come from one `make accuracy` run with its
-own sum-product curves. The GF(32) and GF(64) figures come from a run of
+own sum-product curves. The GF(32) and GF(64) figures come from runs of
 those two profiles alone, whose sum-product curves were stopped before they
-crossed FER 1e-2.
+crossed FER 1e-2: the faster sum-product reference of this version (the same
+results, checked frame by frame by `accuracy_sumproduct`) still took 86
+minutes on three loaded workers to reach the points above.
 `make accuracy-split` splits the gap of the default and GF(16) profiles by
 message width and phases (its GF(16) figures come from the target's steps,
 designs and curves, run one after the other by hand):
