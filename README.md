@@ -148,8 +148,8 @@ commit 32bcbad, which this version keeps.
 | GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables): latency at 20 iterations, with its check-node, variable-node and syndrome activity and set loads | 9,022 cycles; 1.062, 1.019 and 1.006 x edges x iterations; 8 set loads | none | `make test` (`top_targets_m6`) |
 | the same profile, 24 back-to-back decodes at 10.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 810.3 Mb/s (4.21 iterations a job); 0.75 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
 | clock gates | 18,502 at the default build and 25,811 at the wide-field build, and no other latch | | `make elab` |
-| cells at the default build | 1,640,631, with 655,027 flops (477,605 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
-| worst setup slack at the slow corner, 2.60 ns, same run | +440 ps by the layout estimate; +135.9 ps with ideal clocks and wires by fan-out alone | 0 or more | `make synth` |
+| cells at the default build | 1,639,257, with 654,586 flops (477,605 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
+| worst setup slack at the slow corner, 2.60 ns, same run | +391 ps by the layout estimate; +88.4 ps with ideal clocks and wires by fan-out alone (the encoder packer's byte strobes from the field degree) | 0 or more | `make synth` |
 | the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by both estimates but the lane table copy, which misses by 185 ps between its own ports (see known issues) | 0 or more | `make synth-wide` |
 | the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (822,959 cells, 302,337 flops) | +32 ps by the layout estimate (a port-to-port path of the variable-node unit) and +173.5 ps with ideal clocks (the check-node syndrome); the lookups of lanes 0 and 1 meet register to register by +556.9 ps at the least (CN_CONV), and the bank select port by +71.0 ps by the layout estimate | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
@@ -232,8 +232,10 @@ none corrupts data or hangs the block.
   to its bit count that left the unit's own netlist the same, and the
   unpacker now decides a cycle ahead whether a group is whole. The layout
   estimate also splits its budget at the boundary of each kept lane table
-  copy, and there a variable-node lane's VN_A address misses the share given
-  to it by up to 5.0 ps, although the whole path meets the clock.
+  copy, and there a variable-node lane's VN_DEC data misses the share given
+  to it by up to 9.0 ps and its VN_A address by up to 2.1 ps, although the
+  whole paths meet the clock (`make synth`, whose results give these shares
+  as the estimate's register slack of -9.02 ps).
 - The default build comes to 1.64 million cells against the plan's 1.3
   million, because each lane pair now holds its own copy of the tables
   (480,000 table flops in all).
