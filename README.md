@@ -150,8 +150,8 @@ commit 32bcbad, which this version keeps.
 | clock gates | 18,502 at the default build and 25,811 at the wide-field build, and no other latch | | `make elab` |
 | cells at the default build | 1,639,257, with 654,586 flops (477,605 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +391 ps by the layout estimate; +88.4 ps with ideal clocks and wires by fan-out alone (the encoder packer's byte strobes from the field degree) | 0 or more | `make synth` |
-| the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by both estimates but the lane table copy, which misses by 185 ps between its own ports (see known issues) | 0 or more | `make synth-wide` |
-| the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (822,959 cells, 302,337 flops) | +32 ps by the layout estimate (a port-to-port path of the variable-node unit) and +173.5 ps with ideal clocks (the check-node syndrome); the lookups of lanes 0 and 1 meet register to register by +556.9 ps at the least (CN_CONV), and the bank select port by +71.0 ps by the layout estimate | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
+| the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by both estimates but the lane table copy, which misses by 185 ps between its own ports (see known issues); the units changed in this version were run again, `kl_cnp`, `kl_profile_tbl` and `kl_output` at +111.6, +123.1 and +673.8 ps with ideal clocks | 0 or more | `make synth-wide` |
+| the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (824,086 cells, 302,337 flops) | -71.4 ps with ideal clocks, missed, on the check-node syndrome from the shared field degree register (+173.5 ps in the run before the last changes to the check-node read enables, the CRC and the loader); +8 ps by the layout estimate; the lookups of lanes 0 and 1 meet register to register by +605.4 ps at the least (CN_CONV) | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
 | the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
 | synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
@@ -321,6 +321,18 @@ none corrupts data or hangs the block.
   copy and not made.
 - `BUILD` has no free field, so the field limit is read from `BUILD_GF`
   beside it. A block without that register reads 0 there.
+- In the wide-field synthesis of the lanes with one lane table copy
+  (`make synth-wide`, `kl_syn_lanes`), the check-node syndrome misses the
+  clock by 71.4 ps with ideal clocks, from the field degree register of
+  `kl_cnp` to a lane's `syn_nonzero_reg`. One register drives the field
+  decode of all sixteen syndrome multipliers (fanouts of 122, 90 and 65
+  within the first 1.5 ns), and the run before the last changes met the same
+  path by +173.5 ps, so the path rests on how synthesis buffers that fanout.
+  A copy of the register for each lane was tried and synthesis merged the
+  copies again. Registering the decoded field select and operand mask beside
+  the field degree, so that each multiplier takes its reduction choice
+  straight from flops, is the fix in view. It was not made, and the default
+  build (`GF_M_MAX` = 4) meets the clock.
 - The wide-field build is synthesized unit by unit (`make synth-wide`),
   because the whole build, about 6.3 million cells, would need about 28 GB
   of memory in synthesis by an estimate from one copy's 4.5 GB, more than
