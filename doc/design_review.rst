@@ -205,7 +205,7 @@ requirements and the changed architecture only, whose rows are X1 to X16.
        records and frees its entry. At most four jobs are active over all
        rings and at most four are in flight on one ring, so waiting records
        never keep another ring from being fetched.
-     - ``top_ring_priority`` (the ring 3 case at the top level),
+     - ``top_ring_priority_waits`` (the ring 3 case at the top level),
        ``regs_jobq_flow`` and the ``regs_jobq_order`` proof.
    * - G5
      - The gating text says that no gated bank is reset, but the ring set-up
@@ -243,7 +243,7 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - medium
      - A load waits only for earlier jobs on its slot that are still active.
        A record waiting for ring order does not hold it back.
-     - ``top_ring_priority`` (a load behind a waiting record).
+     - ``top_ring_priority_waits`` (a load behind a waiting record).
    * - C2
      - The gate, flop and cell budgets were not recomputed for the copies.
        Each pair copy has its own gates, and the table flops grow about
@@ -265,7 +265,7 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - Document fixed: a job is in flight until its record is written or
        dropped, and the limit, ``RING_STATUS``, ``STATUS.BUSY`` and the lock
        of the ring registers all use that count.
-     - ``top_ring_priority`` (a ring with four jobs in flight),
+     - ``top_ring_priority_waits`` (a ring with four jobs in flight),
        ``regs_jobq_flow`` and the ``regs_jobq_order`` proof.
    * - C5
      - If the acceptance count advances on a dropped fetch or is reset on a
@@ -308,7 +308,7 @@ requirements and the changed architecture only, whose rows are X1 to X16.
        completion ring under them.
      - low
      - Document fixed, as in C4.
-     - ``top_ring_priority`` (busy and lock while records wait).
+     - ``top_ring_priority_waits`` (busy and lock while records wait).
    * - C10
      - The tag of a loaded lane bank and a cancel are not timed against the
        copy register, so a tag could become valid a cycle before the last

@@ -1082,7 +1082,7 @@ Where requests meet
      - as in Jobs and ordering
      - ``top_profile_order``, ``top_errors`` (``abort_profile_load``),
        ``top_dispatch`` (``decode_behind_queued_loads``),
-       ``top_ring_priority`` (``load_behind_waiting_record``)
+       ``top_ring_priority_waits`` (``load_behind_waiting_record``)
    * - completion ring full
      - the ring fetches nothing until software advances ``CPL_CONS``; other
        rings go on
@@ -1099,7 +1099,7 @@ Where requests meet
        posts jobs
      - the waiting records hold no active place, so the other ring is
        fetched and completes, as in Jobs and ordering
-     - ``top_ring_priority``
+     - ``top_ring_priority_waits`` (``records_wait_behind_long_decode``)
    * - ``HALT`` written while the block is already idle
      - ``IRQ_STATUS`` bit 8 is set
      - ``top_halts`` (``halt_while_idle``)
