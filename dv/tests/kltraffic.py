@@ -377,6 +377,16 @@ def record_cycles(env, ring):
     return out
 
 
+def job_record_cycles(env, ring, jobs):
+    """Cycle at which the memory took the last record write of each job, in job order."""
+    slots = record_cycles(env, ring)
+    cycles = []
+    for job in jobs:
+        check(job.record_slot in slots, f"{job.describe()}: no record write seen")
+        cycles.append(slots[job.record_slot][-1])
+    return cycles
+
+
 def descriptor_fetches(env, ring, since=0):
     """Descriptor indices of the ring in fetch order, from the AR requests."""
     out = []

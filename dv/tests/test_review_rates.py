@@ -53,15 +53,6 @@ def widest_code(env, m):
     return code
 
 
-def record_cycles(env, ring, jobs):
-    slots = kltraffic.record_cycles(env, ring)
-    cycles = []
-    for job in jobs:
-        check(job.record_slot in slots, f"{job.describe()}: no record write seen")
-        cycles.append(slots[job.record_slot][-1])
-    return sorted(cycles)
-
-
 async def rate_batch(env, ring, slot, profile, words, where):
     """Cycles a job over back-to-back decodes, from the second record to the last."""
     jobs = []
@@ -78,7 +69,7 @@ async def rate_batch(env, ring, slot, profile, words, where):
     for job in jobs:
         if profile.crc_length:
             check(job.record.crc_checked, f"{job.label}: CRC_CHECKED is 0")
-    done = record_cycles(env, ring, jobs)
+    done = sorted(kltraffic.job_record_cycles(env, ring, jobs))
     period = (done[-1] - done[1]) / (len(done) - 2)
     iterations = sum(job.record.iterations for job in jobs) / len(jobs)
     env.log.info("%s: %.1f cycles a job over %d back-to-back decodes, %.2f iterations a job",
@@ -234,7 +225,7 @@ async def read_channel_during_set_load(dut):
         check(any(window[0] <= cycle <= window[1] for cycle, _, _, _ in fill),
               f"the slot 1 fill issued no read while the slot 2 image was read "
               f"(cycles {window[0]} to {window[1]})")
-        ends = record_cycles(env, decodes, [current])
+        ends = kltraffic.job_record_cycles(env, decodes, [current])
         check(ends[0] > window[0], "the slot 0 decode ended before the image read began")
 
         # the loaded slot decodes

@@ -6,6 +6,7 @@ import cocotb
 import numpy as np
 
 import kltb
+import kltraffic
 import klwide
 from kltb import check
 from klmodel import decoder, frontend
@@ -38,17 +39,6 @@ def model_iterations(env, profile, phases, fe, ebn0, frames=200):
     return float(result.iterations.mean())
 
 
-def record_cycles(env, ring, jobs):
-    """Cycle at which each job's completion record reached the memory."""
-    cycles = []
-    for job in jobs:
-        slots = [cycle for cycle, address, _ in env.write_log
-                 if address == ring.cpl_base + 16 * job.record_slot]
-        check(slots, f"{job.describe()}: no record write seen")
-        cycles.append(slots[-1])
-    return cycles
-
-
 async def latency_decode(env, ring, profile):
     """Post one decode that runs 20 iterations, and its cycles from descriptor
     fetch to completion record."""
@@ -56,7 +46,7 @@ async def latency_decode(env, ring, profile):
     job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20, label="latency")
     check(job.expected.record.iterations == 20, "model: the input converged, pick another seed")
     await ring.collect(poll=16)
-    done = record_cycles(env, ring, [job])[0]
+    done = kltraffic.job_record_cycles(env, ring, [job])[0]
     address = ring.desc_base + 32 * job.index
     fetches = [cycle for cycle, start, _, _ in env.reads_seen if start == address]
     check(fetches, "no descriptor fetch seen")
@@ -128,7 +118,7 @@ async def throughput(dut):
                                                label=f"decode {number}", doorbell=False))
         await ring.doorbell()
         await ring.collect(poll=256)
-        done = sorted(record_cycles(env, ring, jobs))
+        done = sorted(kltraffic.job_record_cycles(env, ring, jobs))
         values = await counters(env)
         iterations = sum(job.record.iterations for job in jobs)
         bits = (jobs_count - 1) * profile.k * profile.m
@@ -221,7 +211,7 @@ async def gf64_figures(dut):
                                                label=f"decode {number}", doorbell=False))
         await ring.doorbell()
         await ring.collect(poll=256)
-        done = sorted(record_cycles(env, ring, jobs))
+        done = sorted(kltraffic.job_record_cycles(env, ring, jobs))
         values = await counters(env)
         iterations = sum(job.record.iterations for job in jobs)
         bits = (len(jobs) - 1) * profile.k * profile.m
