@@ -109,7 +109,8 @@ module kl_lane_tbl_chk (
 
   // broadcast words only into a load
   a_word_only_loading :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) m_tl_word_valid |-> loading != 4'b0000)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_tl_word_valid |-> loading != 4'b0000)
   else $error("kl_lane_tbl: broadcast word with no load");
 
   a_word_index_range :
@@ -221,7 +222,8 @@ module kl_lane_tbl_chk (
   endgenerate
 
   a_reset_state :
-  assert property (@(posedge clk) reset_seen && !rst_n |=> tag_valid == 4'b0000 && loading == 4'b0000 && !s_load_done)
+  assert property (@(posedge clk)
+      reset_seen && !rst_n |=> tag_valid == 4'b0000 && loading == 4'b0000 && !s_load_done)
   else $error("kl_lane_tbl: tags, loading or s_load_done after reset");
 
 endmodule

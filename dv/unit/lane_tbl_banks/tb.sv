@@ -1,4 +1,5 @@
-// Lane table banks of both sets: loads, bank switch, every read port of every pair, cancel and tag drop
+// Lane table banks of both sets: loads, bank switch, every read port of every
+// pair, cancel and tag drop, and cancels and busy slots at the end of a load
 `timescale 1ns / 1ps
 `include "kl_defs.vh"
 
@@ -196,7 +197,8 @@ module tb;
         waited++;
         continue;
       end
-      if (tag_valid[entry] || !loading[entry]) fail("bank tag valid or loading low during its load");
+      if (tag_valid[entry] || !loading[entry])
+        fail("bank tag valid or loading low during its load");
       step();
       waited++;
     end
@@ -206,6 +208,77 @@ module tb;
     end
     step();
     if (loading != 4'b0000) fail("loading still high after load_done");
+  endtask
+
+  // Wait for the cycle in which the lane tables sample the store's done, then
+  // drive a cancel or a slot's busy bit for the cycle that is offset cycles
+  // later. The time step is 2.2 ns after the edge, after the source's drive.
+  task automatic at_done(input int offset, input bit cancel, input int slot);
+    do begin
+      @(posedge clk);
+      #2.2;
+    end while (!tl_done);
+    repeat (offset) begin
+      @(posedge clk);
+      #0.2;
+    end
+    if (cancel) load_cancel = 1;
+    else prof_busy[slot] = 1;
+    @(posedge clk);
+    #0.2;
+    load_cancel = 0;
+    prof_busy = 0;
+  endtask
+
+  // A cancel or a busy slot near the end of a set load. A load completes
+  // when s_load_done rises. A cancel sampled before that leaves the load
+  // uncounted and the bank untagged, and a cancel sampled with or after it
+  // is too late, so the load counts and its tag is valid. The last word
+  // passes two registers before it is written, so a cancel in the cycle of
+  // the store's done or the one after it is never too late. A slot that is
+  // busy at any of these cycles leaves the tag invalid.
+  task automatic load_end_race(input bit set, input bit bank, input int slot, input int gen,
+                               input int phase, input int offset, input bit cancel,
+                               output bit counted);
+    int entry = set * 2 + bank;
+    int pulses = done_pulses;
+    int done_cycle = -1;
+    int drive_cycle = -1;
+    load_valid = 1;
+    load_set   = set;
+    load_bank  = bank;
+    load_slot  = slot[1:0];
+    load_gen   = gen[3:0];
+    load_phase = phase[1:0];
+    while (!load_ready) step();
+    step();
+    load_valid = 0;
+    fork
+      at_done(offset, cancel, slot);
+      begin
+        for (int age = 0; age < 4 * source.IMAGE_WORDS + 40; age++) begin
+          @(posedge clk);
+          if (load_done && done_cycle < 0) done_cycle = cycle;
+          if ((cancel ? load_cancel : prof_busy[slot]) && drive_cycle < 0) drive_cycle = cycle;
+          if (drive_cycle >= 0 && age > 8 && !loading[entry]) break;
+        end
+      end
+    join
+    repeat (3) step();
+    counted = (done_pulses != pulses);
+    if (loading != 4'b0000) fail("a load still running after its end");
+    if (drive_cycle < 0) fail("the cancel or busy cycle was never driven");
+    if (cancel && offset <= 1 && counted)
+      fail($sformatf("a cancel %0d cycles after the store's done was too late", offset));
+    if (cancel && counted && done_cycle > drive_cycle)
+      fail("a load completed after its cancel");
+    if (cancel && counted != tag_valid[entry])
+      fail($sformatf("set %0d bank %0d counted %0d with tag valid %0d after a cancel",
+                     set, bank, counted, tag_valid[entry]));
+    if (cancel && counted) check_tag(set, bank, slot, gen, phase);
+    if (!cancel && tag_valid[entry])
+      fail($sformatf("set %0d bank %0d tagged with its slot busy %0d cycles after done",
+                     set, bank, offset));
   endtask
 
   // both sets of one phase, check-node set first
@@ -509,6 +582,30 @@ module tb;
     check_tag(VN, 1, 0, 11, 2);
     check_ports(0, 2, 0, 2, 2 * MSG_N * MSG_N, 0);
     loads_expected += 6;
+
+    // cancels and busy slots from the cycle of the store's done to just after
+    // the load's end, in both sets and with the done apart from the last word
+    // and with it
+    sel_bank = 2'b00;
+    for (int with_last = 0; with_last < 2; with_last++) begin
+      source.done_with_last = with_last[0];
+      for (int set = 0; set < 2; set++) begin
+        for (int offset = 0; offset < 4; offset++) begin
+          bit counted;
+          load_end_race(set, 1, 2, 13, 1, offset, 1, counted);
+          loads_expected += counted;
+          if (offset == 3 && !counted) fail("a cancel after s_load_done stopped the load");
+          load_end_race(set, 1, 2, 13, 1, offset, 0, counted);
+          loads_expected += counted;
+        end
+      end
+    end
+    source.done_with_last = 0;
+    load_phase_image(1, 2, 14, 1);
+    loads_expected += 2;
+    sel_bank = 2'b11;
+    step();
+    check_ports(2, 1, 2, 1, 2 * MSG_N * MSG_N, 0);
 
     if (done_pulses != load_pulses) fail("load_done and load_pulse counts differ");
     if (done_pulses != loads_expected)
