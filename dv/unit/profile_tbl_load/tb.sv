@@ -410,6 +410,28 @@ module tb;
     tl_user = -1;
   endtask
 
+  // A phase broadcast that a load of its own slot overtakes, cut short
+  // cancel_after cycles after its start, or whole when cancel_after is
+  // negative. Its words are not checked, because the lane tables drop the
+  // words of a slot that turned busy.
+  task automatic overtaken_broadcast(input int slot, input int cancel_after);
+    int dones = tl_done_count;
+    tl_req_valid <= 1'b1;
+    tl_req_slot  <= slot;
+    tl_req_phase <= $urandom_range(0, 3);
+    tl_req_set   <= $urandom_range(0, 1);
+    do @(posedge clk); while (!tl_req_ready);
+    tl_req_valid <= 1'b0;
+    if (cancel_after >= 0) begin
+      repeat (cancel_after) @(posedge clk);
+      tl_cancel <= 1'b1;
+      @(posedge clk);
+      tl_cancel <= 1'b0;
+    end else begin
+      while (tl_done_count == dones) @(posedge clk);
+    end
+  endtask
+
   // broadcasts from valid slots other than the one loading
   bit background_on = 0;
 
@@ -949,6 +971,21 @@ module tb;
     cancelled_broadcast(0);
     phase_broadcast(0, 1, 0);
     phase_broadcast(0, 1, 1);
+
+    // A load that starts in the cycle a set broadcast of its slot starts, as
+    // when the decoder control copies a set of the slot until it cancels the
+    // copy. The broadcast is cut short up to five cycles later or runs whole,
+    // and the slot then holds the new image.
+    for (int cut = -1; cut < 5; cut++) begin
+      profile = new();
+      profile.make_random(LANES, EDGES);
+      fork
+        overtaken_broadcast(0, (cut < 0) ? -1 : 1 + cut);
+        run_load(0, profile, `KL_ST_OK);
+      join
+      $display("load of a slot overtaking its own set broadcast, cut at %0d", cut);
+      check_slot(0);
+    end
 
     // refused images
     for (int rule = 0; rule < RULES; rule++) begin
