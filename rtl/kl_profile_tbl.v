@@ -137,7 +137,10 @@ module kl_profile_tbl #(
   localparam integer LOAD_DEPTH = 64;
   localparam integer CREDIT_W = $clog2(LOAD_DEPTH) + 1;
   localparam integer CHUNK_BEATS = 2 * `KL_BURST_MAX;
-  localparam integer ASK_W = 6;
+  localparam integer ASK_MAX = (CHUNK_BEATS > `KL_PROF_HDR_BEATS) ? CHUNK_BEATS :
+      `KL_PROF_HDR_BEATS;
+  localparam integer ASK_W = $clog2(ASK_MAX + 1);
+  localparam integer BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam integer DUE_W = $clog2(`KL_PROF_HDR_BEATS + 2 * LOAD_DEPTH + 1);
   localparam [CREDIT_W-1:0] CREDIT_FULL = LOAD_DEPTH[CREDIT_W-1:0];
   localparam [`KL_LEN_W-1:0] IMAGE_BEATS = PROF_BEATS[`KL_LEN_W-1:0];
@@ -146,20 +149,22 @@ module kl_profile_tbl #(
   // header beat layout: scalars, row-order list, column-order list, layout
   localparam integer HDR_BEATS = `KL_PROF_HDR_BEATS;
   localparam integer HDR_LAST_I = HDR_BEATS - 1;
+  localparam integer HDR_W = $clog2(HDR_BEATS + 1);
   localparam integer ROW_ENTRY_BYTES = 4;
   localparam integer HDR_ROW_FIRST_I = 1;
   localparam integer HDR_ROW_LAST_I = HDR_ROW_FIRST_I + CIRC * ROW_ENTRY_BYTES / BEAT_BYTES - 1;
   localparam integer HDR_COL_FIRST_I = HDR_ROW_LAST_I + 1;
   localparam integer HDR_COL_LAST_I = HDR_COL_FIRST_I + CIRC / BEAT_BYTES - 1;
   localparam integer HDR_LAYOUT_I = HDR_COL_LAST_I + 1;
-  localparam [4:0] HDR_SCALARS = 5'd0;
-  localparam [4:0] HDR_ROW_FIRST = HDR_ROW_FIRST_I[4:0];
-  localparam [4:0] HDR_ROW_LAST = HDR_ROW_LAST_I[4:0];
-  localparam [4:0] HDR_COL_FIRST = HDR_COL_FIRST_I[4:0];
-  localparam [4:0] HDR_COL_LAST = HDR_COL_LAST_I[4:0];
-  localparam [4:0] HDR_LAYOUT = HDR_LAYOUT_I[4:0];
-  localparam [4:0] HDR_LAST = HDR_LAST_I[4:0];
-  localparam [4:0] HDR_BEATS_ID = HDR_BEATS[4:0];
+  localparam [HDR_W-1:0] HDR_SCALARS = {HDR_W{1'b0}};
+  localparam [HDR_W-1:0] HDR_ROW_FIRST = HDR_ROW_FIRST_I[HDR_W-1:0];
+  localparam [HDR_W-1:0] HDR_ROW_LAST = HDR_ROW_LAST_I[HDR_W-1:0];
+  localparam [HDR_W-1:0] HDR_COL_FIRST = HDR_COL_FIRST_I[HDR_W-1:0];
+  localparam [HDR_W-1:0] HDR_COL_LAST = HDR_COL_LAST_I[HDR_W-1:0];
+  localparam [HDR_W-1:0] HDR_LAYOUT = HDR_LAYOUT_I[HDR_W-1:0];
+  localparam [HDR_W-1:0] HDR_LAST = HDR_LAST_I[HDR_W-1:0];
+  localparam [HDR_W-1:0] HDR_BEATS_ID = HDR_BEATS[HDR_W-1:0];
+  localparam [ASK_W-1:0] HDR_LEN = HDR_BEATS[ASK_W-1:0];
 
   // frontend store base of a slot
   localparam integer FE_BASE_1_I = FE_WORDS;
@@ -205,9 +210,9 @@ module kl_profile_tbl #(
   reg refuse_reg;
   reg [`KL_STATUS_W-1:0] status_reg;
 
-  reg [4:0] header_count_reg;
+  reg [HDR_W-1:0] header_count_reg;
   reg header_valid_reg;
-  reg [4:0] header_index_reg;
+  reg [HDR_W-1:0] header_index_reg;
   reg [`KL_AXI_DW-1:0] header_data_reg;
 
   reg half_reg;
@@ -297,7 +302,7 @@ module kl_profile_tbl #(
   // The header comes first and needs no room, because its beats are taken
   // into registers. Each later request is charged its words at issue.
   wire ask_header = (unasked_reg == IMAGE_BEATS);
-  wire [ASK_W-1:0] ask_beats = ask_header ? {1'b0, HDR_BEATS_ID} :
+  wire [ASK_W-1:0] ask_beats = ask_header ? HDR_LEN :
       (unasked_reg < CHUNK_LEN) ? unasked_reg[ASK_W-1:0] : CHUNK_LEN[ASK_W-1:0];
   wire [CREDIT_W-1:0] ask_words = ask_header ? {CREDIT_W{1'b0}} :
       {{(CREDIT_W - ASK_W + 1) {1'b0}}, ask_beats[ASK_W-1:1]};
@@ -319,7 +324,8 @@ module kl_profile_tbl #(
       read_addr_reg <= s_job_src;
       unasked_reg   <= IMAGE_BEATS;
     end else if (rreq_accept) begin
-      read_addr_reg <= read_addr_reg + {{(`KL_ADDR_W - ASK_W - 4) {1'b0}}, rreq_beats_reg, 4'd0};
+      read_addr_reg <= read_addr_reg +
+          {{(`KL_ADDR_W - ASK_W - BEAT_SHIFT) {1'b0}}, rreq_beats_reg, {BEAT_SHIFT{1'b0}}};
       unasked_reg   <= unasked_reg - {{(`KL_LEN_W - ASK_W) {1'b0}}, rreq_beats_reg};
     end
   end
@@ -394,7 +400,7 @@ module kl_profile_tbl #(
   // header beats, registered before they are checked and stored
   always @(posedge clk) begin
     if (!rst_n || job_accept) begin
-      header_count_reg <= 5'd0;
+      header_count_reg <= {HDR_W{1'b0}};
       header_valid_reg <= 1'b0;
     end else begin
       header_valid_reg <= header_beat;
@@ -517,7 +523,7 @@ module kl_profile_tbl #(
     // column-order list, sixteen entries a beat
     for (lane = 0; lane < ORDER_SPAN; lane = lane + 1) begin : g_col_order
       localparam integer BEAT_I = HDR_COL_FIRST_I + lane / BEAT_BYTES;
-      localparam [4:0] BEAT_ID = BEAT_I[4:0];
+      localparam [HDR_W-1:0] BEAT_ID = BEAT_I[HDR_W-1:0];
 
       if (lane < CIRC) begin : g_used
         reg [7:0] entry_reg;

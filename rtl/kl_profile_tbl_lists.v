@@ -6,9 +6,9 @@
 // header beats arrive, then the row flags, the column-order entries and the
 // degrees one entry a cycle as the checks pass over the lists. Every entry has
 // its own clock gates for the row fields, the column fields and the degrees,
-// under one gate for the slot, and its flags keep plain enables. Three read ports serve the checks, and list ports A
-// and B read any slot combinationally, with entries past the last one read
-// as 0.
+// under one gate for the slot, and its flags keep plain enables. Three read
+// ports serve the checks, and list ports A and B read any slot
+// combinationally, with the indices past the 48 entries read as 0.
 module kl_profile_tbl_lists #(
     parameter integer GF_M_MAX = 4
 ) (
