@@ -74,7 +74,9 @@ Test plan
        rings for one slot, a decode on an invalid slot, one refused image per
        validation rule, a held job after a refused load, profiles at the Z
        and C Z limits of the build, decodes after sixteen loads of another
-       profile into one slot
+       profile into one slot, a load that starts in the cycle a set
+       broadcast of its own slot starts, with the broadcast cut short or
+       whole (unit)
    * - decoding
      - top ``load_decode``, ``encode_decode``; unit ``cnp_*``,
        ``vnp_*``, ``msgmem_perm_*``, ``iter_ctl_*``
@@ -93,7 +95,10 @@ Test plan
        in the unit, table loads ending while the images of other slots are
        read, a LOAD_PROFILE of a slot whose queued decode has its first
        phase in the idle bank, an ABORT swept across the first phase load of
-       a queued decode while a LOAD_PROFILE of its slot waits on another ring
+       a queued decode while a LOAD_PROFILE of its slot waits on another
+       ring, and in the unit a cancel or a busy slot in each cycle from the
+       store's done to just after a set load ends, with the done apart from
+       the last word and with it
    * - rate matching and HARQ
      - top ``rate_match``; unit ``frontend_*``, ``encoder_*``
      - S and P at the last three residues modulo ``LANES``, K0 near the end, E much larger than
