@@ -73,6 +73,36 @@ function [GF_M_MAX-1:0] kl_gf_mul(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a,
   end
 endfunction
 
+// Multiplication matrix of gf_a, for a constant factor that is known a cycle
+// ahead of the other operand. Column j holds gf_a times x^j, already reduced,
+// so the product needs no field decode and no reduction. Columns at m and
+// above are 0, and so is the whole matrix for an m outside 2 to GF_M_MAX.
+function [GF_M_MAX*GF_M_MAX-1:0] kl_gf_mul_matrix(input [2:0] gf_m,
+                                                  input [GF_M_MAX-1:0] gf_a);
+  reg [GF_M_MAX-1:0] gf_power;
+  integer gf_column;
+  begin
+    for (gf_column = 0; gf_column < GF_M_MAX; gf_column = gf_column + 1) begin
+      gf_power = {GF_M_MAX{1'b0}};
+      gf_power[gf_column] = 1'b1;
+      kl_gf_mul_matrix[gf_column*GF_M_MAX+:GF_M_MAX] = kl_gf_mul(gf_m, gf_a, gf_power);
+    end
+  end
+endfunction
+
+// Product by a kl_gf_mul_matrix matrix, an AND and XOR of its columns
+function [GF_M_MAX-1:0] kl_gf_matrix_product(input [GF_M_MAX*GF_M_MAX-1:0] gf_matrix,
+                                             input [GF_M_MAX-1:0] gf_b);
+  integer gf_column;
+  begin
+    kl_gf_matrix_product = {GF_M_MAX{1'b0}};
+    for (gf_column = 0; gf_column < GF_M_MAX; gf_column = gf_column + 1) begin
+      if (gf_b[gf_column])
+        kl_gf_matrix_product = kl_gf_matrix_product ^ gf_matrix[gf_column*GF_M_MAX+:GF_M_MAX];
+    end
+  end
+endfunction
+
 // Inverse, with 0 for 0, a constant table per field
 // begin of the generated inverse tables
 // Written by kl_gf_inv.py from the polynomials above. Edit the script, not

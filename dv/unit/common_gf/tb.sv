@@ -1,6 +1,7 @@
 // kl_gf.vh: every product and inverse of every field up to GF_M_MAX against a
 // shift-and-xor multiplier and log tables built here, a few products worked
-// by hand, operand bits above m ignored, and 0 for the unused field codes
+// by hand, operand bits above m ignored, and 0 for the unused field codes,
+// with the product through the multiplication matrix on every operand pair
 module tb;
   parameter int GF_M_MAX = 4;
 
@@ -14,6 +15,7 @@ module tb;
   logic [GF_M_MAX-1:0] a;
   logic [GF_M_MAX-1:0] b;
   wire [GF_M_MAX-1:0] product;
+  wire [GF_M_MAX-1:0] matrix_product;
   wire [GF_M_MAX-1:0] inverse;
 
   gf_ops #(
@@ -23,6 +25,7 @@ module tb;
       .a(a),
       .b(b),
       .product(product),
+      .matrix_product(matrix_product),
       .inverse(inverse)
   );
 
@@ -149,6 +152,19 @@ module tb;
         expect_value($sformatf("m %0d inv %0d", field, x), inverse, 0);
         expect_value($sformatf("m %0d mul %0d %0d", field, x, N - 1 - x), product, 0);
         expected_checks += 2;
+      end
+    end
+
+    // product through the matrix, every field code and operand pair, high bits too
+    for (int field = 0; field < 8; field++) begin
+      automatic int low_mask = (field >= 2 && field <= GF_M_MAX) ? (1 << field) - 1 : 0;
+      for (int x = 0; x < N; x++) begin
+        for (int y = 0; y < N; y++) begin
+          apply(field, x, y);
+          expect_value($sformatf("m %0d matrix product %0d %0d", field, x, y), matrix_product,
+                       low_mask == 0 ? 0 : reference_mul(field, x & low_mask, y & low_mask));
+          expected_checks++;
+        end
       end
     end
 
