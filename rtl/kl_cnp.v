@@ -59,6 +59,7 @@ module kl_cnp #(
 );
 
   `include "kl_params.vh"
+  `include "kl_gf.vh"
 
   localparam integer LABEL_MSG_W = GF_M_MAX + MSG_W;
   localparam integer STORE_DEPTH = 2 * `KL_DEG_MAX;
@@ -78,7 +79,7 @@ module kl_cnp #(
   reg [`KL_DEG_W-1:0] in_degree_reg;
   reg in_group_reg;
   reg [GF_M_MAX-1:0] in_label_reg;
-  reg [`KL_GF_M_W-1:0] in_field_m_reg;
+  reg [GF_M_MAX*GF_M_MAX-1:0] in_syn_matrix_reg;
   reg group_open_reg;
 
   always @(posedge clk) begin
@@ -103,8 +104,13 @@ module kl_cnp #(
       in_degree_reg <= cn_in_degree;
       in_group_reg <= cn_in_group;
       in_label_reg <= cn_in_label;
-      in_field_m_reg <= gf_m;
     end
+  end
+
+  // The label goes to the syndrome lanes as its multiplication matrix in the
+  // field of the job, so that no lane decodes the field degree.
+  always @(posedge clk) begin
+    if (in_syn) in_syn_matrix_reg <= kl_gf_mul_matrix(gf_m, cn_in_label);
   end
 
   // Message stage (CH2MSG)
@@ -386,8 +392,7 @@ module kl_cnp #(
           .depart_last (read_last_reg),
           .out_en      (combine_valid_reg),
           .inv_row     (combine_row_reg),
-          .field_m     (in_field_m_reg),
-          .syn_label   (in_label_reg),
+          .syn_matrix  (in_syn_matrix_reg),
           .syn_en      (in_syn_valid_reg),
           .syn_start   (in_start_reg),
           .syn_report  (syn_report),

@@ -41,8 +41,8 @@ module kl_cnp_lane #(
     input wire [GF_M_MAX-1:0] inv_row,
 
     // syndrome
-    input  wire [ `KL_GF_M_W-1:0] field_m,
-    input  wire [GF_M_MAX-1:0] syn_label,
+    // column j the row label times x^j
+    input  wire [GF_M_MAX*GF_M_MAX-1:0] syn_matrix,
     input  wire                   syn_en,
     input  wire                   syn_start,
     input  wire                   syn_report,
@@ -175,7 +175,7 @@ module kl_cnp_lane #(
   end
 
   // syndrome
-  wire [GF_M_MAX-1:0] syn_term = kl_gf_mul(field_m, syn_label, in_dec_reg);
+  wire [GF_M_MAX-1:0] syn_term = kl_gf_matrix_product(syn_matrix, in_dec_reg);
   wire [GF_M_MAX-1:0] syn_next = (syn_start ? {GF_M_MAX{1'b0}} : syn_reg) ^ syn_term;
 
   always @(posedge clk) begin
