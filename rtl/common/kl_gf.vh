@@ -14,7 +14,7 @@ localparam integer KL_GF_POLY_6 = 'b1000011;
 // removes them and a build with GF_M_MAX = 4 keeps its 4-bit multiplier.
 // Operand bits at m and above are ignored, and an m outside 2 to GF_M_MAX
 // gives 0.
-function [GF_M_MAX-1:0] kl_gf_mul(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a,
+function [GF_M_MAX-1:0] kl_gf_mul(input [2:0] gf_degree, input [GF_M_MAX-1:0] gf_a,
                                   input [GF_M_MAX-1:0] gf_b);
   reg [GF_M_MAX-1:0] gf_mask;
   reg [2*GF_M_MAX-2:0] gf_product;
@@ -25,7 +25,7 @@ function [GF_M_MAX-1:0] kl_gf_mul(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a,
   reg [2*GF_M_MAX-2:0] gf_reduced_6;
   integer gf_index;
   begin
-    if (gf_m >= 3'd2 && gf_m <= KL_GF_M_LIMIT) gf_mask = ~({GF_M_MAX{1'b1}} << gf_m);
+    if (gf_degree >= 3'd2 && gf_degree <= KL_GF_M_LIMIT) gf_mask = ~({GF_M_MAX{1'b1}} << gf_degree);
     else gf_mask = {GF_M_MAX{1'b0}};
 
     // carry-less product
@@ -62,7 +62,7 @@ function [GF_M_MAX-1:0] kl_gf_mul(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a,
         gf_reduced_6 = gf_reduced_6 ^ (KL_GF_POLY_6[2*GF_M_MAX-2:0] << (gf_index - 6));
     end
 
-    case (gf_m)
+    case (gf_degree)
       3'd2: kl_gf_mul = gf_reduced_2[GF_M_MAX-1:0];
       3'd3: kl_gf_mul = gf_reduced_3[GF_M_MAX-1:0];
       3'd4: kl_gf_mul = gf_reduced_4[GF_M_MAX-1:0];
@@ -77,15 +77,14 @@ endfunction
 // ahead of the other operand. Column j holds gf_a times x^j, already reduced,
 // so the product needs no field decode and no reduction. Columns at m and
 // above are 0, and so is the whole matrix for an m outside 2 to GF_M_MAX.
-function [GF_M_MAX*GF_M_MAX-1:0] kl_gf_mul_matrix(input [2:0] gf_m,
-                                                  input [GF_M_MAX-1:0] gf_a);
+function [GF_M_MAX*GF_M_MAX-1:0] kl_gf_mul_matrix(input [2:0] gf_degree, input [GF_M_MAX-1:0] gf_a);
   reg [GF_M_MAX-1:0] gf_power;
   integer gf_column;
   begin
     for (gf_column = 0; gf_column < GF_M_MAX; gf_column = gf_column + 1) begin
       gf_power = {GF_M_MAX{1'b0}};
       gf_power[gf_column] = 1'b1;
-      kl_gf_mul_matrix[gf_column*GF_M_MAX+:GF_M_MAX] = kl_gf_mul(gf_m, gf_a, gf_power);
+      kl_gf_mul_matrix[gf_column*GF_M_MAX+:GF_M_MAX] = kl_gf_mul(gf_degree, gf_a, gf_power);
     end
   end
 endfunction
@@ -107,7 +106,7 @@ endfunction
 // begin of the generated inverse tables
 // Written by kl_gf_inv.py from the polynomials above. Edit the script, not
 // these lines. Fields above GF_M_MAX give 0.
-function [GF_M_MAX-1:0] kl_gf_inv(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a);
+function [GF_M_MAX-1:0] kl_gf_inv(input [2:0] gf_degree, input [GF_M_MAX-1:0] gf_a);
   reg [5:0] gf_wide;
   reg [5:0] gf_inverse;
   integer gf_index;
@@ -117,7 +116,7 @@ function [GF_M_MAX-1:0] kl_gf_inv(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a);
       gf_wide[gf_index] = gf_a[gf_index];
     end
     gf_inverse = 6'd0;
-    case (gf_m)
+    case (gf_degree)
       3'd2: begin
         case (gf_wide[1:0])
           2'd1: gf_inverse = 6'd1;

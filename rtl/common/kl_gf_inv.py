@@ -56,7 +56,7 @@ def function_text(polys):
         BEGIN,
         "// Written by kl_gf_inv.py from the polynomials above. Edit the script, not",
         "// these lines. Fields above GF_M_MAX give 0.",
-        "function [GF_M_MAX-1:0] kl_gf_inv(input [2:0] gf_m, input [GF_M_MAX-1:0] gf_a);",
+        "function [GF_M_MAX-1:0] kl_gf_inv(input [2:0] gf_degree, input [GF_M_MAX-1:0] gf_a);",
         "  reg [5:0] gf_wide;",
         "  reg [5:0] gf_inverse;",
         "  integer gf_index;",
@@ -66,7 +66,7 @@ def function_text(polys):
         "      gf_wide[gf_index] = gf_a[gf_index];",
         "    end",
         "    gf_inverse = 6'd0;",
-        "    case (gf_m)",
+        "    case (gf_degree)",
     ]
     for m in FIELDS:
         lines.append(f"      3'd{m}: begin")
