@@ -645,10 +645,18 @@ The GF arithmetic is one header, ``kl_gf.vh``. ``kl_gf_mul`` is a
 carry-less product of two ``GF_M_MAX``-bit operands followed by the
 reduction of the profile's m, chosen by a mux after five fixed reductions
 (x^2 + x + 1, x^3 + x + 1, x^4 + x + 1, x^5 + x^2 + 1, x^6 + x + 1), and
-``kl_gf_inv`` is a constant table per field. The check-node syndrome, the
-encoder's partial syndromes and staircase solve and the loader's label ratio
-check use them, and each call site instantiates them at ``GF_M_MAX`` bits so
-that a build with ``GF_M_MAX`` = 4 keeps its 4-bit logic.
+``kl_gf_inv`` is a constant table per field. The encoder's partial
+syndromes and staircase solve and the loader's label ratio check use them,
+and each call site instantiates them at ``GF_M_MAX`` bits so that a build
+with ``GF_M_MAX`` = 4 keeps its 4-bit logic.
+
+The check-node syndrome multiplies every lane's decision by the same row
+label, so the field is not decoded in the lanes. The check-node input stage
+builds the label's multiplication matrix once (``kl_gf_mul_matrix``, whose
+column j is the label times x^j, already reduced by the profile's m) and
+registers it, and each lane forms its product as an AND-XOR of that matrix
+with its decision (``kl_gf_matrix_product``). A field decode shared by all
+sixteen lanes had missed the clock in the wide-field build.
 
 Tables index a label's row as label - 1 (2^``GF_M_MAX`` - 1 rows), which
 gives the 576-word GF(64) image of 288 check-node and 288 variable-node
