@@ -14,6 +14,7 @@ checkers/kl_lane_tbl_pair_chk.sv
 checkers/kl_cnp_chk.sv
 checkers/kl_vnp_chk.sv
 checkers/kl_dma_chk.sv
+checkers/kl_dma_fetch_chk.sv
 checkers/kl_regs_jobq_chk.sv
 checkers/kl_encoder_chk.sv
 checkers/kl_cnp_lane_chk.sv

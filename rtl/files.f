@@ -20,6 +20,7 @@ kl_regs_jobq_record.v
 kl_regs_jobq_ring.v
 kl_dma.v
 kl_dma_split.v
+kl_dma_fetch.v
 kl_profile_tbl.v
 kl_profile_tbl_bcast.v
 kl_profile_tbl_check.v
