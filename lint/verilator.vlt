@@ -25,6 +25,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/kl_params.vh" -match "*"
 // HARQ buffer bytes carry the channel index in bits 5:0, and the specification
 // ignores bits 7:6 on read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_frontend.v" -match "*m_hrd_rdata*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kl_frontend.v" -match "*'hrd_data'*"
 
 // kl_output computes job sizes at full width and takes the low bits, which
 // hold every legal size.

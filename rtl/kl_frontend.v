@@ -127,6 +127,8 @@ module kl_frontend #(
   localparam integer BANK_GROUPS = LANES / CHUNK;
   localparam integer CHUNK_W = IDX_W - CHUNK_SHIFT;
   localparam integer FIFO_DEPTH = 4;
+  localparam integer FETCH_DEPTH = 128;
+  localparam integer FETCH_ASK = 2 * `KL_BURST_MAX;
   localparam integer FIFO_LIMIT_INT = FIFO_DEPTH - 2;
   localparam [$clog2(FIFO_DEPTH):0] FIFO_LIMIT = FIFO_LIMIT_INT[$clog2(FIFO_DEPTH):0];
 
@@ -204,6 +206,8 @@ module kl_frontend #(
   wire                   fill_done;
   wire                   reads_idle;
   wire                   harq_write_sent;
+  wire                   hrd_error;
+  wire                   smp_error;
 
   assign s_job_ready = (state_reg == ST_IDLE) && half_free_reg[next_half_reg];
 
@@ -347,9 +351,7 @@ module kl_frontend #(
     end else begin
       if (state_reg != ST_IDLE && state_reg != ST_HANDOFF && abort_ring[ring_reg])
         aborted_reg <= 1'b1;
-      if ((m_hrd_rdata_valid && m_hrd_rdata_ready && m_hrd_rdata_err) ||
-          (m_smp_rdata_valid && m_smp_rdata_ready && m_smp_rdata_err))
-        read_err_reg <= 1'b1;
+      if (hrd_error || smp_error) read_err_reg <= 1'b1;
       if (hwr_pending_reg && m_hwr_wdone_valid && m_hwr_wdone_err) write_err_reg <= 1'b1;
     end
   end
@@ -402,8 +404,6 @@ module kl_frontend #(
   reg [CHUNK_W-1:0] init_chunk_reg;
   reg init_fill_reg;
   reg init_done_reg;
-  reg hrd_req_reg;
-  reg hrd_active_reg;
   reg [LANES-1:0] init_wr_en_reg;
   reg [SYM_AW-1:0] init_wr_addr_reg;
   reg [LANES*CH_W-1:0] init_wr_data_reg;
@@ -416,40 +416,60 @@ module kl_frontend #(
   localparam integer PART_SHIFT = (CHUNKS_PER_BEAT > 1) ? `KL_AXI_DW / CHUNKS_PER_BEAT : 0;
   wire [CHUNK_W-1:0] hrd_part = init_chunk_reg & BEAT_PART_MASK;
   wire hrd_part_last = (hrd_part == BEAT_PART_MASK);
-  wire hrd_beat = m_hrd_rdata_valid && hrd_active_reg;
+  wire hrd_valid;
+  wire hrd_idle;
+  wire hrd_last;
+  wire [`KL_AXI_DW-1:0] hrd_data;
   wire [LANES-1:0] init_banks;
   wire [LANES-1:0] rb_banks;
-  wire init_write = (init_fill_reg && !stop) || (hrd_beat && !stop);
+  wire init_write = (init_fill_reg && !stop) || hrd_valid;
   wire init_last = (init_chunk_reg == chunks_reg - 1'b1);
 
-  assign m_hrd_rreq_valid  = hrd_req_reg;
-  assign m_hrd_rreq_addr   = harq_addr_reg;
-  assign m_hrd_rreq_beats  = {{(`KL_LEN_W - IDX_W + 4) {1'b0}}, n_reg[IDX_W-1:4]};
-  assign m_hrd_rdata_ready = hrd_active_reg && (stop || hrd_part_last);
+  // HARQ input, one beat every CHUNKS_PER_BEAT chunks
+  wire [`KL_LEN_W-1:0] harq_beats = {{(`KL_LEN_W - IDX_W + 4) {1'b0}}, n_reg[IDX_W-1:4]};
+
+  kl_dma_fetch #(
+      .DEPTH(FETCH_DEPTH),
+      .ASK  (FETCH_ASK)
+  ) u_hrd_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .test_en      (test_en),
+      .start        (prep_start_reg && harq_in_reg && !stop),
+      .start_addr   (harq_addr_reg),
+      .start_beats  (harq_beats),
+      .stop         (stop),
+      .m_rreq_valid (m_hrd_rreq_valid),
+      .m_rreq_ready (m_hrd_rreq_ready),
+      .m_rreq_addr  (m_hrd_rreq_addr),
+      .m_rreq_beats (m_hrd_rreq_beats),
+      .m_rdata_valid(m_hrd_rdata_valid),
+      .m_rdata_ready(m_hrd_rdata_ready),
+      .m_rdata      (m_hrd_rdata),
+      .m_rdata_err  (m_hrd_rdata_err),
+      .m_valid      (hrd_valid),
+      .m_ready      (hrd_part_last),
+      .m_data       (hrd_data),
+      .m_last       (hrd_last),
+      .error        (hrd_error),
+      .idle         (hrd_idle)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       init_fill_reg <= 1'b0;
       init_done_reg <= 1'b0;
-      hrd_req_reg <= 1'b0;
-      hrd_active_reg <= 1'b0;
       init_wr_en_reg <= {LANES{1'b0}};
     end else begin
       if (accept) init_done_reg <= 1'b0;
       if (prep_start_reg) begin
         init_chunk_reg <= {CHUNK_W{1'b0}};
-        if (harq_in_reg && !stop) hrd_req_reg <= 1'b1;
-        else if (!harq_in_reg) init_fill_reg <= 1'b1;
-      end
-      if (hrd_req_reg && m_hrd_rreq_ready) begin
-        hrd_req_reg <= 1'b0;
-        hrd_active_reg <= 1'b1;
+        if (!harq_in_reg) init_fill_reg <= 1'b1;
       end
       if (init_write) begin
         init_chunk_reg <= init_chunk_reg + 1'b1;
         if (init_fill_reg && init_last) init_fill_reg <= 1'b0;
       end
-      if (m_hrd_rdata_valid && m_hrd_rdata_ready && m_hrd_rdata_last) hrd_active_reg <= 1'b0;
       if (init_write && init_last) init_done_reg <= 1'b1;
       if (stop) init_fill_reg <= 1'b0;
       init_wr_en_reg <= {LANES{1'b0}};
@@ -470,8 +490,8 @@ module kl_frontend #(
       wire [IDX_W-1:0] sym = init_base | LANE_OFFSET;
       wire shortened = ({{(`KL_LEN_W - IDX_W) {1'b0}}, sym} >= short_start_reg) && (sym < k_reg);
       localparam integer HIGH_BYTE = (CHUNKS_PER_BEAT > 1) ? LANE_INT + CHUNK : LANE_INT;
-      wire [CH_W-1:0] harq_value = (hrd_part != {CHUNK_W{1'b0}}) ? m_hrd_rdata[HIGH_BYTE*8+:CH_W] :
-          m_hrd_rdata[LANE_INT*8+:CH_W];
+      wire [CH_W-1:0] harq_value = (hrd_part != {CHUNK_W{1'b0}}) ? hrd_data[HIGH_BYTE*8+:CH_W] :
+          hrd_data[LANE_INT*8+:CH_W];
 
       assign init_data[lane*CH_W+:CH_W] = shortened ? zero_idx_reg :
           harq_in_reg ? harq_value : erase_idx_reg;
@@ -513,8 +533,12 @@ module kl_frontend #(
   wire [4*SYM_W-1:0] obs_wr_sym;
   wire [4*`KL_LEN_W-1:0] obs_wr_index;
   wire flush = (state_reg == ST_DRAIN) && reads_idle && tables_ready;
-  reg smp_req_reg;
-  reg smp_active_reg;
+  wire smp_valid;
+  wire smp_ready;
+  wire smp_last;
+  wire smp_idle;
+  wire [`KL_AXI_DW-1:0] smp_data;
+  wire sampling = (state_reg == ST_SAMPLE);
 
   kl_frontend_rmatch #(
       .LANES   (LANES),
@@ -563,10 +587,10 @@ module kl_frontend #(
       .load_en     (table_load),
       .load_index  (m_ft_word_index),
       .load_data   (m_ft_word_data),
-      .s_beat_valid(m_smp_rdata_valid && smp_active_reg && !stop),
+      .s_beat_valid(smp_valid && sampling),
       .s_beat_ready(chan_beat_ready),
-      .s_beat_data (m_smp_rdata),
-      .s_beat_last (m_smp_rdata_last),
+      .s_beat_data (smp_data),
+      .s_beat_last (smp_last),
       .m_valid     (index_valid),
       .m_ready     (index_ready),
       .m_index     (index_group),
@@ -609,28 +633,42 @@ module kl_frontend #(
       .busy            (combine_busy)
   );
 
-  // sample read, issued once the half is initialised
-  assign m_smp_rreq_valid  = smp_req_reg;
-  assign m_smp_rreq_addr   = src_reg;
-  assign m_smp_rreq_beats  = sample_beats_reg;
-  assign m_smp_rdata_ready = smp_active_reg && (stop || chan_beat_ready);
+  // Sample read, issued once the half is initialised. The first request goes
+  // out in the cycle after the frontend enters ST_SAMPLE.
+  wire sample_start = (state_reg == ST_PREP) && !prep_start_reg && !stop && tables_ready &&
+      init_done && walk_ready;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      smp_req_reg <= 1'b0;
-      smp_active_reg <= 1'b0;
-    end else begin
-      if (state_reg == ST_PREP && !prep_start_reg && !stop && tables_ready && init_done && walk_ready)
-        smp_req_reg <= 1'b1;
-      else if (m_smp_rreq_ready) smp_req_reg <= 1'b0;
-      if (smp_req_reg && m_smp_rreq_ready) smp_active_reg <= 1'b1;
-      else if (m_smp_rdata_valid && m_smp_rdata_ready && m_smp_rdata_last) smp_active_reg <= 1'b0;
-    end
-  end
+  assign smp_ready = chan_beat_ready && sampling;
 
-  assign fill_done = rmatch_done && !chan_busy && !combine_busy && !smp_req_reg && !smp_active_reg;
-  assign reads_idle = !hrd_req_reg && !hrd_active_reg && !smp_req_reg && !smp_active_reg &&
-      (table_state_reg == TL_IDLE);
+  kl_dma_fetch #(
+      .DEPTH(FETCH_DEPTH),
+      .ASK  (FETCH_ASK)
+  ) u_smp_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .test_en      (test_en),
+      .start        (sample_start),
+      .start_addr   (src_reg),
+      .start_beats  (sample_beats_reg),
+      .stop         (stop),
+      .m_rreq_valid (m_smp_rreq_valid),
+      .m_rreq_ready (m_smp_rreq_ready),
+      .m_rreq_addr  (m_smp_rreq_addr),
+      .m_rreq_beats (m_smp_rreq_beats),
+      .m_rdata_valid(m_smp_rdata_valid),
+      .m_rdata_ready(m_smp_rdata_ready),
+      .m_rdata      (m_smp_rdata),
+      .m_rdata_err  (m_smp_rdata_err),
+      .m_valid      (smp_valid),
+      .m_ready      (smp_ready),
+      .m_data       (smp_data),
+      .m_last       (smp_last),
+      .error        (smp_error),
+      .idle         (smp_idle)
+  );
+
+  assign fill_done = rmatch_done && !chan_busy && !combine_busy && smp_idle;
+  assign reads_idle = hrd_idle && smp_idle && (table_state_reg == TL_IDLE);
 
   // HARQ write: read back the half, one chunk a cycle, through a beat FIFO
   reg hwr_req_reg;
@@ -718,7 +756,7 @@ module kl_frontend #(
 
   assign m_hwr_wreq_valid = hwr_req_reg;
   assign m_hwr_wreq_addr = harq_addr_reg;
-  assign m_hwr_wreq_beats = m_hrd_rreq_beats;
+  assign m_hwr_wreq_beats = harq_beats;
   assign m_hwr_wdata_valid = fifo_valid && hwr_granted_reg;
   assign m_hwr_wdata = fifo_data;
   assign m_hwr_wstrb = {`KL_AXI_SW{1'b1}};

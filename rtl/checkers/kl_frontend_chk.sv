@@ -29,6 +29,12 @@ module kl_frontend_chk #(
     input logic                  m_hrd_rreq_ready,
     input logic [`KL_ADDR_W-1:0] m_hrd_rreq_addr,
     input logic [ `KL_LEN_W-1:0] m_hrd_rreq_beats,
+    input logic                  m_smp_rdata_valid,
+    input logic                  m_smp_rdata_ready,
+    input logic                  m_smp_rdata_last,
+    input logic                  m_hrd_rdata_valid,
+    input logic                  m_hrd_rdata_ready,
+    input logic                  m_hrd_rdata_last,
     input logic                  m_hwr_wreq_valid,
     input logic                  m_hwr_wreq_ready,
     input logic [`KL_ADDR_W-1:0] m_hwr_wreq_addr,
@@ -62,7 +68,10 @@ module kl_frontend_chk #(
     input logic                   beat_room,
     input logic [ `KL_GF_M_W-1:0] job_m,
     input logic [  `KL_LEN_W-1:0] job_e,
-    input logic [            6:0] sample_count
+    input logic [            6:0] sample_count,
+    input logic                   harq_beat,
+    input logic                   harq_last,
+    input logic                   init_last
 );
 
   `include "kl_chk_start.svh"
@@ -144,8 +153,50 @@ module kl_frontend_chk #(
   // m samples a symbol, m of the build, and a sample buffer of 64 nibbles
   a_job_field :
   assert property (filling |-> job_m >= 3'd2 && int'(job_m) <= GF_M_MAX);
+
+  // Read beats are taken as they arrive. A job asks for all of its sample
+  // beats, in requests of at most two bursts, unless it stops early.
+  a_smp_take :
+  assert property (m_smp_rdata_valid |-> m_smp_rdata_ready);
+  a_hrd_take :
+  assert property (m_hrd_rdata_valid |-> m_hrd_rdata_ready);
+  a_smp_req_size :
+  assert property (m_smp_rreq_valid |-> int'(m_smp_rreq_beats) <= 2 * `KL_BURST_MAX);
+  a_hrd_req_size :
+  assert property (m_hrd_rreq_valid |-> int'(m_hrd_rreq_beats) <= 2 * `KL_BURST_MAX);
+
+  int smp_asked;
+  int smp_run;
+  int hrd_run;
+
+  always_ff @(posedge clk) begin
+    if (!checked_rst_n || (s_job_valid && s_job_ready)) smp_asked <= 0;
+    else if (m_smp_rreq_valid && m_smp_rreq_ready) smp_asked <= smp_asked + int'(m_smp_rreq_beats);
+  end
+
   a_sample_beats :
-  assert property (m_smp_rreq_valid |-> 32'(m_smp_rreq_beats) == (32'(job_e) * 32'(job_m) + 31) / 32);
+  assert property (m_fe_job_valid && m_fe_job_status == `KL_ST_OK |->
+      smp_asked == (int'(job_e) * int'(job_m) + 31) / 32);
+
+  // the last HARQ beat fills the last chunk of the half
+  a_harq_last :
+  assert property (harq_beat && harq_last |-> init_last);
+
+  // the DMA marks the end of each request
+  always_ff @(posedge clk) begin
+    if (!checked_rst_n) begin
+      smp_run <= 0;
+      hrd_run <= 0;
+    end else begin
+      if (m_smp_rdata_valid && m_smp_rdata_ready) smp_run <= m_smp_rdata_last ? 0 : smp_run + 1;
+      if (m_hrd_rdata_valid && m_hrd_rdata_ready) hrd_run <= m_hrd_rdata_last ? 0 : hrd_run + 1;
+    end
+  end
+
+  a_smp_request_end :
+  assert property (smp_run < 2 * `KL_BURST_MAX);
+  a_hrd_request_end :
+  assert property (hrd_run < 2 * `KL_BURST_MAX);
   a_sample_buffer :
   assert property (sample_count <= 7'd64);
 
@@ -227,6 +278,12 @@ bind kl_frontend kl_frontend_chk #(
     .m_hrd_rreq_ready (m_hrd_rreq_ready),
     .m_hrd_rreq_addr  (m_hrd_rreq_addr),
     .m_hrd_rreq_beats (m_hrd_rreq_beats),
+    .m_smp_rdata_valid(m_smp_rdata_valid),
+    .m_smp_rdata_ready(m_smp_rdata_ready),
+    .m_smp_rdata_last (m_smp_rdata_last),
+    .m_hrd_rdata_valid(m_hrd_rdata_valid),
+    .m_hrd_rdata_ready(m_hrd_rdata_ready),
+    .m_hrd_rdata_last (m_hrd_rdata_last),
     .m_hwr_wreq_valid (m_hwr_wreq_valid),
     .m_hwr_wreq_ready (m_hwr_wreq_ready),
     .m_hwr_wreq_addr  (m_hwr_wreq_addr),
@@ -256,5 +313,8 @@ bind kl_frontend kl_frontend_chk #(
     .beat_room        (fifo_ready),
     .job_m            (gf_m_reg),
     .job_e            (e_reg),
-    .sample_count     (u_chan.count_reg)
+    .sample_count     (u_chan.count_reg),
+    .harq_beat        (hrd_valid && hrd_part_last),
+    .harq_last        (hrd_last),
+    .init_last        (init_last)
 );

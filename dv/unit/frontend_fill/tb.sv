@@ -340,11 +340,16 @@ module tb;
   int accept_cycle[MAX_JOBS];
   int cycle = 0;
   int sample_start;
+  bit sample_asked = 1'b0;
   bit start_jobs = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (m_smp_rreq_valid && m_smp_rreq_ready) sample_start <= cycle;
+    if (m_smp_rreq_valid && m_smp_rreq_ready && !sample_asked) begin
+      sample_start <= cycle;
+      sample_asked <= 1'b1;
+    end
+    if (fe_job_valid && fe_job_ready) sample_asked <= 1'b0;
   end
 
   always @(posedge clk) begin
@@ -425,18 +430,28 @@ module tb;
     endcase
   end
 
-  // read clients of the DMA model
-  int smp_addr, smp_left, smp_total, smp_gap;
-  int hrd_addr, hrd_left, hrd_total, hrd_gap;
+  // Read clients of the DMA model: up to four requests queued a client, as in
+  // the DMA, with beats streamed from the oldest.
+  localparam int READ_QUEUE = 4;
+
+  int smp_addr, smp_left, smp_gap;
+  int hrd_addr, hrd_left, hrd_gap;
+  int smp_req_addr[$], smp_req_beats[$];
+  int hrd_req_addr[$], hrd_req_beats[$];
 
   always @(posedge clk) begin
     m_smp_rreq_ready <= 1'b0;
-    if (m_smp_rreq_valid && !m_smp_rreq_ready && smp_left == 0 && delay(3) == 0) begin
+    if (m_smp_rreq_valid && !m_smp_rreq_ready && smp_req_addr.size() < READ_QUEUE - 1 &&
+        delay(3) == 0) begin
       m_smp_rreq_ready <= 1'b1;
-      smp_addr <= m_smp_rreq_addr;
-      smp_left <= m_smp_rreq_beats;
-      smp_total <= m_smp_rreq_beats;
-      smp_gap <= delay(8);
+      smp_req_addr.push_back(m_smp_rreq_addr);
+      smp_req_beats.push_back(m_smp_rreq_beats);
+    end
+    if (smp_left == 0 && smp_req_addr.size() != 0 && !(m_smp_rdata_valid && !m_smp_rdata_ready))
+        begin
+      smp_addr = smp_req_addr.pop_front();
+      smp_left = smp_req_beats.pop_front();
+      smp_gap  = delay(8);
     end
     if (m_smp_rdata_valid && m_smp_rdata_ready && full_rate && smp_left > 0) begin
       m_smp_rdata <= mem_beat(smp_addr);
@@ -462,11 +477,17 @@ module tb;
 
   always @(posedge clk) begin
     m_hrd_rreq_ready <= 1'b0;
-    if (m_hrd_rreq_valid && !m_hrd_rreq_ready && hrd_left == 0 && delay(3) == 0) begin
+    if (m_hrd_rreq_valid && !m_hrd_rreq_ready && hrd_req_addr.size() < READ_QUEUE - 1 &&
+        delay(3) == 0) begin
       m_hrd_rreq_ready <= 1'b1;
-      hrd_addr <= m_hrd_rreq_addr;
-      hrd_left <= m_hrd_rreq_beats;
-      hrd_gap <= delay(8);
+      hrd_req_addr.push_back(m_hrd_rreq_addr);
+      hrd_req_beats.push_back(m_hrd_rreq_beats);
+    end
+    if (hrd_left == 0 && hrd_req_addr.size() != 0 && !(m_hrd_rdata_valid && !m_hrd_rdata_ready))
+        begin
+      hrd_addr = hrd_req_addr.pop_front();
+      hrd_left = hrd_req_beats.pop_front();
+      hrd_gap  = delay(8);
     end
     if (m_hrd_rdata_valid && m_hrd_rdata_ready && full_rate && hrd_left > 0) begin
       m_hrd_rdata <= mem_beat(hrd_addr);
@@ -527,6 +548,17 @@ module tb;
   // decoder: take the half, read it back, release it later
   int done_count = 0;
   int errors = 0;
+
+  // every read beat is taken in the cycle it is offered
+  always @(posedge clk) begin
+    if (rst_n && ((m_smp_rdata_valid && !m_smp_rdata_ready) ||
+                  (m_hrd_rdata_valid && !m_hrd_rdata_ready))) begin
+      $error("read beat waits: samples %0b HARQ %0b", m_smp_rdata_valid && !m_smp_rdata_ready,
+             m_hrd_rdata_valid && !m_hrd_rdata_ready);
+      errors++;
+    end
+  end
+
   int dec_state = 0;
   int dec_word = 0;
   int dec_wait = 0;
