@@ -86,6 +86,8 @@ module kl_encoder #(
   localparam integer OUT_W = `KL_AXI_DW + `KL_AXI_SW;
   localparam integer IDX_W = `KL_SYM_IDX_W;
   localparam [$clog2(OUT_DEPTH):0] OUT_CREDIT = 3;
+  localparam integer FETCH_DEPTH = 128;
+  localparam integer FETCH_ASK = 2 * `KL_BURST_MAX;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_SETUP_A = 4'd1;
@@ -117,7 +119,6 @@ module kl_encoder #(
   reg abort_reg;
   reg read_error_reg;
   reg write_error_reg;
-  reg reads_done_reg;
   reg wdone_reg;
   reg [`KL_STATUS_W-1:0] status_reg;
 
@@ -137,8 +138,9 @@ module kl_encoder #(
 
   wire job_accept = s_job_valid && s_job_ready;
   wire done_accept = m_done_valid && m_done_ready;
-  wire rreq_accept = m_enci_rreq_valid && m_enci_rreq_ready;
-  wire beat_accept = m_enci_rdata_valid && m_enci_rdata_ready;
+  wire info_error;
+  wire info_idle;
+  wire read_stop = abort_reg || read_error_reg;
   wire wreq_accept = m_enco_wreq_valid && m_enco_wreq_ready;
 
   wire unpack_done;
@@ -157,10 +159,10 @@ module kl_encoder #(
         ST_SETUP_B: state_reg <= ST_SETUP_C;
         ST_SETUP_C: state_reg <= ST_SETUP_D;
         ST_SETUP_D: state_reg <= ST_REQ;
-        ST_REQ: if (rreq_accept) state_reg <= ST_UNPACK;
+        ST_REQ: state_reg <= ST_UNPACK;
         ST_UNPACK: begin
           if (synd_start) state_reg <= ST_SYND;
-          else if (abort_reg ? reads_done_reg : unpack_done) state_reg <= ST_DONE;
+          else if (read_stop ? info_idle : unpack_done) state_reg <= ST_DONE;
         end
         ST_SYND: if (synd_done) state_reg <= abort_reg ? ST_DONE : ST_PARITY;
         ST_PARITY: if (parity_done) state_reg <= abort_reg ? ST_DONE : ST_WREQ;
@@ -193,12 +195,10 @@ module kl_encoder #(
       abort_reg <= 1'b0;
       read_error_reg <= 1'b0;
       write_error_reg <= 1'b0;
-      reads_done_reg <= 1'b0;
       wdone_reg <= 1'b0;
     end else begin
       if (state_reg != ST_IDLE && state_reg != ST_DONE && abort_ring[ring_reg]) abort_reg <= 1'b1;
-      if (beat_accept && m_enci_rdata_err) read_error_reg <= 1'b1;
-      if (beat_accept && m_enci_rdata_last) reads_done_reg <= 1'b1;
+      if (info_error) read_error_reg <= 1'b1;
       if (m_enco_wdone_valid && (state_reg == ST_OUT || state_reg == ST_WDONE)) begin
         wdone_reg <= 1'b1;
         if (m_enco_wdone_err) write_error_reg <= 1'b1;
@@ -272,6 +272,7 @@ module kl_encoder #(
   wire [IDX_W+1:0] info_end_wide = {2'b00, info_end_reg};
   wire [IDX_W+1:0] info_bits = `KL_SYM_BITS(gf_m_reg, info_end_wide);
   wire [IDX_W+1:0] info_beats = (info_bits + {{(IDX_W - 5) {1'b0}}, 7'd127}) >> 7;
+  wire [`KL_LEN_W-1:0] info_beats_len = {{(`KL_LEN_W - IDX_W - 2) {1'b0}}, info_beats};
 
   // transmission write, ceil(E m / 128) beats, 8,192 x 6 bits at most
   wire [`KL_LEN_W+1:0] e_wide = {2'b00, e_reg};
@@ -343,6 +344,38 @@ module kl_encoder #(
 
   wire group_valid;
   wire [GROUP_BITS-1:0] group_data;
+  wire info_valid;
+  wire info_ready;
+  wire info_last;
+  wire [`KL_AXI_DW-1:0] info_data;
+
+  // information read, two bursts a request at most
+  kl_dma_fetch #(
+      .DEPTH(FETCH_DEPTH),
+      .ASK  (FETCH_ASK)
+  ) u_info_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .test_en      (test_en),
+      .start        (state_reg == ST_REQ),
+      .start_addr   (src_reg),
+      .start_beats  (info_beats_len),
+      .stop         (read_stop),
+      .m_rreq_valid (m_enci_rreq_valid),
+      .m_rreq_ready (m_enci_rreq_ready),
+      .m_rreq_addr  (m_enci_rreq_addr),
+      .m_rreq_beats (m_enci_rreq_beats),
+      .m_rdata_valid(m_enci_rdata_valid),
+      .m_rdata_ready(m_enci_rdata_ready),
+      .m_rdata      (m_enci_rdata),
+      .m_rdata_err  (m_enci_rdata_err),
+      .m_valid      (info_valid),
+      .m_ready      (info_ready),
+      .m_data       (info_data),
+      .m_last       (info_last),
+      .error        (info_error),
+      .idle         (info_idle)
+  );
   reg [`KL_COL_W-1:0] fill_col_reg;
   reg [ZW_AW-1:0] fill_word_reg;
   wire fill_last_word = ({1'b0, fill_word_reg} == zw_count_reg - 1'b1);
@@ -360,10 +393,10 @@ module kl_encoder #(
       .active      (unpack_active),
       .gf_m        (gf_m_reg),
       .info_symbols(info_end_reg),
-      .drain       (abort_reg && (state_reg == ST_UNPACK)),
-      .s_valid     (m_enci_rdata_valid),
-      .s_ready     (m_enci_rdata_ready),
-      .s_data      (m_enci_rdata),
+      .drain       (read_stop && (state_reg == ST_UNPACK)),
+      .s_valid     (info_valid),
+      .s_ready     (info_ready),
+      .s_data      (info_data),
       .group_valid (group_valid),
       .group_data  (group_data)
   );
@@ -629,9 +662,6 @@ module kl_encoder #(
 
   assign list_b_slot = slot_reg;
 
-  assign m_enci_rreq_valid = (state_reg == ST_REQ);
-  assign m_enci_rreq_addr = src_reg;
-  assign m_enci_rreq_beats = {{(`KL_LEN_W - IDX_W - 2) {1'b0}}, info_beats};
 
   assign m_enco_wreq_valid = (state_reg == ST_WREQ);
   assign m_enco_wreq_addr = dst_reg;

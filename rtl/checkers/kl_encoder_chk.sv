@@ -63,7 +63,11 @@ module kl_encoder_chk #(
     input wire [$clog2(LANES + 1)-1:0] seg_count,
     input wire [`KL_Z_W-1:0] z_reg,
     input wire pack_out_valid,
-    input wire out_s_ready
+    input wire out_s_ready,
+    input wire info_valid,
+    input wire info_ready,
+    input wire info_last,
+    input wire [`KL_LEN_W-1:0] info_beats_len
 );
 
   `include "kl_chk_start.svh"
@@ -144,6 +148,32 @@ module kl_encoder_chk #(
   assert property (seg_accept |-> state_reg == ST_OUT);
   assert_beat_room :
   assert property (pack_out_valid |-> out_s_ready);
+
+  // Information beats are taken as they arrive, asked for two bursts at a time,
+  // and all of them unless the job stops. None comes after the last.
+  assert_rdata_taken :
+  assert property (m_enci_rdata_valid |-> m_enci_rdata_ready);
+  assert_rreq_size :
+  assert property (m_enci_rreq_valid |-> int'(m_enci_rreq_beats) <= 2 * `KL_BURST_MAX);
+
+  int info_asked;
+  bit info_last_seen;
+
+  always_ff @(posedge clk) begin
+    if (!checked_rst_n || (s_job_valid && s_job_ready)) begin
+      info_asked <= 0;
+      info_last_seen <= 1'b0;
+    end else begin
+      if (m_enci_rreq_valid && m_enci_rreq_ready)
+        info_asked <= info_asked + int'(m_enci_rreq_beats);
+      if (info_valid && info_ready && info_last) info_last_seen <= 1'b1;
+    end
+  end
+
+  assert_info_asked :
+  assert property (m_done_valid && m_done_status == `KL_ST_OK |-> info_asked == int'(info_beats_len));
+  assert_nothing_after_last :
+  assert property (info_valid |-> !info_last_seen);
 
   // Every symbol written to the buffer, information or parity, lies in the
   // job's field, so no bit at m or above reaches a multiply or the packer.

@@ -301,33 +301,45 @@ module tb;
   int read_error_beat = -1;
   int stall_percent = 10;
   int read_sent = 0;
-  bit reading = 0;
-  int read_beats = 0;
+  int read_asked = 0;
+  int request_left = 0;
+  int request_beats[$];
 
+  // Up to four requests queued, as in the DMA, each asking for the beats that
+  // follow the last. A beat offered must be taken in that cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
       m_enci_rreq_ready  <= 1'b0;
       m_enci_rdata_valid <= 1'b0;
-      reading = 0;
+      request_beats.delete();
+      request_left = 0;
     end else begin
-      m_enci_rreq_ready <= ($urandom_range(0, 99) >= stall_percent);
-      if (m_enci_rreq_valid && m_enci_rreq_ready) begin
-        if (reading) $error("second information read");
-        expect_value("read beats", m_enci_rreq_beats, info_beats.size());
-        expect_value("read address", m_enci_rreq_addr, job_src);
-        reading = 1;
-        read_sent = 0;
-        read_beats = m_enci_rreq_beats;
+      if (job_valid && job_ready) begin
+        read_asked = 0;
+        read_sent  = 0;
       end
+      m_enci_rreq_ready <= (request_beats.size() < 3) && ($urandom_range(0, 99) >= stall_percent);
+      if (m_enci_rreq_valid && m_enci_rreq_ready) begin
+        expect_value("read address", m_enci_rreq_addr, job_src + 16 * read_asked);
+        if (m_enci_rreq_beats == 0 || m_enci_rreq_beats > 2 * `KL_BURST_MAX)
+          $error("read request of %0d beats", m_enci_rreq_beats);
+        if (read_asked + m_enci_rreq_beats > info_beats.size())
+          $error("read of %0d beats past %0d information beats", read_asked + m_enci_rreq_beats,
+                 info_beats.size());
+        request_beats.push_back(m_enci_rreq_beats);
+        read_asked += m_enci_rreq_beats;
+      end
+      if (m_enci_rdata_valid && !m_enci_rdata_ready) $error("information beat waits");
       if (m_enci_rdata_valid && m_enci_rdata_ready) begin
         read_sent++;
-        if (read_sent == read_beats) reading = 0;
+        request_left--;
       end
+      if (request_left == 0 && request_beats.size() != 0) request_left = request_beats.pop_front();
       if (!m_enci_rdata_valid || m_enci_rdata_ready) begin
-        if (reading && read_sent < read_beats && $urandom_range(0, 99) >= stall_percent) begin
+        if (request_left > 0 && $urandom_range(0, 99) >= stall_percent) begin
           m_enci_rdata_valid <= 1'b1;
           m_enci_rdata <= info_beats[read_sent];
-          m_enci_rdata_last <= (read_sent == read_beats - 1);
+          m_enci_rdata_last <= (request_left == 1);
           m_enci_rdata_err <= (read_sent == read_error_beat);
         end else begin
           m_enci_rdata_valid <= 1'b0;
