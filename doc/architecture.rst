@@ -384,6 +384,16 @@ forwards a symbol that recurs within three cycles from the pipeline. The
 channel memory (``kl_frontend_chmem``) has ``LANES`` one-read-one-write banks
 per half.
 
+The HARQ bytes and the samples come through two ``kl_dma_fetch`` units. A
+unit asks for at most 32 beats at a time, and only when its 128-beat buffer (a
+one-read one-write RAM and a two-entry FIFO) has room for all of them, so the
+frontend takes every beat in the cycle it arrives and never holds the shared
+read channel. Four requests of two bursts each fill the buffer, so a unit
+alone can keep the DMA's eight bursts outstanding. A beat passes straight
+through while the buffer is empty, so the buffer adds no cycle to a fill. After an abort or a read error no request is
+issued, and the beats already asked for are taken and dropped before the half
+is handed over.
+
 The working tables (``kl_frontend_table``) sit in flops. T1, T2 and T3 are
 held once, with one read port per symbol. The 64 x 64 combine table is held
 in two copies of two read ports each: symbol slots 0 and 1 read the first
@@ -397,7 +407,7 @@ synthesis then puts an inverter behind every flop of the inverting flop cell.
 
 A job with HARQ_OUT is handed to the decoder only after its HARQ write has
 been acknowledged, which also keeps the HARQ read-after-write order. A fill
-of 2,048 symbols at m = 2 takes 524 cycles of sample processing and 682
+of 2,048 symbols at m = 2 takes 523 cycles of sample processing and 681
 cycles in all.
 
 ``kl_encoder``
@@ -409,6 +419,12 @@ cycles in all.
 ``kl_encoder_solve`` solves the cyclic staircase ``LANES`` lifts at a time.
 ``kl_encoder_walk`` walks the rate-matched positions and
 ``kl_encoder_pack`` packs the transmission into beats.
+
+The information beats come through a ``kl_dma_fetch`` unit like the
+frontend's, so the encoder takes each beat as it arrives although it uses one
+only as its groups leave (every 8 cycles at 8 lanes and GF(4)). An abort or a
+read error stops further requests, and the job completes once the beats
+already asked for have arrived.
 
 Both writers of the buffer go through one more register stage (enable,
 address and data) in front of the banks. Every data bit fans out to all the
