@@ -407,7 +407,7 @@ synthesis then puts an inverter behind every flop of the inverting flop cell.
 
 A job with HARQ_OUT is handed to the decoder only after its HARQ write has
 been acknowledged, which also keeps the HARQ read-after-write order. A fill
-of 2,048 symbols at m = 2 takes 523 cycles of sample processing and 681
+of 2,048 symbols at m = 2 takes 522 cycles of sample processing and 680
 cycles in all.
 
 ``kl_encoder``

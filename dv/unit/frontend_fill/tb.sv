@@ -340,6 +340,17 @@ module tb;
   int accept_cycle[MAX_JOBS];
   int cycle = 0;
   int sample_start;
+  int offer_cycle;
+  bit offered = 1'b0;
+
+  // the fill ends when the half is offered, whatever the decoder model's wait
+  always @(posedge clk) begin
+    if (fe_job_valid && !offered) begin
+      offer_cycle <= cycle;
+      offered <= 1'b1;
+    end
+    if (fe_job_valid && fe_job_ready) offered <= 1'b0;
+  end
   bit sample_asked = 1'b0;
   bit start_jobs = 1'b0;
 
@@ -606,8 +617,8 @@ module tb;
         if (fe_job_valid && fe_job_ready) begin
           dec_job <= done_count;
           dec_half <= fe_job_half;
-          fill_cycles[done_count] <= cycle - accept_cycle[done_count];
-          sample_cycles[done_count] <= cycle - sample_start;
+          fill_cycles[done_count] <= (offered ? offer_cycle : cycle) - accept_cycle[done_count];
+          sample_cycles[done_count] <= (offered ? offer_cycle : cycle) - sample_start;
           if (fe_job_tag != done_count % 4) begin
             $error("job %0d handed over with tag %0d", done_count, fe_job_tag);
             errors++;
