@@ -1,5 +1,7 @@
 """Traffic helpers for the race, reset, dispatch and quiescing tests."""
 
+import bisect
+
 import cocotb
 from cocotb.triggers import Event, RisingEdge
 
@@ -482,3 +484,91 @@ async def reset_and_access(env, memory_too, write=False, cycles=6):
         seen = await env.read(kltb.IRQ_ENABLE)
         check(seen == 0x1A5, f"IRQ_ENABLE reads 0x{seen:x} after the write in the first cycle")
         await env.write(kltb.IRQ_ENABLE, 0)
+
+
+# read bursts and the buffers they serve
+class ReadBursts:
+    """Every read burst from now on, with its AR cycle and its first and last R beat.
+
+    Beats of one ID come back in AR order, so each R handshake of an ID
+    belongs to the oldest burst of that ID still short of beats. Start it
+    while no read burst is outstanding.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.since = len(env.reads_seen)
+        self.beats = ReadBeats(env)
+
+    def stop(self):
+        self.beats.stop()
+
+    def bursts(self):
+        """(AR cycle, first beat, last beat, address, beats, ID) per burst, None if not seen."""
+        waiting = {}
+        entries = []
+        for cycle, address, length, identifier in self.env.reads_seen[self.since:]:
+            entry = [cycle, None, None, address, length, identifier, 0]
+            waiting.setdefault(identifier, []).append(entry)
+            entries.append(entry)
+        for cycle, identifier in self.beats.seen:
+            queue = waiting.get(identifier)
+            if not queue:
+                continue
+            entry = queue[0]
+            if entry[1] is None:
+                entry[1] = cycle
+            entry[6] += 1
+            if entry[6] == entry[4]:
+                entry[2] = cycle
+                queue.pop(0)
+        return [tuple(entry[:6]) for entry in entries]
+
+    def inside(self, buffers):
+        """Bursts whose address falls in one of the (start, length) buffers."""
+        return [burst for burst in self.bursts()
+                if any(start <= burst[3] < start + length for start, length in buffers)]
+
+    def owner(self, cycle, identifier):
+        """The burst of the ID whose beats were due at the cycle."""
+        for burst in self.bursts():
+            if burst[5] == identifier and burst[0] <= cycle and (burst[2] is None
+                                                                 or cycle <= burst[2]):
+                return burst
+        return None
+
+
+def busy_cycles(bursts):
+    """Cycles in which at least one of the bursts was outstanding, AR to last beat."""
+    out = set()
+    for ar_cycle, _, last, _, _, _ in bursts:
+        if last is not None:
+            out.update(range(ar_cycle, last + 1))
+    return out
+
+
+def longest_span(bursts):
+    """The burst of the longest time from its first beat to its last, and that time."""
+    spans = [(burst[2] - burst[1], burst) for burst in bursts
+             if burst[1] is not None and burst[2] is not None]
+    if not spans:
+        return 0, None
+    span, burst = max(spans, key=lambda item: item[0])
+    return span, burst
+
+
+def burst_waits(bursts, runs):
+    """(cycles, burst) per burst: cycles from its AR to its last beat with an offered beat held.
+
+    runs are the (first cycle, length, ID) runs of ReadStalls. With a memory
+    that answers at once, every such cycle delays the burst's last beat,
+    whether the beat held was its own or one of a burst ahead of it.
+    """
+    held = sorted(cycle for start, length, _ in runs for cycle in range(start, start + length))
+    out = []
+    for burst in bursts:
+        ar_cycle, _, last = burst[0], burst[1], burst[2]
+        if last is None:
+            continue
+        out.append((bisect.bisect_left(held, last) - bisect.bisect_left(held, ar_cycle), burst))
+    return out
