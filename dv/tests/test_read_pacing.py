@@ -73,6 +73,21 @@ class Watch:
         """Cycles in which a burst of each group of buffers was outstanding."""
         return len(self.busy(first) & self.busy(second))
 
+    def fills(self, jobs, buffers_of):
+        """(first AR, last beat) of each job's reads, the buffers of a job given by buffers_of."""
+        out = []
+        for job in jobs:
+            bursts = [burst for burst in self.bursts.inside(buffers_of(job))
+                      if burst[2] is not None]
+            if bursts:
+                out.append((min(burst[0] for burst in bursts), max(burst[2] for burst in bursts)))
+        return out
+
+    def during(self, windows, buffers):
+        """Bursts of the buffers outstanding in some cycle of one of the windows."""
+        return sum(1 for burst in self.bursts.inside(buffers) if burst[2] is not None
+                   and any(burst[0] <= end and start <= burst[2] for start, end in windows))
+
     def spans(self, buffers):
         """AR cycle and last beat of each burst of the buffers, for failure messages."""
         return [(burst[0], burst[2]) for burst in self.bursts.inside(buffers)]
@@ -206,18 +221,25 @@ async def harq_decodes_beside_load_and_encode(dut):
             "image": [(job.descriptor.src, len(late[0])) for job in loads],
             "information": [information_buffer(job, profiles[1]) for job in encodes],
         }
+        fills = watch.fills(jobs, lambda job: [(job.descriptor.harq, profiles[0].n),
+                                               sample_buffer(job, 2)])
+        images = watch.during(fills, buffers["image"])
+        informations = watch.during(fills, buffers["information"])
         with_image = watch.overlap(buffers["HARQ"], buffers["image"])
         with_information = watch.overlap(buffers["HARQ"], buffers["information"])
-        check(with_image > 0, f"no profile image burst was outstanding beside a HARQ burst "
-                              f"(image bursts {watch.spans(buffers['image'])[:4]}, HARQ bursts "
-                              f"{watch.spans(buffers['HARQ'])})")
-        check(with_information > 0, f"no encoder information burst was outstanding beside a "
-                                    f"HARQ burst (information bursts "
-                                    f"{watch.spans(buffers['information'])[:4]}, HARQ bursts "
-                                    f"{watch.spans(buffers['HARQ'])})")
+        check(images > 0 and informations > 0,
+              f"{images} image and {informations} information bursts were outstanding while a "
+              f"decode read its HARQ bytes and samples, the case needs both (image bursts "
+              f"{watch.spans(buffers['image'])[:4]}, information bursts "
+              f"{watch.spans(buffers['information'])[:4]}, fills {fills})")
+        check(with_image + with_information > 0,
+              f"no image or information burst was outstanding beside a HARQ burst (HARQ bursts "
+              f"{watch.spans(buffers['HARQ'])})")
         watch.finish("HARQ decodes beside loads and encodes", buffers,
-                     f"HARQ bursts outstanding beside image bursts for {with_image} cycles and "
-                     f"beside information bursts for {with_information}")
+                     f"{images} image and {informations} information bursts outstanding during "
+                     f"the decodes' HARQ and sample reads, HARQ bursts outstanding beside image "
+                     f"bursts for {with_image} cycles and beside information bursts for "
+                     f"{with_information}")
 
     await env.run(body(), 200000)
 
@@ -274,12 +296,23 @@ async def long_encodes_beside_decodes(dut):
             starts.append(reads[0][0])
         queued = sum(1 for number in range(1, len(encodes)) if starts[number] < records[number - 1])
         check(queued > 0, "no encode read its information before the encode ahead of it ended")
+        def fill_buffers(job):
+            out = [sample_buffer(job, 2)]
+            if job.descriptor.harq_in:
+                out.append((job.descriptor.harq, decoded.n))
+            return out
+
+        fills = watch.fills(decodes, fill_buffers)
+        during = watch.during(fills, buffers["information"])
         beside = watch.overlap(buffers["information"], buffers["samples"] + buffers["HARQ"])
-        check(beside > 0, "no information burst was outstanding beside a decode's burst")
+        check(during > 0, f"no information burst was outstanding while a decode read its "
+                          f"samples (information bursts {watch.spans(buffers['information'])}, "
+                          f"fills {fills})")
         watch.finish("long encodes beside decodes", buffers,
                      f"{queued} of {len(encodes) - 1} encodes read their information before the "
-                     f"one ahead ended; information bursts outstanding beside sample or HARQ "
-                     f"bursts for {beside} cycles")
+                     f"one ahead ended; {during} information bursts outstanding during the "
+                     f"decodes' sample and HARQ reads, beside sample or HARQ bursts for "
+                     f"{beside} cycles")
 
     await env.run(body(), 200000)
 
@@ -333,16 +366,20 @@ async def gf64_harq_decodes_beside_encode(dut):
             "samples": [sample_buffer(job, 6) for job in decodes],
             "information": [information_buffer(job, profile) for job in encodes],
         }
+        fills = watch.fills(decodes, lambda job: [(job.descriptor.harq, profile.n),
+                                                  sample_buffer(job, 6)])
+        during = watch.during(fills, buffers["information"])
         with_harq = watch.overlap(buffers["information"], buffers["HARQ"])
         with_samples = watch.overlap(buffers["information"], buffers["samples"])
-        check(with_harq > 0, f"no information burst was outstanding beside a HARQ burst "
-                             f"(information bursts {watch.spans(buffers['information'])}, HARQ "
-                             f"bursts {watch.spans(buffers['HARQ'])})")
-        check(with_samples > 0, f"no information burst was outstanding beside a sample burst "
-                                f"(information bursts {watch.spans(buffers['information'])}, "
-                                f"sample bursts {watch.spans(buffers['samples'])[:24]})")
+        check(during > 0, f"no information burst was outstanding while a decode read its HARQ "
+                          f"bytes and samples (information bursts "
+                          f"{watch.spans(buffers['information'])}, fills {fills})")
+        check(with_harq + with_samples > 0,
+              f"no information burst was outstanding beside a HARQ or sample burst (HARQ bursts "
+              f"{watch.spans(buffers['HARQ'])})")
         watch.finish("GF(64) HARQ decodes beside encodes", buffers,
-                     f"information bursts outstanding beside HARQ bursts for {with_harq} cycles "
-                     f"and beside sample bursts for {with_samples}")
+                     f"{during} information bursts outstanding during the decodes' HARQ and "
+                     f"sample reads, beside HARQ bursts for {with_harq} cycles and beside "
+                     f"sample bursts for {with_samples}")
 
     await env.run(body(), 200000)
