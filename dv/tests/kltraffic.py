@@ -572,3 +572,40 @@ def burst_waits(bursts, runs):
             continue
         out.append((bisect.bisect_left(held, last) - bisect.bisect_left(held, ar_cycle), burst))
     return out
+
+
+def ring_record_cycles(env, ring, jobs):
+    """Cycle at which the memory took the record of each job, in job order, with record slots reused.
+
+    The k-th record write to a slot belongs to the k-th job of the ring that
+    used the slot, so jobs must hold every job the ring has completed.
+    """
+    slots = record_cycles(env, ring)
+    used = {}
+    cycles = []
+    for job in jobs:
+        count = used.get(job.record_slot, 0)
+        used[job.record_slot] = count + 1
+        writes = slots.get(job.record_slot, [])
+        check(count < len(writes), f"{job.describe()}: no record write seen")
+        cycles.append(writes[count])
+    return cycles
+
+
+class FirstReads:
+    """Waits for the first AR inside given buffers, reading the AR log once."""
+
+    def __init__(self, env):
+        self.env = env
+        self.position = len(env.reads_seen)
+
+    async def wait(self, buffers, what="read", limit=40000):
+        env = self.env
+        for _ in range(limit):
+            while self.position < len(env.reads_seen):
+                address = env.reads_seen[self.position][1]
+                self.position += 1
+                if any(start <= address < start + length for start, length in buffers):
+                    return
+            await RisingEdge(env.dut.clk)
+        raise kltb.TestFailure(f"no {what} within {limit} cycles")

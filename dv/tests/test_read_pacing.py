@@ -158,11 +158,10 @@ async def harq_decodes_beside_load_and_encode(dut):
     with its own HARQ buffer of 1,024 bytes, so every fill copies the
     frontend tables before it takes its HARQ bytes. A completion ring of
     three records keeps ring 1 to two jobs in flight, one decoding and one
-    filling. Ring 0 posts a load and three encodes in turn, two jobs at a time,
-    until the last decode completes, so no more than four jobs are active and
-    each of its jobs is fetched as soon as it is posted. With three decodes
-    in flight, ring 0 was fetched only as a decode ended, and its reads came
-    before the next fill's HARQ read and never beside it.
+    filling, so no more than four jobs are active and ring 0 is fetched as
+    soon as it posts. Ring 0 posts an encode and a load when each fill's
+    first read is seen, because an encode's information read is a single
+    burst and seldom met a fill when posted at other times.
     """
     env = await kltb.start(dut, "read_pacing_harq")
 
@@ -177,6 +176,7 @@ async def harq_decodes_beside_load_and_encode(dut):
         await decodes.collect()
 
         watch = Watch(env)
+        reads = kltraffic.FirstReads(env)
         jobs = []
         for number in range(8):
             slot = number % 2
@@ -189,26 +189,24 @@ async def harq_decodes_beside_load_and_encode(dut):
         await decodes.doorbell()
         collecting = cocotb.start_soon(decodes.collect())
 
-        # a load and three encodes in turn on ring 0 while the decodes run
+        def fill_buffers(job):
+            return [(job.descriptor.harq, profiles[0].n), sample_buffer(job, 2)]
+
+        # an encode and a load on ring 0 at the start of each fill
         loads = []
         encodes = []
-
-        async def post(number):
-            if number % 4 == 0:
-                slot = 2 + number // 4 % 2
-                job = await kltb.load_profile(env, others, slot, late[slot - 2],
-                                              label=f"load {number // 4} into slot {slot}")
-                check(job.expected.record.status == formats.OK,
-                      f"model: {job.label} gives status {job.expected.record.status}")
-                loads.append(job)
-            else:
-                information = kltraffic.information(env, profiles[1])
-                job = await klwide.encode(env, others, 1, profiles[1], information,
-                                          label=f"encode {number - number // 4 - 1}")
-                encodes.append(job)
-            return job
-
-        await keep_busy(others, collecting, post)
+        for number, job in enumerate(jobs):
+            await reads.wait(fill_buffers(job), f"read of {job.label}")
+            information = kltraffic.information(env, profiles[1])
+            encodes.append(await klwide.encode(env, others, 1, profiles[1], information,
+                                               label=f"encode {number}"))
+            slot = 2 + number % 2
+            load = await kltb.load_profile(env, others, slot, late[number % 2],
+                                           label=f"load {number} into slot {slot}")
+            check(load.expected.record.status == formats.OK,
+                  f"model: {load.label} gives status {load.expected.record.status}")
+            loads.append(load)
+            await others.collect(poll=16)
         await collecting
         await env.wait_all()
         watch.stop()
@@ -221,8 +219,7 @@ async def harq_decodes_beside_load_and_encode(dut):
             "image": [(job.descriptor.src, len(late[0])) for job in loads],
             "information": [information_buffer(job, profiles[1]) for job in encodes],
         }
-        fills = watch.fills(jobs, lambda job: [(job.descriptor.harq, profiles[0].n),
-                                               sample_buffer(job, 2)])
+        fills = watch.fills(jobs, fill_buffers)
         images = watch.during(fills, buffers["image"])
         informations = watch.during(fills, buffers["information"])
         with_image = watch.overlap(buffers["HARQ"], buffers["image"])
@@ -249,8 +246,10 @@ async def long_encodes_beside_decodes(dut):
     """Twelve encodes of 768 GF(4) symbols back to back on ring 0, beside decodes on ring 1.
 
     A completion ring of three records keeps each ring to two jobs in flight,
-    so the next encode waits at the encoder while one runs, and the decodes,
-    half of them with HARQ input, take the other two job places.
+    so the next encode is fetched while one runs, and the decodes take the
+    other two job places. The decodes stop after one iteration and
+    read HARQ input, so a fill is under way for most of the time the encodes
+    run.
     """
     env = await kltb.start(dut, "read_pacing_encodes")
 
@@ -267,9 +266,8 @@ async def long_encodes_beside_decodes(dut):
         decodes = []
         for number in range(8):
             samples = kltraffic.samples(env, decoded)
-            job = await kltb.post_decode(env, decodes_ring, 0, decoded, samples, max_iter=2,
-                                         harq_in=number % 2 == 1, doorbell=False,
-                                         label=f"decode {number}")
+            job = await kltb.post_decode(env, decodes_ring, 0, decoded, samples, max_iter=1,
+                                         harq_in=True, doorbell=False, label=f"decode {number}")
             decodes.append(job)
         encodes = []
         for number in range(12):
@@ -286,33 +284,36 @@ async def long_encodes_beside_decodes(dut):
         buffers = {
             "information": [information_buffer(job, encoded) for job in encodes],
             "samples": [sample_buffer(job, 2) for job in decodes],
-            "HARQ": [(job.descriptor.harq, decoded.n) for job in decodes if job.descriptor.harq_in],
+            "HARQ": [(job.descriptor.harq, decoded.n) for job in decodes],
         }
-        records = kltraffic.job_record_cycles(env, encodes_ring, encodes)
+        records = kltraffic.ring_record_cycles(env, encodes_ring, encodes)
+        fetched = []
         starts = []
         for job in encodes:
-            reads = watch.bursts.inside([information_buffer(job, encoded)])
-            check(reads, f"{job.label}: no read of its information seen")
-            starts.append(reads[0][0])
-        queued = sum(1 for number in range(1, len(encodes)) if starts[number] < records[number - 1])
-        check(queued > 0, "no encode read its information before the encode ahead of it ended")
-        def fill_buffers(job):
-            out = [sample_buffer(job, 2)]
-            if job.descriptor.harq_in:
-                out.append((job.descriptor.harq, decoded.n))
-            return out
-
-        fills = watch.fills(decodes, fill_buffers)
+            address = kltraffic.descriptor_address(encodes_ring, job.index)
+            fetches = [read[0] for read in env.reads_seen[watch.bursts.since:]
+                       if read[1] == address]
+            bursts = watch.bursts.inside([information_buffer(job, encoded)])
+            check(fetches and bursts, f"{job.label}: {len(fetches)} descriptor fetches and "
+                                      f"{len(bursts)} information reads seen")
+            fetched.append(fetches[0])
+            starts.append(bursts[0][0])
+        later = range(1, len(encodes))
+        waiting = sum(1 for number in later if fetched[number] < records[number - 1])
+        early = sum(1 for number in later if starts[number] < records[number - 1])
+        check(waiting > 0, "no encode was fetched before the encode ahead of it ended")
+        fills = watch.fills(decodes, lambda job: [sample_buffer(job, 2),
+                                                  (job.descriptor.harq, decoded.n)])
         during = watch.during(fills, buffers["information"])
         beside = watch.overlap(buffers["information"], buffers["samples"] + buffers["HARQ"])
         check(during > 0, f"no information burst was outstanding while a decode read its "
                           f"samples (information bursts {watch.spans(buffers['information'])}, "
                           f"fills {fills})")
         watch.finish("long encodes beside decodes", buffers,
-                     f"{queued} of {len(encodes) - 1} encodes read their information before the "
-                     f"one ahead ended; {during} information bursts outstanding during the "
-                     f"decodes' sample and HARQ reads, beside sample or HARQ bursts for "
-                     f"{beside} cycles")
+                     f"{waiting} of {len(encodes) - 1} encodes fetched and {early} reading their "
+                     f"information before the one ahead ended; {during} information bursts "
+                     f"outstanding during the decodes' sample and HARQ reads, beside sample or "
+                     f"HARQ bursts for {beside} cycles")
 
     await env.run(body(), 200000)
 
