@@ -263,6 +263,23 @@ path at about 22 cycles, and the 32 cycles give it some margin:
 A descriptor read that waits for its last beat may also be held by the
 block's own read buffer, and the watch does not see such a stall.
 
+``read_pacing`` holds the readers of samples, HARQ input and encoder
+information to the rule of the interface specification that the block asks
+only for beats it can take. The memory answers every burst at once, and no R
+beat may wait more than 16 cycles with ``RVALID`` high and ``RREADY`` low.
+The waits are counted on each offered beat and, for each burst, from its AR
+to its last beat, so a beat queued behind a slowly taken burst counts too.
+On the default and 8-lane builds, eight back-to-back decodes with HARQ input
+take turns on two 2 x 8 GF(4) codes at Z = 128 while another ring posts an
+encode and a profile load as each fill begins (``top_read_pacing_harq``),
+and twelve encodes of 768 GF(4) symbols run back to back beside decodes of
+one iteration with HARQ input (``top_read_pacing_encodes``). On the
+wide-field build six GF(64) decodes of a 4 x 12 code at Z = 128 with HARQ
+input run beside a stream of GF(64) encodes (``top_read_pacing_gf64_m6``).
+Each test checks from the AR requests and R handshakes that the competing
+bursts came during the decodes' HARQ and sample reads, and reports the
+longest waits by buffer.
+
 Builds
 ------
 

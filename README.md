@@ -44,7 +44,8 @@ This is version 1.0, the first release. The `BUILD` register reads version 1.
   up the other rings.
 - AXI4 128-bit master with eight read and eight write bursts outstanding, one
   ID per client, bursts split at 4 KB, and SLVERR or DECERR returned as a job
-  status.
+  status. Every read client asks only for beats it has room for, so `RREADY`
+  stays high while read bursts are outstanding.
 - Four resident profiles, each validated on load (structure, ranges, cyclic
   staircase parity and its label ratio, and the message width and field
   limit that its tables were made for), with four iteration phases of tables
@@ -300,12 +301,6 @@ none corrupts data or hangs the block.
   designed with two refinement passes a phase and the best of three starts,
   where the smaller fields take six and ten, and the `gf64` tables cross
   FER 1e-2 at most about 10.2 dB behind sum-product (`make accuracy`).
-- The frontend and the encoder take read beats at the rate they use them,
-  not at the rate they arrive: the sample buffer takes a beat when 32 nibbles
-  are free, HARQ input at 8 lanes takes a beat every second cycle, and the
-  encoder takes one as its groups leave (every 8 cycles at 8 lanes and
-  GF(4)). Their bursts therefore pace the shared read channel while they
-  return. Only the profile loader asks for no more than it has room for.
 - The activity target is missed where a check-node pass takes 160 cycles,
   4 cycles a circulant at row degree 5: `CN_ACTIVE` is 1.062 x edges x
   iterations at the default profile on the 32-lane build (`top_targets_l32`,
