@@ -390,9 +390,9 @@ one-read one-write RAM and a two-entry FIFO) has room for all of them, so the
 frontend takes every beat in the cycle it arrives and never holds the shared
 read channel. Four requests of two bursts each fill the buffer, so a unit
 alone can keep the DMA's eight bursts outstanding. A beat passes straight
-through while the buffer is empty, so the buffer adds no cycle to a fill. After an abort or a read error no request is
-issued, and the beats already asked for are taken and dropped before the half
-is handed over.
+through while the buffer is empty, so the buffer adds no cycle to a fill.
+After an abort or a read error no request is issued, and the beats already
+asked for are taken and dropped before the half is handed over.
 
 The working tables (``kl_frontend_table``) sit in flops. T1, T2 and T3 are
 held once, with one read port per symbol. The 64 x 64 combine table is held
