@@ -3,7 +3,7 @@
 // Serial check-node lanes in lockstep, one shared control and LANES datapaths.
 // A row group arrives in reverse edge order through CH2MSG, CN_MUL and the
 // backward chain, and leaves in forward order through the forward chain, the
-// combine and CN_INV once it has fully arrived and the group before it has left.
+// combine and CN_INV, starting as its edge 0 reaches CN_MUL.
 // Two groups overlap in a lane, one arriving and one leaving, and the GF syndrome
 // of the decisions is accumulated on the arriving side.
 module kl_cnp #(
@@ -112,7 +112,6 @@ module kl_cnp #(
   reg y_start_reg;
   reg y_end_reg;
   reg [`KL_DEG_W-1:0] y_edge_reg;
-  reg [`KL_DEG_W-1:0] y_degree_reg;
   reg y_group_reg;
   reg [GF_M_MAX-1:0] y_row_reg;
 
@@ -129,7 +128,6 @@ module kl_cnp #(
       y_start_reg <= in_start_reg;
       y_end_reg <= in_end_reg;
       y_edge_reg <= in_edge_reg;
-      y_degree_reg <= in_degree_reg;
       y_group_reg <= in_group_reg;
       y_row_reg <= in_label_reg - 1'b1;
     end
@@ -139,15 +137,13 @@ module kl_cnp #(
   reg t_valid_reg;
   reg t_start_reg;
   reg t_end_reg;
-  reg [`KL_DEG_W-1:0] t_degree_reg;
   reg t_group_reg;
   reg [GF_M_MAX-1:0] t_row_reg;
-  reg [STORE_DEPTH:0] t_entry_reg;
+  reg [`KL_DEG_MAX-1:1] t_edge_onehot_reg;
 
   // The store entry of the edge is decoded one stage early, so that the store
-  // gates take their enables straight from flops.
-  wire [4:0] y_entry = (y_group_reg ? `KL_DEG_MAX : 0) + {1'b0, y_edge_reg};
-  wire [STORE_DEPTH:0] y_entry_onehot = {{STORE_DEPTH{1'b0}}, 1'b1} << y_entry;
+  // gates take their enables straight from flops. Edge 0 has no entry.
+  wire [`KL_DEG_MAX-1:1] y_edge_onehot = {{(`KL_DEG_MAX - 2) {1'b0}}, 1'b1} << (y_edge_reg - 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n) t_valid_reg <= 1'b0;
@@ -156,176 +152,147 @@ module kl_cnp #(
 
   always @(posedge clk) begin
     if (y_valid_reg) begin
-      t_entry_reg <= y_entry_onehot;
+      t_edge_onehot_reg <= y_edge_onehot;
       t_start_reg <= y_start_reg;
       t_end_reg <= y_end_reg;
-      t_degree_reg <= y_degree_reg;
       t_group_reg <= y_group_reg;
       t_row_reg <= y_row_reg;
     end
   end
 
+  // The chain stops at edge 0. b_1 stays in the chain register until the
+  // departure takes it.
   wire chain_en = t_valid_reg && !t_end_reg;
 
-  // The chain stops at edge 0, so b_1 goes to its store entry and never back
-  // into the chain register.
-  wire t_edge_one = t_entry_reg[1] || t_entry_reg[`KL_DEG_MAX+1];
-  wire backward_en = chain_en && !t_edge_one;
-
   // Store gates, one per entry and shared by all lanes, under one gate for
-  // each store. Entry k of the t store and of the label rows is written by edge k,
-  // and b_k goes to entry k - 1 of the b store because b_0 is never used.
-  wire [STORE_DEPTH-1:0] t_store_clk;
-  wire [STORE_DEPTH-1:0] b_store_clk;
+  // the stores. Entry k of the t store and of the label rows is written by edge k,
+  // and b_k goes to entry k - 1 of the b store because b_0 is never used. The
+  // departure takes edge 0's row, t_0, t_1 and b_1 before they reach the stores,
+  // and the last step takes the forward chain alone, so it reads neither t_(d-1)
+  // nor b_d. Only the entries that are read are built: rows of edges 1 to 11, t of
+  // edges 2 to 10 and b_2 to b_11.
+  localparam integer T_PORTS = `KL_DEG_MAX - 3;
+  localparam integer B_PORTS = `KL_DEG_MAX - 2;
+
+  wire [2*T_PORTS-1:0] t_store_clk;
+  wire [2*B_PORTS-1:0] b_store_clk;
   wire [GF_M_MAX-1:0] row_view[0:31];
-  wire t_clk;
-  wire b_clk;
+  wire [1:0] store_slot_en = chain_en ? (t_group_reg ? 2'b10 : 2'b01) : 2'b00;
+  wire store_clk;
 
-  kl_clock_gate u_t_gate (
-      .clk    (clk),
-      .en     (t_valid_reg),
-      .test_en(test_en),
-      .gclk   (t_clk)
-  );
-
-  kl_clock_gate u_b_gate (
+  kl_clock_gate u_store_gate (
       .clk    (clk),
       .en     (chain_en),
       .test_en(test_en),
-      .gclk   (b_clk)
+      .gclk   (store_clk)
   );
 
   genvar entry;
   generate
     for (entry = 0; entry < 32; entry = entry + 1) begin : g_store
-      if (entry < STORE_DEPTH) begin : g_used
+      if (entry < STORE_DEPTH && entry % `KL_DEG_MAX != 0) begin : g_used
+        localparam integer SLOT = entry / `KL_DEG_MAX;
+        localparam integer EDGE = entry % `KL_DEG_MAX;
         reg [GF_M_MAX-1:0] row_reg;
         wire t_entry_clk;
-        wire b_entry_clk;
 
         kl_clock_gate u_t_entry_gate (
-            .clk    (t_clk),
-            .en     (t_valid_reg && t_entry_reg[entry]),
+            .clk    (store_clk),
+            .en     (store_slot_en[SLOT] && t_edge_onehot_reg[EDGE]),
             .test_en(test_en),
             .gclk   (t_entry_clk)
-        );
-
-        kl_clock_gate u_b_entry_gate (
-            .clk    (b_clk),
-            .en     (chain_en && t_entry_reg[entry+1]),
-            .test_en(test_en),
-            .gclk   (b_entry_clk)
         );
 
         always @(posedge t_entry_clk) begin
           row_reg <= t_row_reg;
         end
 
-        assign t_store_clk[entry] = t_entry_clk;
-        assign b_store_clk[entry] = b_entry_clk;
-        assign row_view[entry]  = row_reg;
+        if (EDGE >= 2 && EDGE < `KL_DEG_MAX - 1) begin : g_t_port
+          assign t_store_clk[SLOT*T_PORTS+EDGE-2] = t_entry_clk;
+        end
+
+        if (EDGE < `KL_DEG_MAX - 1) begin : g_b_port
+          kl_clock_gate u_b_entry_gate (
+              .clk    (store_clk),
+              .en     (store_slot_en[SLOT] && t_edge_onehot_reg[EDGE+1]),
+              .test_en(test_en),
+              .gclk   (b_store_clk[SLOT*B_PORTS+EDGE-1])
+          );
+        end
+
+        assign row_view[entry] = row_reg;
       end else begin : g_pad
         assign row_view[entry] = {GF_M_MAX{1'b0}};
       end
     end
   endgenerate
 
-  // degree per row group
-  reg [`KL_DEG_W-1:0] degree_store[0:1];
-
-  always @(posedge clk) begin
-    if (t_valid_reg && t_start_reg) degree_store[t_group_reg] <= t_degree_reg;
-  end
-
-  // Departure scheduling. A group may leave once its edge 0 has passed the
-  // backward chain and the group before it has left.
-  reg [1:0] arrived_reg;
+  // Departure scheduling. A group leaves one edge a cycle, and step 0 runs in
+  // the cycle its edge 0 is in CN_MUL. Step 0 needs only t_0, t_1 and b_1,
+  // which the lanes take from the arrival stages, and every later step finds
+  // its store entries written. The degree-drop bubbles on the input let the
+  // group before it finish its last step a cycle earlier.
   reg depart_active_reg;
+  reg depart_first_reg;
   reg depart_slot_reg;
   reg [`KL_DEG_W-1:0] depart_edge_reg;
+  reg [`KL_DEG_W-1:0] depart_read_edge_reg;
   reg [`KL_DEG_W-1:0] depart_degree_reg;
 
-  // A group completing its arrival in this cycle may start to leave at once.
-  wire [1:0] complete = (t_valid_reg && t_end_reg) ? (t_group_reg ? 2'b10 : 2'b01) : 2'b00;
-  wire [1:0] pending = arrived_reg | complete;
+  wire depart_start = in_valid_reg && in_end_reg;
   wire depart_last = (depart_edge_reg == depart_degree_reg - 1'b1);
-  wire depart_free = !depart_active_reg || depart_last;
-  wire start_slot = pending[!depart_slot_reg] ? !depart_slot_reg : depart_slot_reg;
-  wire depart_start = depart_free && (pending != 2'b00);
-
-  genvar slot;
-  generate
-    for (slot = 0; slot < 2; slot = slot + 1) begin : g_arrived
-      always @(posedge clk) begin
-        if (!rst_n) arrived_reg[slot] <= 1'b0;
-        else arrived_reg[slot] <= pending[slot] && !(depart_start && start_slot == slot);
-      end
-    end
-  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
       depart_active_reg <= 1'b0;
+      depart_first_reg  <= 1'b0;
       depart_slot_reg   <= 1'b0;
       depart_edge_reg   <= {`KL_DEG_W{1'b0}};
-    end else if (depart_start) begin
-      depart_active_reg <= 1'b1;
-      depart_slot_reg   <= start_slot;
-      depart_edge_reg   <= {`KL_DEG_W{1'b0}};
+    end else begin
+      depart_first_reg <= depart_start;
+      if (depart_start) begin
+        depart_active_reg <= 1'b1;
+        depart_slot_reg   <= in_group_reg;
+        depart_edge_reg   <= {`KL_DEG_W{1'b0}};
+      end else if (depart_active_reg) begin
+        depart_active_reg <= !depart_last;
+        depart_edge_reg   <= depart_edge_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (depart_start) begin
+      depart_read_edge_reg <= {{(`KL_DEG_W - 1) {1'b0}}, 1'b1};
+      depart_degree_reg <= in_degree_reg;
     end else if (depart_active_reg) begin
-      depart_active_reg <= !depart_last;
-      depart_edge_reg   <= depart_edge_reg + 1'b1;
+      depart_read_edge_reg <= depart_read_edge_reg + 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    if (depart_start) depart_degree_reg <= degree_store[start_slot];
-  end
-
-  // Read stage
-  reg read_valid_reg;
-  reg read_first_reg;
-  reg read_last_reg;
-  reg [`KL_DEG_W-1:0] read_edge_reg;
-  reg read_group_reg;
-  reg [GF_M_MAX-1:0] read_row_reg;
-  wire [4:0] row_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
-
-  // The last departing edge takes its message from the forward chain alone,
-  // so the lanes do not read t_(d-1) and b_d.
-  wire read_en = depart_active_reg && !depart_last;
-
-  always @(posedge clk) begin
-    if (!rst_n) read_valid_reg <= 1'b0;
-    else read_valid_reg <= depart_active_reg;
-  end
-
-  always @(posedge clk) begin
-    if (depart_active_reg) begin
-      read_first_reg <= (depart_edge_reg == {`KL_DEG_W{1'b0}});
-      read_last_reg  <= depart_last;
-      read_edge_reg  <= depart_edge_reg;
-      read_group_reg <= depart_slot_reg;
-      read_row_reg <= row_view[row_read_index];
-    end
-  end
+  // Each step reads the stores for the next one. Step d - 1 takes the forward
+  // chain alone, so steps d - 2 and d - 1 read nothing.
+  wire read_en = depart_active_reg && !depart_last
+      && depart_read_edge_reg != depart_degree_reg - 1'b1;
 
   // Chain and combine stage
   reg combine_valid_reg;
   reg [`KL_DEG_W-1:0] combine_edge_reg;
   reg combine_group_reg;
   reg [GF_M_MAX-1:0] combine_row_reg;
+  wire [4:0] row_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
 
   always @(posedge clk) begin
     if (!rst_n) combine_valid_reg <= 1'b0;
-    else combine_valid_reg <= read_valid_reg;
+    else combine_valid_reg <= depart_active_reg;
   end
 
+  // edge 0's row is still in the CN_MUL stage
   always @(posedge clk) begin
-    if (read_valid_reg) begin
-      combine_edge_reg  <= read_edge_reg;
-      combine_group_reg <= read_group_reg;
-      combine_row_reg <= read_row_reg;
+    if (depart_active_reg) begin
+      combine_edge_reg  <= depart_edge_reg;
+      combine_group_reg <= depart_slot_reg;
+      combine_row_reg   <= depart_first_reg ? y_row_reg : row_view[row_read_index];
     end
   end
 
@@ -372,18 +339,19 @@ module kl_cnp #(
           .first_pass  (in_first_pass_reg),
           .y_en        (in_valid_reg),
           .mul_row     (y_row_reg),
-          .t_en        (y_valid_reg),
-          .chain_en    (backward_en),
+          .t_en        (y_valid_reg && !y_end_reg),
+          .chain_en    (chain_en),
           .chain_start (t_start_reg),
           .t_store_clk (t_store_clk),
           .b_store_clk (b_store_clk),
           .read_en     (read_en),
           .read_slot   (depart_slot_reg),
-          .read_edge   (depart_edge_reg),
-          .forward_en  (read_valid_reg && !read_last_reg),
-          .combine_en  (read_valid_reg),
-          .depart_first(read_first_reg),
-          .depart_last (read_last_reg),
+          .read_edge   (depart_read_edge_reg),
+          .forward_en  (depart_active_reg && !depart_last),
+          .combine_en  (depart_active_reg),
+          .depart_first(depart_first_reg),
+          .depart_last (depart_last),
+          .first_bypass(t_valid_reg),
           .out_en      (combine_valid_reg),
           .inv_row     (combine_row_reg),
           .field_m     (in_field_m_reg),
@@ -407,11 +375,11 @@ module kl_cnp #(
 
   // Activity. The lanes share one control, so every lane has the same enable.
   wire datapath_enable = in_table || in_valid_reg || y_valid_reg || t_valid_reg
-      || read_en || read_valid_reg || combine_valid_reg;
+      || depart_active_reg || combine_valid_reg;
   wire syn_enable = in_syn || in_syn_valid_reg;
 
-  wire table_held = in_valid_reg || y_valid_reg || t_valid_reg || arrived_reg != 2'b00
-      || depart_active_reg || read_valid_reg || combine_valid_reg || out_valid_reg;
+  wire table_held = in_valid_reg || y_valid_reg || t_valid_reg || depart_active_reg
+      || combine_valid_reg || out_valid_reg;
 
   assign cn_active_count  = datapath_enable ? ALL_LANES : {LANE_CNT_W{1'b0}};
   assign syn_active_count = syn_enable ? ALL_LANES : {LANE_CNT_W{1'b0}};

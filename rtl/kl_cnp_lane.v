@@ -3,8 +3,8 @@
 // Datapath of one check-node lane, driven by the shared control in kl_cnp.
 // Arriving edges go through CH2MSG and CN_MUL into the backward chain, and t and b
 // are kept per edge for two row groups. The departing group runs the forward
-// chain and the combine from those stores, then CN_INV. The GF syndrome of the
-// decisions is accumulated beside it with its own enable.
+// chain and the combine, starting as edge 0 reaches CN_MUL, then CN_INV. The GF
+// syndrome of the decisions is accumulated beside it with its own enable.
 module kl_cnp_lane #(
     parameter integer MSG_W = 5,
     parameter integer GF_M_MAX = 4
@@ -26,8 +26,8 @@ module kl_cnp_lane #(
     input wire                     t_en,
     input wire                     chain_en,
     input wire                     chain_start,
-    input wire [2*`KL_DEG_MAX-1:0] t_store_clk,
-    input wire [2*`KL_DEG_MAX-1:0] b_store_clk,
+    input wire [2*(`KL_DEG_MAX-3)-1:0] t_store_clk,
+    input wire [2*(`KL_DEG_MAX-2)-1:0] b_store_clk,
 
     // departure
     input wire                   read_en,
@@ -37,6 +37,7 @@ module kl_cnp_lane #(
     input wire                   combine_en,
     input wire                   depart_first,
     input wire                   depart_last,
+    input wire                   first_bypass,
     input wire                   out_en,
     input wire [GF_M_MAX-1:0] inv_row,
 
@@ -111,56 +112,73 @@ module kl_cnp_lane #(
   end
 
   // Per-edge stores, one gated clock per entry from kl_cnp. b_k goes to entry
-  // k - 1 because b_0 is never used. Reads go through a 32-entry view with
-  // zeros past the stores, so an index past the end reads the same in
+  // k - 1 because b_0 is never used. Only the entries a departure reads are
+  // built, t_2 to t_10 and b_2 to b_11 of each slot. Reads go through a 32-entry
+  // view with zeros elsewhere, so an index past the end reads the same in
   // simulation and in every netlist.
+  localparam integer T_PORTS = EDGE_SLOTS - 3;
+  localparam integer B_PORTS = EDGE_SLOTS - 2;
+
   wire [MSG_W-1:0] t_view[0:31];
   wire [MSG_W-1:0] b_view[0:31];
 
   genvar entry;
   generate
     for (entry = 0; entry < 32; entry = entry + 1) begin : g_store
-      if (entry < STORE_DEPTH) begin : g_used
-        reg [MSG_W-1:0] t_entry_reg;
-        reg [MSG_W-1:0] b_entry_reg;
+      localparam integer SLOT = entry / EDGE_SLOTS;
+      localparam integer EDGE = entry % EDGE_SLOTS;
 
-        always @(posedge t_store_clk[entry]) begin
+      if (entry < STORE_DEPTH && EDGE >= 2 && EDGE < EDGE_SLOTS - 1) begin : g_t_used
+        reg [MSG_W-1:0] t_entry_reg;
+
+        always @(posedge t_store_clk[SLOT*T_PORTS+EDGE-2]) begin
           t_entry_reg <= t_reg;
         end
 
-        always @(posedge b_store_clk[entry]) begin
+        assign t_view[entry] = t_entry_reg;
+      end else begin : g_t_pad
+        assign t_view[entry] = {MSG_W{1'b0}};
+      end
+
+      if (entry < STORE_DEPTH && EDGE >= 1 && EDGE < EDGE_SLOTS - 1) begin : g_b_used
+        reg [MSG_W-1:0] b_entry_reg;
+
+        always @(posedge b_store_clk[SLOT*B_PORTS+EDGE-1]) begin
           b_entry_reg <= backward_next;
         end
 
-        assign t_view[entry] = t_entry_reg;
         assign b_view[entry] = b_entry_reg;
-      end else begin : g_pad
-        assign t_view[entry] = {MSG_W{1'b0}};
+      end else begin : g_b_pad
         assign b_view[entry] = {MSG_W{1'b0}};
       end
     end
   endgenerate
 
-  // departure reads, t_k and b_(k+1)
+  // Departure reads for the next step, t_k and b_(k+1) of edge k = read_edge.
+  // Step 0 reads for edge 1, whose t_1 is still in the product register.
   wire [4:0] read_base = read_slot ? EDGE_SLOTS[4:0] : 5'd0;
   wire [4:0] read_index = read_base + {1'b0, read_edge};
 
   always @(posedge clk) begin
     if (read_en) begin
-      read_t_reg <= t_view[read_index];
+      read_t_reg <= depart_first ? t_reg : t_view[read_index];
       read_b_reg <= b_view[read_index];
     end
   end
 
-  // forward chain, loop operand in the high address bits
+  // Forward chain, loop operand in the high address bits. Step 0 loads t_0
+  // from CN_MUL, where edge 0 is in that cycle.
   always @(posedge clk) begin
-    if (forward_en) forward_reg <= depart_first ? read_t_reg : forward_data;
+    if (forward_en) forward_reg <= depart_first ? mul_data : forward_data;
   end
 
-  // combine
-  reg [MSG_W-1:0] combine_next;
+  // Combine. Step 0 passes b_1 on, from the backward lookup when edge 1 is in
+  // the store stage, or from the chain register after a gap before edge 0.
+  wire [MSG_W-1:0] first_combine = first_bypass ? backward_data : backward_reg;
+  reg  [MSG_W-1:0] combine_next;
+
   always @(*) begin
-    if (depart_first) combine_next = read_b_reg;
+    if (depart_first) combine_next = first_combine;
     else if (depart_last) combine_next = forward_reg;
     else combine_next = combine_data;
   end

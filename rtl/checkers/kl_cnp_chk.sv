@@ -28,8 +28,9 @@ module kl_cnp_chk #(
     input logic                  t_valid,
     input logic                  t_start,
     input logic                  t_group,
-    input logic [           1:0] arrived,
+    input logic                  depart_start,
     input logic                  depart_active,
+    input logic                  depart_last,
     input logic                  depart_slot,
     input logic                  table_held,
     input logic                  syn_held
@@ -158,13 +159,14 @@ module kl_cnp_chk #(
         table_degree_reg
     );
 
-  // The lanes drain within d + 5 cycles of the last table edge, edge 0 of a
-  // group of degree d: three arrival stages, d reads and the last combine and
-  // CN_INV. A longer tail means a register enabled with nothing left to do.
+  // The lanes drain within d + 2 cycles of the last table edge, edge 0 of a
+  // group of degree d: CH2MSG, then d departure steps from the cycle edge 0 is
+  // in CN_MUL, and the last CN_INV. A longer tail means a register enabled with
+  // nothing left to do.
   a_drain :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
       table_seen_reg && !table_arriving_reg && !(cn_in_valid && cn_in_table_en)
-      && since_table_end_reg > {1'b0, table_degree_reg} + 5'd5 |-> cn_active_count == '0)
+      && since_table_end_reg > {1'b0, table_degree_reg} + 5'd2 |-> cn_active_count == '0)
   else $error("kl_cnp: lanes enabled %0d cycles after a row group of degree %0d ended",
               since_table_end_reg, table_degree_reg);
 
@@ -172,12 +174,15 @@ module kl_cnp_chk #(
   // the group that used the slot before has left.
   a_two_groups :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      t_valid && t_start |-> !arrived[t_group] && !(depart_active && depart_slot == t_group))
+      t_valid && t_start |-> !(depart_active && depart_slot == t_group))
   else $error("kl_cnp: row group overwrites slot %0d before it has left", t_group);
 
-  a_one_waiting :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) arrived != 2'b11)
-  else $error("kl_cnp: two row groups waiting to leave");
+  // A group starts to leave as its edge 0 reaches CN_MUL and never waits, so the
+  // group before it must be in its last step by then.
+  a_one_leaving :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      depart_start |-> !depart_active || depart_last)
+  else $error("kl_cnp: row group starts to leave while the one before it is leaving");
 
   // outputs in forward edge order
   logic out_seen_reg;
@@ -271,8 +276,9 @@ bind kl_cnp kl_cnp_chk #(
     .t_valid         (t_valid_reg),
     .t_start         (t_start_reg),
     .t_group         (t_group_reg),
-    .arrived         (arrived_reg),
+    .depart_start    (depart_start),
     .depart_active   (depart_active_reg),
+    .depart_last     (depart_last),
     .depart_slot     (depart_slot_reg),
     .table_held      (table_held),
     .syn_held        (syn_held)
