@@ -143,7 +143,8 @@ module kl_cnp #(
 
   // The store entry of the edge is decoded one stage early, so that the store
   // gates take their enables straight from flops. Edge 0 has no entry.
-  wire [`KL_DEG_MAX-1:1] y_edge_onehot = {{(`KL_DEG_MAX - 2) {1'b0}}, 1'b1} << (y_edge_reg - 1'b1);
+  wire [`KL_DEG_MAX-1:1] y_edge_onehot =
+      {{(`KL_DEG_MAX - 2) {1'b0}}, 1'b1} << (y_edge_reg - 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n) t_valid_reg <= 1'b0;
@@ -230,8 +231,8 @@ module kl_cnp #(
   // Departure scheduling. A group leaves one edge a cycle, and step 0 runs in
   // the cycle its edge 0 is in CN_MUL. Step 0 needs only t_0, t_1 and b_1,
   // which the lanes take from the arrival stages, and every later step finds
-  // its store entries written. The degree-drop bubbles on the input let the
-  // group before it finish its last step a cycle earlier.
+  // its store entries written. The degree-drop bubbles on the input make sure
+  // the group before it has taken its last step by then.
   reg depart_active_reg;
   reg depart_first_reg;
   reg depart_slot_reg;
