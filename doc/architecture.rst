@@ -473,9 +473,15 @@ from the shared register to the copies, so no copy writes a bank after its
 load has ended. The copies are identical, and synthesis would merge them, so
 each instance carries the ``keep_hierarchy`` attribute and stays a module of
 its own in the netlist. ``kl_cnp`` has one
-shared control and ``LANES`` datapaths (``kl_cnp_lane``). A check-node output
-leaves seven cycles after the row's last arriving edge, and the syndrome
-flag two cycles after it. ``kl_vnp`` has the same structure
+shared control and ``LANES`` datapaths (``kl_cnp_lane``). A row group starts
+to leave in the cycle its edge 0 is in ``CN_MUL``. The first step takes t_0,
+t_1 and b_1 from the arrival stages, and every later step reads the stores
+for the step after it, so the first check-node output leaves four cycles
+after the row's last arriving edge. The lanes stay enabled d + 2 cycles
+after the last edge of a pass, because ``CN_INV`` takes one edge a cycle. A
+group never waits to leave: the bubbles that ``kl_iter_ctl`` inserts at a
+degree drop put the group before it in its last step by then. The syndrome
+flag comes two cycles after the row's last arriving edge. ``kl_vnp`` has the same structure
 (``kl_vnp_lane``), with the first output two cycles after a node's last edge
 and the decision one cycle later.
 
@@ -558,8 +564,9 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - 580
      - slot gate, then row fields, column fields and degrees per entry
    * - check-node edge stores (``kl_cnp``, ``kl_cnp_lane``)
-     - t, b and label per entry, 24 entries, shared by all lanes
-     - 50
+     - label rows of edges 1 to 11, t of edges 2 to 10 and b_2 to b_11, two
+       slots, shared by all lanes
+     - 43
      - store gate, entry gate
    * - edge records of the message memory (``kl_msgmem_perm``)
      - 128 x 22
@@ -591,8 +598,7 @@ are small, or for the reason given:
 
 * pipeline and stage registers, which hold a value for a few cycles
 * FIFOs (``kl_fifo``, at most 16 entries)
-* the two-group stores of ``kl_vnp_lane``, the degree store of ``kl_cnp``,
-  and the node degrees and decision records of ``kl_msgmem_perm`` (8 entries
+* the two-group stores of ``kl_vnp_lane``, and the node degrees and decision records of ``kl_msgmem_perm`` (8 entries
   each)
 * the label and scalar registers of the encoder (at most 8 labels each) and
   the count registers of the profile checks
