@@ -830,7 +830,8 @@ one lane table copy standing for the eight.
 Budgets as measured
 -------------------
 
-Every figure was measured on the RTL of commit af7e837.
+Every figure below was measured on the release RTL (commit af7e837). The
+README gives the figures of the current RTL.
 
 .. list-table::
    :header-rows: 1

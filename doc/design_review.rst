@@ -105,7 +105,10 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - high
      - Activity is counted per lane kind from the datapath enables, with the
        syndrome accumulators apart, and checked at the default profile.
-     - ``top_targets`` reads the activity counters at the default profile: 1.031 (check node) and 1.009 (variable node) times edges times iterations.
+     - ``top_targets`` reads the activity counters at the default profile:
+       1.022 (check node) and 1.009 (variable node) times edges times
+       iterations. ``top_targets_l32`` checks the same bound at 160 cycles a
+       pass (1.044).
    * - R9
      - Loading phases that are never used exposes a table load at every job
        boundary.

@@ -141,13 +141,14 @@ commit 32bcbad, which this version keeps.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, descriptor fetch to completion, 20 iterations, default profile | 14,768 cycles | at most 18,500 | `make test` (`top_targets`) |
-| throughput, back-to-back decodes at 5.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer | 331.1 Mb/s at 384 MHz (4.00 iterations a job) | at least 150 Mb/s | `make test` (`top_targets`), point from `make accuracy` |
-| check-node lane activity | 1.031 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
+| latency, descriptor fetch to completion, 20 iterations, default profile | 14,708 cycles | at most 18,500 | `make test` (`top_targets`) |
+| throughput, back-to-back decodes at 5.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer | 332.8 Mb/s at 384 MHz (4.00 iterations a job) | at least 150 Mb/s | `make test` (`top_targets`), point from `make accuracy` |
+| check-node lane activity | 1.022 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
+| check-node lane activity of the default profile on the 32-lane build, 160 cycles a pass | 1.044 x edges x iterations | at most 1.05 | `make test` (`top_targets_l32`) |
 | variable-node lane activity | 1.009 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | table set loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
-| GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables): latency at 20 iterations, with its check-node, variable-node and syndrome activity and set loads | 9,022 cycles; 1.062, 1.019 and 1.006 x edges x iterations; 8 set loads | none | `make test` (`top_targets_m6`) |
-| the same profile, 24 back-to-back decodes at 10.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 810.3 Mb/s (4.21 iterations a job); 0.75 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
+| GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables): latency at 20 iterations, with its check-node, variable-node and syndrome activity and set loads | 8,974 cycles; 1.044, 1.019 and 1.006 x edges x iterations; 8 set loads | none | `make test` (`top_targets_m6`) |
+| the same profile, 24 back-to-back decodes at 10.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 817.2 Mb/s (4.21 iterations a job); 0.75 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
 | clock gates | 18,502 at the default build and 25,811 at the wide-field build, and no other latch | | `make elab` |
 | cells at the default build | 1,639,257, with 654,586 flops (477,605 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +391 ps by the layout estimate; +88.4 ps with ideal clocks and wires by fan-out alone (the encoder packer's byte strobes from the field degree) | 0 or more | `make synth` |
@@ -301,19 +302,6 @@ none corrupts data or hangs the block.
   designed with two refinement passes a phase and the best of three starts,
   where the smaller fields take six and ten, and the `gf64` tables cross
   FER 1e-2 at most about 10.2 dB behind sum-product (`make accuracy`).
-- The activity target is missed where a check-node pass takes 160 cycles,
-  4 cycles a circulant at row degree 5: `CN_ACTIVE` is 1.062 x edges x
-  iterations at the default profile on the 32-lane build (`top_targets_l32`,
-  a listed known failure), and the same for GF(64) on the wide-field build
-  (`top_targets_m6`, which reports it without a bound). The check-node lanes
-  stay enabled d + 5 cycles after the last edge of each pass, d being the
-  degree of its last row group: three arrival stages (CH2MSG, CN_MUL and the
-  store write), then the last group's store reads, combine and CN_INV. Each
-  of those cycles does work, so the target holds only when a pass takes
-  20 (d + 5) cycles or more, as at the default build (1.031). Starting each
-  departure two cycles earlier would shorten the tail to d + 3 and reach
-  1.050 at 160 cycles a pass, with no margin; that change was tried on a
-  copy and not made.
 - `BUILD` has no free field, so the field limit is read from `BUILD_GF`
   beside it. A block without that register reads 0 there.
 - In the wide-field synthesis of the lanes with one lane table copy
