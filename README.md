@@ -76,7 +76,7 @@ This is version 1.0, the first release. The `BUILD` register reads version 1.
   valid and ready output straight from a flop.
 - Every register bank that keeps its contents over many cycles is clocked
   through an integrated clock gate whose enable is the write enable it
-  replaces (18,502 gates at the default build). A scan test enable
+  replaces (18,495 gates at the default build). A scan test enable
   (`test_en`) opens every gate. Lanes, memories and table banks are quiet
   within 16 cycles of the queue going empty, and a bound checker holds every
   top-level test to that.
@@ -149,7 +149,7 @@ commit 32bcbad, which this version keeps.
 | table set loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
 | GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables): latency at 20 iterations, with its check-node, variable-node and syndrome activity and set loads | 8,974 cycles; 1.044, 1.019 and 1.006 x edges x iterations; 8 set loads | none | `make test` (`top_targets_m6`) |
 | the same profile, 24 back-to-back decodes at 10.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 817.2 Mb/s (4.21 iterations a job); 0.75 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
-| clock gates | 18,502 at the default build and 25,811 at the wide-field build, and no other latch | | `make elab` |
+| clock gates | 18,495 at the default build and 25,804 at the wide-field build, and no other latch | | `make elab` |
 | cells at the default build | 1,639,257, with 654,586 flops (477,605 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +391 ps by the layout estimate; +88.4 ps with ideal clocks and wires by fan-out alone (the encoder packer's byte strobes from the field degree) | 0 or more | `make synth` |
 | the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by both estimates but the lane table copy, which misses by 185 ps between its own ports (see known issues); the units changed in this version were run again, `kl_cnp`, `kl_profile_tbl` and `kl_output` at +111.6, +123.1 and +673.8 ps with ideal clocks | 0 or more | `make synth-wide` |
