@@ -280,6 +280,29 @@ Each test checks from the AR requests and R handshakes that the competing
 bursts came during the decodes' HARQ and sample reads, and reports the
 longest waits by buffer.
 
+``random_codes`` decodes seeded random codes instead of the hand-picked
+profiles of the other files. Each run draws four codes, one for each slot,
+with 2 to 8 rows, information columns of degree 2 or 3 and the staircase
+parity. Row degrees 4 to 12 are dealt over the four codes so that every
+degree occurs in the run, the rows are listed so that the degree drops, and
+one code has a degree-4 row straight after a degree-12 row. Z is drawn from
+what the build takes: 16 with an information shift of 15 first, then the
+largest Z that fits, then mostly small ones. Shifts, labels, phase starts,
+column order and CRC type are random, and the tables are those of the
+designed case of each field, written into the random code's image. Every
+code gets four jobs of its own (an iteration limit of 1 to 3, random
+samples run to the limit, a codeword inside the field's Eb/N0 window and one
+above it), and then six decodes alternate between the resident slots back
+to back, so that check-node passes of different degrees follow each other.
+At the end the run must have decoded every field of the run, every row
+degree from 4 to 12 and, on builds of 16 lanes or fewer, a Z = 16 code with
+shift 15, with at least two early stops, two unconverged decodes, two
+decodes that ran to ``MAX_ITER``, five different iteration counts and three
+changes of degree between consecutive jobs. The wide-field build runs GF(4)
+to GF(16) and GF(32) with GF(64) as two runs, so that each stays near five
+minutes. The codes carry no shortening, puncturing or HARQ, which the other
+files cover.
+
 Builds
 ------
 
