@@ -94,10 +94,11 @@ beat whose response was SLVERR or DECERR. A client may have several requests
 outstanding and gets their data in request order. ``rdata`` and its flags
 are shared by all read clients, and ``rdata_valid`` names the client.
 
-A client must never hold ``rdata_ready`` low while it waits for other DMA
-traffic, because a stalled R channel would stop every client. In the
-frontend this means the HARQ read of a job finishes before its sample read
-is issued.
+A client must take every beat in the cycle it arrives, because a waiting
+beat stops the R channel for every client. The descriptor fetch and the
+profile loader ask only for what they can hold, and the frontend and the
+encoder read through ``kl_dma_fetch``, which asks for at most 32 beats at a
+time and only when its buffer has room for all of them.
 
 A write request gives an address and a length in beats. The client then
 supplies exactly that many beats on its ``wdata``/``wstrb`` port, in request
@@ -585,13 +586,14 @@ write gate, 24 row gates and 384 word gates, of which one write toggles
      - 26
      - table gate, entry gate
 
-That is 18,445 gates in all (12,469 at the 8-lane build, which has 2,048
+That is 18,438 gates in all (12,462 at the 8-lane build, which has 2,048
 edges and 4 lane table copies of 89 gates, both counted by elaborating the
 build with ``make elab`` and ``tools/elab --build l8``). ``kl_regs_jobq``
 gates its ring registers, descriptor beats, job entries and record stores
-itself, with 57 more gates at the default build. The macro RAMs (the phase and frontend table
-stores, and the macros of any larger build) are not gated further, because
-their chip selects are already low whenever they are not accessed.
+itself, with 57 more gates at the default build. The macro RAMs (the phase
+and frontend table stores, the buffers of the three read fetch units, and
+the macros of any larger build) are not gated further, because their chip
+selects are already low whenever they are not accessed.
 
 These stay on plain enables, because they hold a value for a few cycles or
 are small, or for the reason given:

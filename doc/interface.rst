@@ -103,9 +103,9 @@ eight read and eight write bursts are outstanding. Each internal client uses
 its own ID, so responses of one ID come back in order, and responses of
 different IDs may be interleaved by the slave at burst granularity.
 The block asks only for read beats it can take at once. Every internal
-reader issues a request only when it has room for all of its beats, so
-``RREADY`` is held high while read bursts are outstanding and is low only in
-reset.
+reader issues a request only when it has room for all of its beats and
+takes each beat in the cycle it arrives, so ``RREADY`` is held high while
+read bursts are outstanding.
 
 All byte addresses given to the block (ring bases, buffers, images) must be
 16-byte aligned. The low four bits of such a register or descriptor field

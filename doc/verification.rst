@@ -260,13 +260,19 @@ path at about 22 cycles, and the 32 cycles give it some margin:
    * - total
      - 22
 
-A descriptor read that waits for its last beat may also be held by the
-block's own read buffer, and the watch does not see such a stall.
+A descriptor read that waits for its last beat could also be held by the
+block's own read buffer, and the watch would not see such a stall. Every
+reader takes each beat as it arrives, so ``read_pacing`` sees none.
 
 ``read_pacing`` holds the readers of samples, HARQ input and encoder
 information to the rule of the interface specification that the block asks
-only for beats it can take. The memory answers every burst at once, and no R
-beat may wait more than 16 cycles with ``RVALID`` high and ``RREADY`` low.
+only for beats it can take, so ``RREADY`` stays high while read bursts are
+outstanding. The memory answers every burst at once, and the test allows no
+R beat to wait more than 16 cycles with ``RVALID`` high and ``RREADY`` low,
+the bound of ``top_review_read_channel_m6``, and reports the longest wait.
+Each reader is held to
+taking every beat at once by its checker (``kl_dma_fetch_chk`` and
+``kl_profile_tbl_chk``) and by the frontend and encoder unit testbenches.
 The waits are counted on each offered beat and, for each burst, from its AR
 to its last beat, so a beat queued behind a slowly taken burst counts too.
 On the default and 8-lane builds, eight back-to-back decodes with HARQ input
@@ -306,17 +312,21 @@ files cover.
 Builds
 ------
 
-Every top-level file runs on the default build, and once more from a random
-register state, except ``wide_fields``, ``wide_tables`` and the GF(64) tests
-of ``review_cases``, which need the wide-field build. The ``_rs`` runs in
+Every top-level file runs on the default build, except ``wide_fields``,
+``wide_tables`` and the GF(64) tests of ``review_cases``, which need the
+wide-field build. Each of them but ``review_rates``, ``read_pacing`` and
+``random_codes`` runs there once more from a random register state. The
+``_rs`` runs in
 ``dv/tests.txt`` start every register of ``kl_top`` from a random two-state
 value (``KL_RANDOM_STATE``), so logic that relies on a value it was never
 reset to shows up as a mismatch with the model.
 
-Every other shipped build runs every top-level file too, with three
+Every other shipped build runs every top-level file too, with four
 exceptions. ``wide_fields`` and ``wide_tables`` need the wide-field build,
 and the narrow-field cases of ``review_cases`` and ``review_rates`` run on
-the default build only. ``targets`` measures the requirements' figures at the
+the default build only. ``read_pacing`` runs on the default, l8 and m6
+builds, where the HARQ reader takes a beat every second cycle at 8 lanes and
+GF(64) reads nearly a beat a cycle. ``targets`` measures the requirements' figures at the
 default profile, which does not fit the 2,048 edges of l8 and m4, so it runs
 on the default, l32 and m6 builds. The runner passes the build's parameters
 to the testbench, and where a whole file would take too long on a large
@@ -334,7 +344,8 @@ tables.
    * - default
      - 16, 6,144, 5
      - every file but ``wide_fields`` and ``wide_tables``, and
-       ``review_cases`` without its GF(64) tests, each of them again from a
+       ``review_cases`` without its GF(64) tests, each of them but
+       ``review_rates``, ``read_pacing`` and ``random_codes`` again from a
        random register state
    * - l8
      - 8, 2,048, 4
@@ -342,7 +353,8 @@ tables.
        ``review_cases`` and ``review_rates``
    * - m4
      - 16, 2,048, 4
-     - the same as l8
+     - every file but ``targets``, ``wide_fields``, ``wide_tables``,
+       ``review_cases``, ``review_rates`` and ``read_pacing``
    * - m6
      - 16, 6,144, 6
      - every file, with ``crc_rule`` and ``review_rates`` at their GF(32)
@@ -350,8 +362,8 @@ tables.
        GF(64)
    * - l32
      - 32, 12,288, 6
-     - every file but ``wide_fields``, ``wide_tables``, ``review_cases``
-       and ``review_rates``
+     - every file but ``wide_fields``, ``wide_tables``, ``review_cases``,
+       ``review_rates`` and ``read_pacing``
 
 ``wide_refusals`` runs on every shipped build. The m6 build is the
 wide-field build (``GF_M_MAX`` = 6), and every other build has
@@ -385,18 +397,20 @@ measured it, and the README copies them.
 On the wide-field build the same figures are measured for the table
 designer's ``gf64`` profile (GF(64), Z = 128, 4 x 8) and reported with no
 target: the latency at 20
-iterations, the throughput of eight back-to-back decodes at 6 dB with the
-model's mean iterations, ``CN_ACTIVE``, ``VN_ACTIVE`` and ``SYN_ACTIVE``
+iterations, the throughput of 24 back-to-back decodes at 10.75 dB
+(``GF64_OPERATING_EBN0``, the lowest point of the 0.25 dB grid where the
+model averages four iterations or fewer) with the model's mean iterations, ``CN_ACTIVE``, ``VN_ACTIVE`` and ``SYN_ACTIVE``
 as multiples of edges times iterations, and the table loads per job. The
 report names whether the tables were designed or random.
 
 Mutants, proofs and coverage
 ----------------------------
 
-``make mutants`` plants each of the 30 one-line faults of
-``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the unit test named
-for it. The faults are deliberate test bugs, drawn once by
-``dv/mutants/draw.py``, half in control logic. A survivor needs a new test,
+``make mutants`` plants each of the one-line faults of
+``dv/mutants/mutants.tsv`` (37 rows) in a copy of the RTL and runs the unit
+test named for it. The faults are deliberate test bugs, drawn by
+``dv/mutants/draw.py``, half in control logic: 30 in the first draw, and
+later draws on the lines of later changes. A survivor needs a new test,
 or an eqy proof that it cannot change behaviour (``equivalent.tsv``, proved
 again in every run), or one of at most two waivers (``waivers.tsv``).
 
@@ -420,9 +434,10 @@ covergroups in the bound modules ``rtl/checkers/kl_*_cov.sv``, listed in
 ``rtl/covers.f``. They are compiled into the coverage run only, because only
 Verilator counts them. Every covergroup bin is named after its value, so the
 report reads, for example, ``cg_rows.cp_degree.d12``. The cover
-statements of the ordinary checkers (``c_held`` and ``c_abort`` in
-``kl_regs_jobq_chk``, two burst covers in ``kl_dma_chk``, three set load
-cancels in ``kl_iter_ctl_chk``) are counted too.
+statements of the ordinary checkers (four in ``kl_regs_jobq_chk``, two
+burst covers in ``kl_dma_chk``, three set load cancels in
+``kl_iter_ctl_chk`` and the GF(32) and GF(64) encodes in
+``kl_encoder_chk``) are counted too.
 
 .. list-table::
    :header-rows: 1

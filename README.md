@@ -44,8 +44,9 @@ This is version 1.0, the first release. The `BUILD` register reads version 1.
   up the other rings.
 - AXI4 128-bit master with eight read and eight write bursts outstanding, one
   ID per client, bursts split at 4 KB, and SLVERR or DECERR returned as a job
-  status. Every read client asks only for beats it has room for, so `RREADY`
-  stays high while read bursts are outstanding.
+  status. Every read client asks only for beats it has room for and takes
+  each beat in the cycle it arrives, so `RREADY` stays high while read bursts
+  are outstanding.
 - Four resident profiles, each validated on load (structure, ranges, cyclic
   staircase parity and its label ratio, and the message width and field
   limit that its tables were made for), with four iteration phases of tables
@@ -111,13 +112,14 @@ Build parameters select the shipped builds in `rtl/build_*.f`: the default
 lanes (`rtl/build_m6.f`) is the wide-field build, with `GF_M_MAX` = 6. Every
 other build has `GF_M_MAX` = 4, and an illegal pair of `GF_M_MAX` and
 `MSG_W` stops elaboration. Every top-level test file runs on the default
-build, and also once from a random register state, except the GF(32) and
-GF(64) cases. The two files of them (`test_wide_fields.py` and
+build but the GF(32) and GF(64) cases, most of them also once from a random
+register state. The two files of those cases (`test_wide_fields.py` and
 `test_wide_tables.py`) run on the wide-field build only. Every other build
 runs the other files too, but for the review cases of the narrow fields,
-which run on the default build, and the requirements' targets, which need the
-default profile and so run where it fits (default, 32-lane and wide-field
-builds). `doc/verification.rst` lists them.
+which run on the default build, the read pacing tests, which run on the
+default, 8-lane and wide-field builds, and the requirements' targets, which
+need the default profile and so run where it fits (default, 32-lane and
+wide-field builds). `doc/verification.rst` lists them.
 
 The phase table store and the table load time follow the message width and
 the field limit. A phase image is a check-node set and a variable-node set,
@@ -279,8 +281,9 @@ none corrupts data or hangs the block.
   can fetch fetched come from a count of the block's fetch path (about 22
   cycles, `doc/verification.rst`), not from a proof, and the starvation
   watch of `top_ring_priority` checks them. Cycles in which a descriptor read
-  lacks its last beat are not counted, and these also hide a stall of the
-  block's own read buffer.
+  lacks its last beat are not counted, so the watch would not see a stall of
+  the block's own read buffer either. The read pacing tests see no such
+  stall, because every reader takes each beat as it arrives.
 - The testbench's record collector (`Ring.collect`) clears a ring's
   completion bit only when it will take the record of every job pending on
   the ring. A call with a count smaller than that leaves the bit set, and
