@@ -78,15 +78,17 @@ Test plan
        broadcast of its own slot starts, with the broadcast cut short or
        whole (unit)
    * - decoding
-     - top ``load_decode``, ``encode_decode``; unit ``cnp_*``,
-       ``vnp_*``, ``msgmem_perm_*``, ``iter_ctl_*``
+     - top ``load_decode``, ``encode_decode``, ``random_codes``; unit
+       ``cnp_*``, ``vnp_*``, ``msgmem_perm_*``, ``iter_ctl_*``
      - rows of degree 4 to 12, columns of degree 2 and 3, every label value,
+       seeded random codes of every field the build takes,
        Z = 16 with shift 15, Z = 128, early stop, final check, iteration
        limit 1 and 32 (32 also at the top level against the model, on a code
        whose four phases start at iterations 1, 9, 17 and 25)
    * - degree drops
-     - top ``degree_drop``; unit ``iter_ctl_*``, ``cnp_*``
-     - row degree 12 followed by 4, column degree 3 followed by 2
+     - top ``degree_drop``, ``random_codes``; unit ``iter_ctl_*``, ``cnp_*``
+     - row degree 12 followed by 4, column degree 3 followed by 2, random
+       row orders with drops
    * - table ping-pong
      - top ``phase_switch``; unit ``lane_tbl_*``, ``iter_ctl_*``
      - a phase switch on the last iteration while the next job's first
@@ -146,6 +148,20 @@ Test plan
        ``dma_axi_w_first``
      - a memory that raises AWREADY only while WVALID is high, and in the
        unit one that takes a burst's whole data before its address
+   * - AXI read channel
+     - top ``read_pacing``, ``review_rates``; unit ``frontend_*``,
+       ``encoder_*``, ``profile_tbl_load*``
+     - sample, HARQ input and encoder information reads beside profile
+       loads, encodes and decodes, with every beat taken in the cycle it
+       arrives (``kl_dma_fetch_chk``, ``kl_profile_tbl_chk``) and no burst
+       waiting more than 16 cycles for ``RREADY`` at the port
+   * - dispatch and quiescing
+     - top ``dispatch``, ``quiesce``
+     - encodes and a profile load passing decodes that wait for the decoder,
+       a decode passing long encodes, a decode behind two queued loads on one
+       ring and on two, ``STATUS.QUIET`` and ``BUSY`` around the end of
+       decodes, aborts, failed jobs, profile loads and a stop during a table
+       load
    * - wide fields
      - top ``wide_fields`` (wide-field build)
      - load, encode and decode of a GF(32) and a GF(64) profile with every
