@@ -152,9 +152,9 @@ commit 32bcbad, which this version keeps.
 | GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables): latency at 20 iterations, with its check-node, variable-node and syndrome activity and set loads | 8,974 cycles; 1.044, 1.019 and 1.006 x edges x iterations; 8 set loads | none | `make test` (`top_targets_m6`) |
 | the same profile, 24 back-to-back decodes at 10.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 817.2 Mb/s (4.21 iterations a job); 0.75 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
 | clock gates | 18,495 at the default build and 25,804 at the wide-field build, and no other latch | | `make elab` |
-| cells at the default build | 1,639,257, with 654,586 flops (477,605 of them in the lane tables), 18,501 clock gates and 28 SRAM macros | | `make synth` |
-| worst setup slack at the slow corner, 2.60 ns, same run | +391 ps by the layout estimate; +88.4 ps with ideal clocks and wires by fan-out alone (the encoder packer's byte strobes from the field degree) | 0 or more | `make synth` |
-| the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by both estimates but the lane table copy, which misses by 185 ps between its own ports (see known issues); the units changed in this version were run again, `kl_cnp`, `kl_profile_tbl` and `kl_output` at +111.6, +123.1 and +673.8 ps with ideal clocks | 0 or more | `make synth-wide` |
+| cells at the default build | 1,644,239, with 655,061 flops (477,605 of them in the lane tables), 18,494 clock gates, 28 SRAM macros and 18 register file macros (6 of them the buffers of the three read fetch units) | | `make synth` |
+| worst setup slack at the slow corner, 2.60 ns, same run | +461 ps by the layout estimate; +62.0 ps with ideal clocks and wires by fan-out alone (from the HARQ input buffer's read stage to the rate de-matcher's symbol cursor) | 0 or more | `make synth` |
+| the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by the layout estimate but the lane table copy, which misses by 185 ps between its own ports; with ideal clocks the frontend misses by 224.0 ps in its rate de-matcher (both in known issues), and every other unit meets, `kl_cnp` by +580.2 ps, `kl_encoder` by +193.7 ps (+2 ps by the layout estimate) and `kl_frontend_chan` by +178.3 ps (+15 ps) | 0 or more | `make synth-wide` |
 | the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (824,086 cells, 302,337 flops) | -71.4 ps with ideal clocks, missed, on the check-node syndrome from the shared field degree register (+173.5 ps in the run before the last changes to the check-node read enables, the CRC and the loader); +8 ps by the layout estimate; the lookups of lanes 0 and 1 meet register to register by +605.4 ps at the least (CN_CONV) | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
 | the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
@@ -236,10 +236,21 @@ none corrupts data or hangs the block.
   to its bit count that left the unit's own netlist the same, and the
   unpacker now decides a cycle ahead whether a group is whole. The layout
   estimate also splits its budget at the boundary of each kept lane table
-  copy, and there a variable-node lane's VN_DEC data misses the share given
-  to it by up to 9.0 ps and its VN_A address by up to 2.1 ps, although the
-  whole paths meet the clock (`make synth`, whose results give these shares
-  as the estimate's register slack of -9.02 ps).
+  copy, and there a variable-node lane's VN_A address misses the share given
+  to it by up to 7.1 ps, although the whole path meets the clock (`make
+  synth`, whose results give these shares as the estimate's register slack
+  of -7.09 ps; -9.02 ps on VN_DEC data in the run before).
+- In the wide-field synthesis of the frontend alone (`make synth-wide`,
+  `kl_frontend`), the rate de-matcher misses the clock by 224.0 ps with
+  ideal clocks, from its fill count through the take counts into the
+  symbol cursor, while the layout estimate meets by +112 ps. The
+  de-matcher's RTL is the one that met by +108.4 ps in the same unit run
+  before the read fetch units came in. Two changes that give the cursor and
+  the counts a precomputed sum for every take count were tried on a copy
+  (-115.3 and -217.3 ps, synthesis shared the sums again) and not kept. The
+  take counts form a one-cycle loop through the remaining count, so a real
+  fix needs the counts of the next group decided a cycle ahead. The default
+  build meets the same path by +62.0 ps (`make synth`).
 - The default build comes to 1.64 million cells against the plan's 1.3
   million, because each lane pair now holds its own copy of the tables
   (480,000 table flops in all).
