@@ -155,7 +155,7 @@ commit 32bcbad, which this version keeps.
 | cells at the default build | 1,644,239, with 655,061 flops (477,605 of them in the lane tables), 18,494 clock gates, 28 SRAM macros and 18 register file macros (6 of them the buffers of the three read fetch units) | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +461 ps by the layout estimate; +62.0 ps with ideal clocks and wires by fan-out alone (from the HARQ input buffer's read stage to the rate de-matcher's symbol cursor) | 0 or more | `make synth` |
 | the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by the layout estimate but the lane table copy, which misses by 185 ps between its own ports; with ideal clocks the frontend misses by 224.0 ps in its rate de-matcher (both in known issues), and every other unit meets, `kl_cnp` by +580.2 ps, `kl_encoder` by +193.7 ps (+2 ps by the layout estimate) and `kl_frontend_chan` by +178.3 ps (+15 ps) | 0 or more | `make synth-wide` |
-| the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (824,086 cells, 302,337 flops) | -71.4 ps with ideal clocks, missed, on the check-node syndrome from the shared field degree register (+173.5 ps in the run before the last changes to the check-node read enables, the CRC and the loader); +8 ps by the layout estimate; the lookups of lanes 0 and 1 meet register to register by +605.4 ps at the least (CN_CONV) | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
+| the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (817,133 cells, 301,357 flops) | +476.5 ps with ideal clocks and +27 ps by the layout estimate, both from the bank select port through the copy to lane 0's backward chain; the lookups of lanes 0 and 1 meet register to register by +564.4 ps at the least (CN_CONV), and the check-node syndrome, now an AND-XOR with a registered label matrix, by +1,766.2 ps (it missed by 71.4 ps with the field decoded in every lane) | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
 | the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
 | synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
@@ -318,18 +318,6 @@ none corrupts data or hangs the block.
   FER 1e-2 at most about 10.2 dB behind sum-product (`make accuracy`).
 - `BUILD` has no free field, so the field limit is read from `BUILD_GF`
   beside it. A block without that register reads 0 there.
-- In the wide-field synthesis of the lanes with one lane table copy
-  (`make synth-wide`, `kl_syn_lanes`), the check-node syndrome misses the
-  clock by 71.4 ps with ideal clocks, from the field degree register of
-  `kl_cnp` to a lane's `syn_nonzero_reg`. One register drives the field
-  decode of all sixteen syndrome multipliers (fanouts of 122, 90 and 65
-  within the first 1.5 ns), and the run before the last changes met the same
-  path by +173.5 ps, so the path rests on how synthesis buffers that fanout.
-  A copy of the register for each lane was tried and synthesis merged the
-  copies again. Registering the decoded field select and operand mask beside
-  the field degree, so that each multiplier takes its reduction choice
-  straight from flops, is the fix in view. It was not made, and the default
-  build (`GF_M_MAX` = 4) meets the clock.
 - The wide-field build is synthesized unit by unit (`make synth-wide`),
   because the whole build, about 6.3 million cells, would need about 28 GB
   of memory in synthesis by an estimate from one copy's 4.5 GB, more than
@@ -341,9 +329,9 @@ none corrupts data or hangs the block.
   lane. The same target therefore also synthesizes the check-node and
   variable-node units with one copy serving lanes 0 and 1
   (`syn/kl_syn_lanes.v`). There every table lookup runs register to register
-  as in the block, and CN_CONV meets the clock by +556.9 ps with ideal
+  as in the block, and CN_CONV meets the clock by +564.4 ps with ideal
   clocks. In that run the bank select and the table load broadcast drive one
   copy instead of eight, and the other lanes' lookups are ports with the
-  usual budgets, so the bank select's +71.0 ps is the figure most likely to
-  shrink in the block. The wide-field build's timing therefore rests on
+  usual budgets, so the bank select's +27 ps by the layout estimate is the
+  figure most likely to shrink in the block. The wide-field build's timing therefore rests on
   partial runs, not on a synthesis of the whole.
