@@ -496,8 +496,10 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - Document fixed: the fill runs at the rate the read channel leaves beside
        the other readers, with no figure claimed.
      - ``top_wide_fields_harq_m6``, and ``top_review_fill_rate_m6``, which
-       reports the fill of a GF(64) job posted alone: 2.97 to 4.03 symbols a
-       cycle without HARQ input and 2.47 to 3.17 with it.
+       reports the fill of a GF(64) job posted alone: 2.97 to 5.31 symbols a
+       cycle without HARQ input and 2.47 to 3.91 with it, the upper figure
+       taken to the last sample beat, which the read buffer now takes ahead
+       of use (4.03 and 3.17 before the read fetch units).
    * - X11
      - Four frontend images of 198 words do not fit the default build's
        640-word frontend store.
@@ -559,8 +561,8 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - ``top_review_read_channel_m6`` posts a LOAD_PROFILE on another ring
        while a GF(64) decode loads 288-word sets and the next decode reads
        HARQ input and samples, checks the jobs against the model and allows
-       no R beat to wait more than 16 cycles (the longest wait is now 1
-       cycle, 286 before the fix). ``profile_tbl_load`` at all four sizes
+       no R beat to wait more than 16 cycles (the longest wait is now 0
+       cycles, 1 before the read fetch units and 286 before the fix). ``profile_tbl_load`` at all four sizes
        checks that no image beat waits, also behind back-to-back set
        broadcasts, and ``c_load_waits_for_room`` marks a request held back.
    * - X16
