@@ -662,7 +662,6 @@ module kl_encoder #(
 
   assign list_b_slot = slot_reg;
 
-
   assign m_enco_wreq_valid = (state_reg == ST_WREQ);
   assign m_enco_wreq_addr = dst_reg;
   assign m_enco_wreq_beats = out_beats[`KL_LEN_W-1:0];
