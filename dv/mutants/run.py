@@ -185,20 +185,29 @@ def main():
 
     BUILD.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        pairs = sorted({(row["unit"], row["test"]) for row in rows})
-        checks = {pair: pool.submit(run_baseline, pair[0], tests.get(pair[1]), args)
-                  for pair in pairs}
+        # Each unit and test pair queues its mutants as soon as its own check
+        # passes, and the pairs with the most mutants start first.
+        def check_then_queue(pair, pair_rows):
+            problem = run_baseline(pair[0], tests.get(pair[1]), args)
+            if problem:
+                return problem, {}
+            return None, {row["id"]: pool.submit(run_row, row, tests.get(row["test"]), args)
+                          for row in pair_rows}
+
+        by_pair = {}
+        for row in rows:
+            by_pair.setdefault((row["unit"], row["test"]), []).append(row)
+        pairs = sorted(by_pair, key=lambda pair: (-len(by_pair[pair]), pair))
+        checks = {pair: pool.submit(check_then_queue, pair, by_pair[pair]) for pair in pairs}
         baseline = {pair: future.result() for pair, future in checks.items()}
-        futures = [pool.submit(run_row, row, tests.get(row["test"]), args)
-                   for row in rows if not baseline[row["unit"], row["test"]]]
-        outcomes = iter(future.result() for future in futures)
 
         # report in table order
         counts = {}
         failing = 0
         for row in rows:
-            problem = baseline[row["unit"], row["test"]]
-            outcome, note, seconds = ("error", problem, 0.0) if problem else next(outcomes)
+            problem, queued = baseline[row["unit"], row["test"]]
+            outcome, note, seconds = (("error", problem, 0.0) if problem
+                                      else queued[row["id"]].result())
             if outcome == "survived" and row["id"] in waivers:
                 outcome, note = "waived", waivers[row["id"]]
             counts[outcome] = counts.get(outcome, 0) + 1
