@@ -25,25 +25,29 @@ test:
 	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
 
 # lint of every shipped build, checkers included, the stop of an illegal
-# field limit at elaboration and the GF header's generated tables
-lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-stop lint-gf-tables
+# field limit at elaboration and the GF header's generated tables; the
+# Verilator runs take minutes and slang seconds, so they are listed first
+lint: $(LINT_VERILATOR) lint-stop $(LINT_SLANG) lint-gf-tables
 
 LINT_STOP_MODULE = kl_build_gf_m_max_is_4_or_6_with_msg_w_6
 
 # each pair is a build and the field limit forced on it
 LINT_STOP_PAIRS = default:5 default:6 default:7 m6:5 m6:7
+LINT_STOP := $(addprefix lint-stop-,$(subst :,-,$(LINT_STOP_PAIRS)))
 
-lint-stop:
-	@for pair in $(LINT_STOP_PAIRS); do \
-	  build=$${pair%%:*}; limit=$${pair##*:}; \
-	  out=$$($(VERILATOR_LINT) lint/verilator.vlt -F rtl/models.f -F rtl/build_$$build.f \
-	    -F rtl/checkers.f -GGF_M_MAX=$$limit 2>&1); \
-	  if echo "$$out" | grep -q '$(LINT_STOP_MODULE)'; then \
-	    echo "lint-stop: GF_M_MAX = $$limit on the $$build build stops at elaboration"; \
-	  else \
-	    echo "$$out" | tail -5; echo "lint-stop: GF_M_MAX = $$limit on the $$build build did not stop"; exit 1; \
-	  fi; \
-	done
+.PHONY: $(LINT_STOP)
+
+lint-stop: $(LINT_STOP)
+
+$(LINT_STOP): lint-stop-%:
+	@build=$(word 1,$(subst -, ,$*)); limit=$(word 2,$(subst -, ,$*)); \
+	out=$$($(VERILATOR_LINT) lint/verilator.vlt -F rtl/models.f -F rtl/build_$$build.f \
+	  -F rtl/checkers.f -GGF_M_MAX=$$limit 2>&1); \
+	if echo "$$out" | grep -q '$(LINT_STOP_MODULE)'; then \
+	  echo "lint-stop: GF_M_MAX = $$limit on the $$build build stops at elaboration"; \
+	else \
+	  echo "$$out" | tail -5; echo "lint-stop: GF_M_MAX = $$limit on the $$build build did not stop"; exit 1; \
+	fi
 
 # the generated inverse tables of the GF header against its polynomials
 lint-gf-tables:
