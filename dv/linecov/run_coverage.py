@@ -37,10 +37,12 @@ COMMON_FLAGS = [
 
 # The top level's evaluation code is compiled with -O1, which runs it about 50
 # times faster than -O0, and its construction code, which runs once, with -O0.
-# The unit testbenches simulate for seconds and take minutes to compile, so
-# they are compiled with -O0 throughout.
+# Most unit testbenches simulate for seconds and take minutes to compile, so
+# they are compiled with -O0 throughout. Those marked -O1 in tests.txt run for
+# minutes at -O0 and get the top level's flags.
 TOP_MAKE_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 UNIT_MAKE_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+OPTIMIZE_WORD = "-O1"
 
 # cover points, compiled into every build of this run and into no other
 COVERS = ROOT / "rtl" / "covers.f"
@@ -265,7 +267,7 @@ def fresh_folder(test):
     return out
 
 
-def run_unit(runtime_objects, test, seed, timeout, random_init, jobserver):
+def run_unit(runtime_objects, test, seed, timeout, random_init, jobserver, optimized):
     """Build and run one unit testbench; returns (passed, reason, seconds, coverage file)."""
     out = fresh_folder(test)
     start = time.monotonic()
@@ -287,8 +289,8 @@ def run_unit(runtime_objects, test, seed, timeout, random_init, jobserver):
         return False, "build: " + first_error(out / "build.log"), time.monotonic() - start, None
     for obj in runtime_objects:
         shutil.copyfile(obj, out / "obj" / obj.name)
-    make = ["make", *make_jobs(jobserver, 2), "-C", out / "obj", "-f", "Vtb.mk",
-            *UNIT_MAKE_OPT.split()]
+    flags = TOP_MAKE_OPT if optimized else UNIT_MAKE_OPT
+    make = ["make", *make_jobs(jobserver, 2), "-C", out / "obj", "-f", "Vtb.mk", *flags.split()]
     status = run_logged(make, out, out / "make.log", timeout, clean_environment(jobserver))
     if status != 0:
         return False, "build: " + first_error(out / "make.log"), time.monotonic() - start, None
@@ -570,16 +572,19 @@ def report(merged, exclusions, out):
 
 
 def read_measured(path, tests):
-    """The measured tests, in the order listed, and the errors of the list.
+    """The measured tests, in the order listed, the unit tests whose evaluation
+    code is optimized, and the errors of the list.
 
     A cocotb test may be followed by NAME=VALUE words, which replace or add to
-    the words of its line in dv/tests.txt (a COCOTB_TEST_FILTER, say).
+    the words of its line in dv/tests.txt (a COCOTB_TEST_FILTER, say), and a
+    unit test by -O1 alone.
     """
     by_name = {t.name: t for t in tests}
     chosen = []
+    optimized = set()
     errors = []
     if not path.is_file():
-        return chosen, [f"no {path.relative_to(ROOT)}"]
+        return chosen, optimized, [f"no {path.relative_to(ROOT)}"]
     for number, text in enumerate(path.read_text().splitlines(), 1):
         words = text.split("#", 1)[0].split()
         if not words:
@@ -590,6 +595,11 @@ def read_measured(path, tests):
             errors.append(f"{where}: no test named '{name}' in dv/tests.txt")
         elif name in {t.name for t in chosen}:
             errors.append(f"{where}: '{name}' is listed twice")
+        elif by_name[name].kind == "sv" and extra == [OPTIMIZE_WORD]:
+            chosen.append(by_name[name])
+            optimized.add(name)
+        elif extra and by_name[name].kind == "sv":
+            errors.append(f"{where}: a unit test takes {OPTIMIZE_WORD} alone")
         elif extra and (by_name[name].kind != "cocotb" or
                         any("=" not in w or w.startswith("=") for w in extra)):
             errors.append(f"{where}: only a cocotb test takes NAME=VALUE words")
@@ -598,7 +608,7 @@ def read_measured(path, tests):
             given = dict(w.split("=", 1) for w in extra)
             kept = [w for w in test.words if w.split("=", 1)[0] not in given]
             chosen.append(dataclasses.replace(test, words=kept + extra))
-    return chosen, errors
+    return chosen, optimized, errors
 
 
 def main():
@@ -618,7 +628,7 @@ def main():
     args = parser.parse_args()
 
     tests, errors = parse_list(Path(args.list))
-    measured, measured_errors = read_measured(Path(args.measured), tests)
+    measured, optimized, measured_errors = read_measured(Path(args.measured), tests)
     waived, waiver_errors = read_pairs(HERE / "waivers.txt", "waived test")
     exclusions, exclusion_errors = read_exclusions(HERE / "exclusions.txt")
     errors += measured_errors + waiver_errors + exclusion_errors
@@ -664,7 +674,7 @@ def main():
             if test.kind == "sv":
                 futures[test.name] = scheduler.after(runtime, (2, index), run_unit, test,
                                                      args.seed, args.timeout, args.random_init,
-                                                     jobserver)
+                                                     jobserver, test.name in optimized)
         for test in tests:
             try:
                 passed, reason, seconds, coverage = futures[test.name].result()
