@@ -52,6 +52,11 @@ module kl_frontend_rmatch #(
   localparam integer RUN_W = $clog2(RUNS);
   localparam integer LEN_W = `KL_Z_W;
   localparam integer IDX_W = `KL_LEN_W;
+  localparam integer PAIR_SLOTS = 2 * SLOTS;
+  localparam [LEN_W:0] ONE_GROUP = SLOTS[LEN_W:0];
+  localparam [LEN_W:0] TWO_GROUPS = PAIR_SLOTS[LEN_W:0];
+  localparam [SYM_W-1:0] SYM_GROUP = SLOTS[SYM_W-1:0];
+  localparam [IDX_W-1:0] INDEX_GROUP = SLOTS[IDX_W-1:0];
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_WALK = 2'd1;
@@ -158,8 +163,9 @@ module kl_frontend_rmatch #(
   end
 
   // generator state
-  reg [SYM_W-1:0] cur_sym_reg;
-  reg [LEN_W-1:0] cur_left_reg;
+  reg [SYM_W-1:0] cur_base_reg;
+  reg [LEN_W-1:0] cur_end_reg;
+  reg cur_ends_reg;
   reg [SYM_W-1:0] next_sym_reg;
   reg [LEN_W-1:0] next_len_reg;
   reg [RUN_W-1:0] fetch_run_reg;
@@ -167,8 +173,9 @@ module kl_frontend_rmatch #(
       {RUN_W{1'b0}} : fetch_run_reg + 1'b1;
 
   reg [`KL_LEN_W-1:0] left_reg;
+  reg [2:0] limit_reg;
   reg [`KL_LEN_W-1:0] first_end_reg;
-  reg [`KL_LEN_W-1:0] sent_reg;
+  reg [`KL_LEN_W-1:0] group_start_reg;
   reg [2:0] fill_reg;
   reg group_full_reg;
   reg [SLOTS*SYM_W-1:0] group_sym_reg;
@@ -178,35 +185,18 @@ module kl_frontend_rmatch #(
 
   wire rank_ready;
   wire rank_take = group_full_reg && rank_ready;
-  wire gen_go = (state_reg == ST_READY) && run && (left_reg != 0) && (!group_full_reg || rank_take);
-  // A group that fills up clears fill_reg on the edge that raises
-  // group_full_reg, and fill_reg moves again only with the next take, so the
-  // fill comes straight from the register. A select on group_full_reg here put
-  // that flag at the head of the take counts.
-  wire [2:0] fill = fill_reg;
-  wire [2:0] space = 3'd4 - fill;
-  wire [2:0] need = (left_reg < {{(`KL_LEN_W - 3) {1'b0}}, space}) ? left_reg[2:0] : space;
-  wire [2:0] take_cur = (cur_left_reg < {{(LEN_W - 3) {1'b0}}, need}) ? cur_left_reg[2:0] : need;
-  wire [2:0] need_next = need - take_cur;
-  wire [2:0] take_next = (next_len_reg < {{(LEN_W - 3) {1'b0}}, need_next}) ? next_len_reg[2:0] :
-      need_next;
-  wire [2:0] taken = take_cur + take_next;
-  wire cur_done = ({{(LEN_W - 3) {1'b0}}, take_cur} == cur_left_reg);
-  wire group_done = (fill + taken == 3'd4) || ({{(`KL_LEN_W - 3) {1'b0}}, taken} == left_reg);
+  wire gen_go = (state_reg == ST_READY) && run && (limit_reg != 3'd0) &&
+      (!group_full_reg || rank_take);
 
-  // The slot symbols are summed for every take count ahead, so the take
-  // counts only pick a sum.
-  wire [SYM_W-1:0] cur_sym_step[0:7];
-  wire [SYM_W-1:0] next_sym_step[0:7];
-
-  genvar step;
-  generate
-    for (step = 0; step < 8; step = step + 1) begin : g_step
-      localparam [`KL_LEN_W-1:0] STEP = step;
-      assign cur_sym_step[step] = cur_sym_reg + STEP[SYM_W-1:0];
-      assign next_sym_step[step] = next_sym_reg + STEP[SYM_W-1:0];
-    end
-  endgenerate
+  // The cursor, the run end and the counts are all kept from the group's
+  // first slot, so a group that fills moves them by a constant. Only the end
+  // of the next run depends on the cycle's own step, and it is one short add,
+  // because the current run's end is at most four slots away whenever the
+  // next run is reached (cur_ends_reg, decided a cycle ahead).
+  wire [LEN_W:0] next_end = {{(LEN_W - 2) {1'b0}}, cur_end_reg[2:0]} + {1'b0, next_len_reg};
+  wire group_done = !cur_ends_reg || (next_end >= {{(LEN_W - 2) {1'b0}}, limit_reg});
+  wire [SYM_W-1:0] next_base = next_sym_reg - {{(SYM_W - 3) {1'b0}}, cur_end_reg[2:0]};
+  wire [LEN_W-1:0] next_left = next_end[LEN_W-1:0] - ONE_GROUP[LEN_W-1:0];
 
   // setup sequence
   always @(posedge clk) begin
@@ -233,34 +223,48 @@ module kl_frontend_rmatch #(
   // run cursor
   always @(posedge clk) begin
     if (state_reg == ST_LOAD && load_step_reg == 2'd0) begin
-      cur_sym_reg <= run_sym_reg[start_run_reg] + {{(SYM_W - LEN_W) {1'b0}}, start_offset_reg};
-      cur_left_reg <= run_len_reg[start_run_reg] - start_offset_reg;
+      cur_base_reg <= run_sym_reg[start_run_reg] + {{(SYM_W - LEN_W) {1'b0}}, start_offset_reg};
+      cur_end_reg <= run_len_reg[start_run_reg] - start_offset_reg;
       fetch_run_reg <= ({1'b0, start_run_reg} + 1'b1 == run_count_reg) ? {RUN_W{1'b0}} :
           start_run_reg + 1'b1;
-    end else if (state_reg == ST_LOAD || (gen_go && cur_done)) begin
-      if (state_reg != ST_LOAD) begin
-        cur_sym_reg  <= next_sym_reg + {{(SYM_W - 3) {1'b0}}, take_next};
-        cur_left_reg <= next_len_reg - {{(LEN_W - 3) {1'b0}}, take_next};
+    end else if (state_reg == ST_LOAD || (gen_go && cur_ends_reg)) begin
+      if (state_reg == ST_LOAD) begin
+        cur_ends_reg <= ({1'b0, cur_end_reg} <= ONE_GROUP);
+      end else if (group_done) begin
+        cur_base_reg <= next_base + SYM_GROUP;
+        cur_end_reg  <= next_left;
+        cur_ends_reg <= (next_end <= TWO_GROUPS);
+      end else begin
+        cur_base_reg <= next_base;
+        cur_end_reg  <= next_end[LEN_W-1:0];
+        cur_ends_reg <= 1'b1;
       end
       next_sym_reg  <= run_sym_reg[fetch_run_reg];
       next_len_reg  <= run_len_reg[fetch_run_reg];
       fetch_run_reg <= fetch_run_next;
     end else if (gen_go) begin
-      cur_sym_reg  <= cur_sym_reg + {{(SYM_W - 3) {1'b0}}, take_cur};
-      cur_left_reg <= cur_left_reg - {{(LEN_W - 3) {1'b0}}, take_cur};
+      cur_base_reg <= cur_base_reg + SYM_GROUP;
+      cur_end_reg  <= cur_end_reg - ONE_GROUP[LEN_W-1:0];
+      cur_ends_reg <= ({1'b0, cur_end_reg} <= TWO_GROUPS);
     end
   end
 
-  // counts
+  // counts, all from the group's first slot
   always @(posedge clk) begin
     if (!rst_n) begin
       left_reg <= {`KL_LEN_W{1'b0}};
+      limit_reg <= 3'd0;
       group_full_reg <= 1'b0;
     end else if (start) begin
       left_reg <= e;
+      limit_reg <= (e[`KL_LEN_W-1:2] != 0) ? 3'd4 : {1'b0, e[1:0]};
       group_full_reg <= 1'b0;
     end else if (gen_go) begin
-      left_reg <= left_reg - {{(`KL_LEN_W - 3) {1'b0}}, taken};
+      if (group_done) begin
+        left_reg <= limit_reg[2] ? left_reg - INDEX_GROUP : {`KL_LEN_W{1'b0}};
+        limit_reg <= (left_reg[`KL_LEN_W-1:3] != 0) ? 3'd4 :
+            left_reg[2] ? {1'b0, left_reg[1:0]} : 3'd0;
+      end
       group_full_reg <= group_done;
     end else if (rank_take) begin
       group_full_reg <= 1'b0;
@@ -270,11 +274,11 @@ module kl_frontend_rmatch #(
   always @(posedge clk) begin
     if (start) begin
       first_end_reg <= harq_in ? {`KL_LEN_W{1'b0}} : t;
-      sent_reg <= {`KL_LEN_W{1'b0}};
+      group_start_reg <= {`KL_LEN_W{1'b0}};
       fill_reg <= 3'd0;
     end else if (gen_go) begin
-      sent_reg <= sent_reg + {{(`KL_LEN_W - 3) {1'b0}}, taken};
-      fill_reg <= group_done ? 3'd0 : fill + taken;
+      if (group_done) group_start_reg <= group_start_reg + INDEX_GROUP;
+      fill_reg <= group_done ? 3'd0 : next_end[2:0];
     end
   end
 
@@ -283,16 +287,15 @@ module kl_frontend_rmatch #(
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       localparam [2:0] SLOT_ID = slot;
-      wire [2:0] rel = SLOT_ID - fill;
-      wire in_cur = (SLOT_ID >= fill) && (rel < take_cur);
-      wire in_next = (SLOT_ID >= fill) && !in_cur && (rel < taken);
-      wire [2:0] rel_next = rel - take_cur;
-      wire [SYM_W-1:0] sym = in_cur ? cur_sym_step[rel] : next_sym_step[rel_next];
+      wire in_cur = !cur_ends_reg || (SLOT_ID < cur_end_reg[2:0]);
+      wire write = (SLOT_ID >= fill_reg) && (SLOT_ID < limit_reg) &&
+          (in_cur || (next_end > {{(LEN_W - 2) {1'b0}}, SLOT_ID}));
+      wire [SYM_W-1:0] offset = {{(SYM_W - 3) {1'b0}}, SLOT_ID};
+      wire [SYM_W-1:0] sym = in_cur ? cur_base_reg + offset : next_base + offset;
 
       // The slot's index in the transmission, one bit wider so that it cannot
-      // wrap, is compared with the end of the first symbols. A count of first
-      // symbols left would put a subtraction behind the take counts.
-      wire [`KL_LEN_W:0] index = {1'b0, sent_reg} + {{(`KL_LEN_W - 2) {1'b0}}, rel};
+      // wrap, is compared with the end of the first symbols.
+      wire [`KL_LEN_W:0] index = {1'b0, group_start_reg} + {{(`KL_LEN_W - 2) {1'b0}}, SLOT_ID};
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -300,13 +303,13 @@ module kl_frontend_rmatch #(
         end else if (start) begin
           group_valid_reg[slot] <= 1'b0;
         end else if (gen_go) begin
-          if (in_cur || in_next) group_valid_reg[slot] <= 1'b1;
-          else if (fill == 3'd0) group_valid_reg[slot] <= 1'b0;
+          if (write) group_valid_reg[slot] <= 1'b1;
+          else if (fill_reg == 3'd0) group_valid_reg[slot] <= 1'b0;
         end
       end
 
       always @(posedge clk) begin
-        if (gen_go && (in_cur || in_next)) begin
+        if (gen_go && write) begin
           group_sym_reg[slot*SYM_W+:SYM_W] <= sym;
           group_first_reg[slot] <= (index < {1'b0, first_end_reg});
         end
@@ -315,7 +318,7 @@ module kl_frontend_rmatch #(
   endgenerate
 
   always @(posedge clk) begin
-    if (gen_go && fill == 3'd0) group_index_reg <= sent_reg;
+    if (gen_go && fill_reg == 3'd0) group_index_reg <= group_start_reg;
   end
 
   // output stage: bank ranks
@@ -371,6 +374,6 @@ module kl_frontend_rmatch #(
   assign m_rank = out_rank_reg;
   assign m_last_rank = out_last_rank_reg;
   assign m_index = out_index_reg;
-  assign done = (state_reg == ST_READY) && (left_reg == 0) && !group_full_reg && !rank_valid_reg;
+  assign done = (state_reg == ST_READY) && (limit_reg == 3'd0) && !group_full_reg && !rank_valid_reg;
 
 endmodule

@@ -39,7 +39,8 @@ module kl_frontend_cov #(
     input logic                  chan_start,
     input logic                  chan_pop,
     input logic                  index_valid,
-    input logic                  index_ready
+    input logic                  index_ready,
+    input logic                  rmatch_second_cycle
 );
 
   `include "kl_chk_start.svh"
@@ -110,6 +111,10 @@ module kl_frontend_cov #(
   c_harq_out_only :
   cover property (accept && s_job_harq_out && !s_job_harq_in);
 
+  // a group that reaches past the ends of two runs and takes a second cycle
+  c_group_second_cycle :
+  cover property (rmatch_second_cycle);
+
   // Chains of five and six samples, and groups in which a symbol's samples
   // come from two beats. The group offset counts nibbles from the start of
   // the job's first beat, modulo a beat.
@@ -152,7 +157,8 @@ endmodule
 bind kl_frontend kl_frontend_cov #(
     .LANES(LANES)
 ) u_kl_frontend_cov (
-    .chan_start(prep_start_reg || flush),
-    .chan_pop  (u_chan.pop),
+    .chan_start         (prep_start_reg || flush),
+    .chan_pop           (u_chan.pop),
+    .rmatch_second_cycle(u_rmatch.gen_go && u_rmatch.fill_reg != 3'd0),
     .*
 );
