@@ -379,11 +379,16 @@ symbols a cycle with the erasure index or the HARQ bytes, then reads the
 samples. ``kl_frontend_chan`` unpacks four symbols a cycle and runs T1, T2
 and T3 in three stages of one lookup each. ``kl_frontend_rmatch`` finds the
 start symbol by walking the base columns and then generates four codeword
-positions a cycle. ``kl_frontend_combine`` splits a group over as many
-cycles as its fullest bank needs, reads, combines and writes each symbol, and
-forwards a symbol that recurs within three cycles from the pipeline. The
-channel memory (``kl_frontend_chmem``) has ``LANES`` one-read-one-write banks
-per half.
+positions a cycle. Its cursor, the end of the current run and the count of
+symbols left are kept from the first slot of the group being filled, so a
+group that fills moves each of them by a constant. A flag, decided a cycle
+ahead, tells whether the current run ends within the group, and only then is
+the length of the next run added to the run end. A group that reaches past
+two run ends takes a second cycle. ``kl_frontend_combine`` splits a group
+over as many cycles as its fullest bank needs, reads, combines and writes
+each symbol, and forwards a symbol that recurs within three cycles from the
+pipeline. The channel memory (``kl_frontend_chmem``) has ``LANES``
+one-read-one-write banks per half.
 
 The HARQ bytes and the samples come through two ``kl_dma_fetch`` units. A
 unit asks for at most 32 beats at a time, and only when its 128-beat buffer (a

@@ -514,7 +514,8 @@ burst covers in ``kl_dma_chk``, three set load cancels in
        ``c_symbol_forwarded``, ``c_parity_column_masked`` (a parity
        circulant in the puncture mask), ``c_parity_column_tail`` (P of at
        least Z), ``c_harq_out_only``, ``c_harq_third`` (a HARQ_IN job on a
-       buffer written by a job that had itself combined)
+       buffer written by a job that had itself combined),
+       ``c_group_second_cycle`` (a group that reaches past two run ends)
      - ``kl_frontend_cov``, ``kl_frontend_combine_cov``
    * - output and CRC
      - ``cg_result`` (m = 2, 3 and 4, CRC-16 and CRC-24 passing and failing),
