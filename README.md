@@ -154,7 +154,7 @@ commit 32bcbad, which this version keeps.
 | clock gates | 18,495 at the default build and 25,804 at the wide-field build, and no other latch | | `make elab` |
 | cells at the default build | 1,644,239, with 655,061 flops (477,605 of them in the lane tables), 18,494 clock gates, 28 SRAM macros and 18 register file macros (6 of them the buffers of the three read fetch units) | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +461 ps by the layout estimate; +62.0 ps with ideal clocks and wires by fan-out alone (from the HARQ input buffer's read stage to the rate de-matcher's symbol cursor) | 0 or more | `make synth` |
-| the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by the layout estimate but the lane table copy, which misses by 185 ps between its own ports (in known issues); with ideal clocks every unit meets, `kl_cnp` by +580.2 ps, `kl_frontend` by +158.3 ps (+174 ps by the layout estimate, both in the sample read fetch unit, and no endpoint of the rate de-matcher among the 50 worst), `kl_encoder` by +193.7 ps (+2 ps by the layout estimate) and `kl_frontend_chan` by +178.3 ps (+15 ps) | 0 or more | `make synth-wide` |
+| the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by the layout estimate but the lane table copy, which misses by 185 ps between its own ports (in known issues); with ideal clocks every unit meets, `kl_cnp` by +580.2 ps, `kl_frontend` by +158.3 ps (+174 ps by the layout estimate, both from the start of a fill to a read fetch unit's credit count, and no endpoint of the rate de-matcher among the 50 worst), `kl_encoder` by +193.7 ps (+2 ps by the layout estimate) and `kl_frontend_chan` by +178.3 ps (+15 ps) | 0 or more | `make synth-wide` |
 | the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (817,133 cells, 301,357 flops) | +476.5 ps with ideal clocks and +27 ps by the layout estimate, both from the bank select port through the copy to lane 0's backward chain; the lookups of lanes 0 and 1 meet register to register by +564.4 ps at the least (CN_CONV), and the check-node syndrome, now an AND-XOR with a registered label matrix, by +1,766.2 ps (it missed by 71.4 ps with the field decoded in every lane) | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
 | the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
