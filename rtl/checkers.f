@@ -6,7 +6,7 @@ checkers/kl_frontend_rmatch_chk.sv
 checkers/kl_msgmem_perm_chk.sv
 checkers/kl_output_chk.sv
 checkers/kl_profile_tbl_chk.sv
-checkers/kl_profile_tbl_buffer_chk.sv
+checkers/kl_dma_read_buffer_chk.sv
 checkers/kl_ram_dp_chk.sv
 checkers/kl_iter_ctl_chk.sv
 checkers/kl_lane_tbl_chk.sv

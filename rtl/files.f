@@ -21,11 +21,11 @@ kl_regs_jobq_ring.v
 kl_dma.v
 kl_dma_split.v
 kl_dma_fetch.v
+kl_dma_read_buffer.v
 kl_profile_tbl.v
 kl_profile_tbl_bcast.v
 kl_profile_tbl_check.v
 kl_profile_tbl_lists.v
-kl_profile_tbl_buffer.v
 kl_frontend.v
 kl_frontend_chan.v
 kl_frontend_chmem.v

@@ -1,14 +1,17 @@
 `include "kl_defs.vh"
 
 // Client side of one DMA read stream. The run of beats is asked for in
-// requests of at most ASK beats, each issued only when the buffer has room
-// for all of it, so the DMA never waits on us for a beat. Beats wait in a RAM
-// and a two-entry FIFO, or pass straight through while both are empty. A stop
-// cancels what is not yet asked for, and the beats still due or buffered are
-// taken and dropped, so the unit goes idle with nothing left in the DMA.
+// requests of at most ASK beats, each issued only when fewer than DEPTH beats
+// are asked for and not yet handed out, so the DMA never waits on us for a
+// beat. Beats wait in a read-ahead buffer of DEPTH places, or pass straight
+// through while it is empty. BUFFER = 0 leaves the buffer out for a reader
+// that takes every beat in the cycle it arrives. A stop cancels what is not
+// yet asked for, and the beats still due or buffered are taken and dropped,
+// so the unit goes idle with nothing left in the DMA.
 module kl_dma_fetch #(
     parameter integer DEPTH = 128,
-    parameter integer ASK = 32
+    parameter integer ASK = 32,
+    parameter integer BUFFER = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -53,17 +56,6 @@ module kl_dma_fetch #(
   reg [ `KL_LEN_W-1:0] undelivered_reg;
   reg [  CREDIT_W-1:0] credit_reg;
   reg [  CREDIT_W-1:0] due_reg;
-
-  reg [        AW-1:0] write_ptr_reg;
-  reg [        AW-1:0] read_ptr_reg;
-  reg [        AW:0]   stored_reg;
-  reg                  read_valid_reg;
-
-  wire [`KL_AXI_DW-1:0] ram_data;
-  wire                  fifo_ready;
-  wire                  fifo_valid;
-  wire [`KL_AXI_DW-1:0] fifo_data;
-  wire [           1:0] fifo_count;
 
   // Requests. The first is raised in the start cycle, from the start fields.
   wire rreq_accept = m_rreq_valid && m_rreq_ready;
@@ -111,64 +103,35 @@ module kl_dma_fetch #(
     else if (arrive) due_reg <= due_reg - 1'b1;
   end
 
-  // Buffer paths. A beat passes straight out when nothing is buffered and
-  // the reader takes it, goes into the FIFO when the RAM holds nothing, and
-  // into the RAM otherwise. A drain after a stop pops the FIFO.
-  wire held_none = (stored_reg == {(AW + 1) {1'b0}}) && !read_valid_reg;
-  wire out_valid = fifo_valid || (keep && held_none);
+  // Beats wait in the read-ahead buffer, which a stop drains. A reader that
+  // takes every beat in the cycle it arrives needs no buffer.
+  wire [CREDIT_W-1:0] held;
+  wire out_valid;
   wire out_pop = out_valid && (m_ready || stop);
-  wire pass = keep && held_none && !fifo_valid && m_ready;
-  wire fifo_pop = fifo_valid && (m_ready || stop);
-  wire [2:0] fifo_after = {1'b0, fifo_count} + {2'b00, read_valid_reg} - {2'b00, fifo_pop};
-  wire direct = keep && held_none && !pass && (fifo_after <= 3'd1);
-  wire write = keep && !pass && !direct;
-  wire read = (stored_reg != {(AW + 1) {1'b0}}) && (fifo_after <= 3'd1);
 
-  kl_ram_1r1w #(
-      .WIDTH(`KL_AXI_DW),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk    (clk),
-      .test_en(test_en),
-      .rd_en  (read),
-      .rd_addr(read_ptr_reg),
-      .rd_data(ram_data),
-      .wr_en  (write),
-      .wr_addr(write_ptr_reg),
-      .wr_data(m_rdata)
-  );
-
-  kl_fifo #(
-      .WIDTH(`KL_AXI_DW),
-      .DEPTH(2)
-  ) u_out_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(read_valid_reg || direct),
-      .s_ready(fifo_ready),
-      .s_data (read_valid_reg ? ram_data : m_rdata),
-      .m_valid(fifo_valid),
-      .m_ready(m_ready || stop),
-      .m_data (fifo_data),
-      .count  (fifo_count)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_ptr_reg  <= {AW{1'b0}};
-      read_ptr_reg   <= {AW{1'b0}};
-      stored_reg     <= {(AW + 1) {1'b0}};
-      read_valid_reg <= 1'b0;
-    end else begin
-      if (write) write_ptr_reg <= write_ptr_reg + 1'b1;
-      if (read) read_ptr_reg <= read_ptr_reg + 1'b1;
-
-      if (write && !read) stored_reg <= stored_reg + 1'b1;
-      else if (!write && read) stored_reg <= stored_reg - 1'b1;
-
-      read_valid_reg <= read;
+  generate
+    if (BUFFER != 0) begin : g_buffer
+      kl_dma_read_buffer #(
+          .WIDTH(`KL_AXI_DW),
+          .DEPTH(DEPTH),
+          .PASS (1)
+      ) u_buffer (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .test_en(test_en),
+          .s_valid(keep),
+          .s_data (m_rdata),
+          .m_valid(out_valid),
+          .m_ready(m_ready || stop),
+          .m_data (m_data),
+          .count  (held)
+      );
+    end else begin : g_direct
+      assign out_valid = keep;
+      assign m_data = m_rdata;
+      assign held = {CREDIT_W{1'b0}};
     end
-  end
+  endgenerate
 
   // Credit is the buffer room not promised to a request. A beat gives its
   // place back when it leaves the buffer or is dropped on arrival.
@@ -194,11 +157,10 @@ module kl_dma_fetch #(
   assign m_rdata_ready = (due_reg != {CREDIT_W{1'b0}});
 
   assign m_valid = out_valid && !stop;
-  assign m_data = fifo_valid ? fifo_data : m_rdata;
   assign m_last = (undelivered_reg == {{(`KL_LEN_W - 1) {1'b0}}, 1'b1});
 
   assign error = arrive && m_rdata_err;
   assign idle = !rreq_valid_reg && (unasked_reg == {`KL_LEN_W{1'b0}}) &&
-      (due_reg == {CREDIT_W{1'b0}}) && held_none && !fifo_valid;
+      (due_reg == {CREDIT_W{1'b0}}) && (held == {CREDIT_W{1'b0}});
 
 endmodule

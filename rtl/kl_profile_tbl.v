@@ -687,9 +687,10 @@ module kl_profile_tbl #(
   wire load_valid;
   wire [LOAD_W-1:0] load_data;
 
-  kl_profile_tbl_buffer #(
+  kl_dma_read_buffer #(
       .WIDTH(LOAD_W),
-      .DEPTH(LOAD_DEPTH)
+      .DEPTH(LOAD_DEPTH),
+      .PASS (0)
   ) u_load_buffer (
       .clk    (clk),
       .rst_n  (rst_n),

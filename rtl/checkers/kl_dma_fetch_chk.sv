@@ -4,7 +4,7 @@
 module kl_dma_fetch_chk #(
     parameter integer DEPTH = 128,
     parameter integer ASK = 32,
-    parameter integer AW = 7,
+    parameter integer BUFFER = 1,
     parameter integer CREDIT_W = 8
 ) (
     input logic clk,
@@ -29,14 +29,8 @@ module kl_dma_fetch_chk #(
     // internal
     input logic [CREDIT_W-1:0] credit_reg,
     input logic [CREDIT_W-1:0] due_reg,
-    input logic [      AW:0]   stored_reg,
-    input logic                read_valid_reg,
-    input logic [       1:0]   fifo_count,
-    input logic                fifo_ready,
-    input logic                keep,
-    input logic                write,
-    input logic                read,
-    input logic                direct
+    input logic [CREDIT_W-1:0] held,
+    input logic                keep
 );
 
   `include "kl_chk_start.svh"
@@ -66,16 +60,13 @@ module kl_dma_fetch_chk #(
 
   // room: the credit, the beats due and the beats held always make DEPTH
   a_credit_sum :
-  assert property (int'(credit_reg) + int'(due_reg) + int'(stored_reg) + int'(read_valid_reg) +
-                   int'(fifo_count) == DEPTH);
-  a_ram_room :
-  assert property (write |-> int'(stored_reg) < DEPTH || read);
-  a_read_stored :
-  assert property (read |-> stored_reg != '0);
-  a_fifo_room :
-  assert property ((read_valid_reg || direct) |-> fifo_ready);
-  a_one_fifo_source :
-  assert property (!(read_valid_reg && direct));
+  assert property (int'(credit_reg) + int'(due_reg) + int'(held) == DEPTH);
+
+  // without a buffer the reader takes every beat as it arrives
+  if (BUFFER == 0) begin : g_unbuffered
+    a_unbuffered_taken :
+    assert property (m_valid |-> m_ready);
+  end
 
   // a run starts only on an idle unit, and a stop ends in idle with no
   // request left
@@ -121,34 +112,28 @@ endmodule
 bind kl_dma_fetch kl_dma_fetch_chk #(
     .DEPTH   (DEPTH),
     .ASK     (ASK),
-    .AW      (AW),
+    .BUFFER  (BUFFER),
     .CREDIT_W(CREDIT_W)
 ) u_kl_dma_fetch_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .start         (start),
-    .start_beats   (start_beats),
-    .stop          (stop),
-    .m_rreq_valid  (m_rreq_valid),
-    .m_rreq_ready  (m_rreq_ready),
-    .m_rreq_addr   (m_rreq_addr),
-    .m_rreq_beats  (m_rreq_beats),
-    .m_rdata_valid (m_rdata_valid),
-    .m_rdata_ready (m_rdata_ready),
-    .m_rdata       (m_rdata),
-    .m_valid       (m_valid),
-    .m_ready       (m_ready),
-    .m_data        (m_data),
-    .m_last        (m_last),
-    .idle          (idle),
-    .credit_reg    (credit_reg),
-    .due_reg       (due_reg),
-    .stored_reg    (stored_reg),
-    .read_valid_reg(read_valid_reg),
-    .fifo_count    (fifo_count),
-    .fifo_ready    (fifo_ready),
-    .keep          (keep),
-    .write         (write),
-    .read          (read),
-    .direct        (direct)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .start_beats  (start_beats),
+    .stop         (stop),
+    .m_rreq_valid (m_rreq_valid),
+    .m_rreq_ready (m_rreq_ready),
+    .m_rreq_addr  (m_rreq_addr),
+    .m_rreq_beats (m_rreq_beats),
+    .m_rdata_valid(m_rdata_valid),
+    .m_rdata_ready(m_rdata_ready),
+    .m_rdata      (m_rdata),
+    .m_valid      (m_valid),
+    .m_ready      (m_ready),
+    .m_data       (m_data),
+    .m_last       (m_last),
+    .idle         (idle),
+    .credit_reg   (credit_reg),
+    .due_reg      (due_reg),
+    .held         (held),
+    .keep         (keep)
 );

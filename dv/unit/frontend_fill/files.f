@@ -8,6 +8,7 @@
 ../../../rtl/models/fakeregfile_128x64.v
 ../../../rtl/models/fakeregfile_64x64.v
 ../../../rtl/models/fakeregfile_32x46.v
+../../../rtl/kl_dma_read_buffer.v
 ../../../rtl/kl_dma_fetch.v
 ../../../rtl/kl_frontend_table.v
 ../../../rtl/kl_frontend_chmem.v
@@ -20,6 +21,7 @@
 ../../../rtl/checkers/kl_frontend_rmatch_chk.sv
 ../../../rtl/checkers/kl_fifo_chk.sv
 ../../../rtl/checkers/kl_dma_fetch_chk.sv
+../../../rtl/checkers/kl_dma_read_buffer_chk.sv
 ../../../rtl/checkers/kl_ram_chk.sv
 ../../../rtl/checkers/kl_ram_1r1w_chk.sv
 tb.sv

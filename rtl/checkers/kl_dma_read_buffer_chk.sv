@@ -1,7 +1,8 @@
-// Assertions for kl_profile_tbl_buffer
-module kl_profile_tbl_buffer_chk #(
+// Assertions for kl_dma_read_buffer
+module kl_dma_read_buffer_chk #(
     parameter integer WIDTH = 8,
     parameter integer DEPTH = 32,
+    parameter integer PASS = 0,
     parameter integer AW = 5
 ) (
     input wire clk,
@@ -18,8 +19,11 @@ module kl_profile_tbl_buffer_chk #(
     input wire [AW:0] stored_reg,
     input wire        read_valid_reg,
     input wire        read,
-    input wire        out_ready,
-    input wire [ 1:0] out_count
+    input wire        write,
+    input wire        direct,
+    input wire        pass,
+    input wire        fifo_ready,
+    input wire [ 1:0] fifo_count
 );
 
   `include "kl_chk_start.svh"
@@ -30,47 +34,58 @@ module kl_profile_tbl_buffer_chk #(
 
   initial begin
     if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0)
-      $fatal(1, "kl_profile_tbl_buffer: DEPTH %0d is not a power of two", DEPTH);
+      $fatal(1, "kl_dma_read_buffer: DEPTH %0d is not a power of two", DEPTH);
   end
 
   // no push into a full RAM, and no read of an empty one
   a_ram_room :
-  assert property (s_valid |-> int'(stored_reg) < DEPTH || read);
+  assert property (write |-> int'(stored_reg) < DEPTH || read);
   a_ram_range :
   assert property (int'(stored_reg) <= DEPTH);
   a_read_stored :
   assert property (read |-> stored_reg != '0);
 
-  // a word read ahead always finds a place in the output FIFO
-  a_out_room :
-  assert property (read_valid_reg |-> out_ready);
+  // a word read ahead or sent straight on always finds a FIFO place, and
+  // only one of them comes in a cycle
+  a_fifo_room :
+  assert property ((read_valid_reg || direct) |-> fifo_ready);
+  a_one_fifo_source :
+  assert property (!(read_valid_reg && direct));
+
+  // without PASS every word goes through the RAM
+  if (PASS == 0) begin : g_no_pass
+    a_pass_off :
+    assert property (!pass && !direct && (write == s_valid));
+  end
 
   // every word held is in the RAM, in its read register or in the FIFO
   a_count_parts :
-  assert property (int'(count) == int'(stored_reg) + int'(read_valid_reg) + int'(out_count));
+  assert property (int'(count) == int'(stored_reg) + int'(read_valid_reg) + int'(fifo_count));
   a_count_range :
   assert property (int'(count) <= DEPTH);
 
-  // words leave in the order they came
+  // words leave in the order they came, a word passing straight through
+  // in the cycle it arrives
   logic [WIDTH-1:0] words[$];
 
   always @(posedge clk) begin
     if (!checked_rst_n) words.delete();
     else begin
+      if (s_valid) words.push_back(s_data);
       if (m_valid && m_ready) begin
         a_order :
         assert (words.size() != 0 && m_data == words[0])
-        else $error("kl_profile_tbl_buffer: word out of order");
+        else $error("kl_dma_read_buffer: word out of order");
         if (words.size() != 0) void'(words.pop_front());
       end
-      if (s_valid) words.push_back(s_data);
     end
   end
 
 endmodule
 
-bind kl_profile_tbl_buffer kl_profile_tbl_buffer_chk #(
+bind kl_dma_read_buffer kl_dma_read_buffer_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH),
-    .AW(AW)
-) u_kl_profile_tbl_buffer_chk (.*);
+    .PASS (PASS),
+    .AW   (AW)
+) u_kl_dma_read_buffer_chk (.*);
