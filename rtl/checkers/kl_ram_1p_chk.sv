@@ -47,7 +47,7 @@ endmodule
 bind kl_ram_1p kl_ram_1p_chk #(
     .DEPTH      (DEPTH),
     .SHAPE      (SHAPE),
-    .MACRO_WORDS(shape_words(SHAPE))
+    .MACRO_WORDS(MACRO_WORDS)
 ) u_kl_ram_1p_chk (
     .clk (clk),
     .en  (en),

@@ -56,7 +56,7 @@ endmodule
 bind kl_ram_1r1w kl_ram_1r1w_chk #(
     .DEPTH      (DEPTH),
     .SHAPE      (SHAPE),
-    .MACRO_WORDS(shape_words(SHAPE))
+    .MACRO_WORDS(MACRO_WORDS)
 ) u_kl_ram_1r1w_chk (
     .clk    (clk),
     .rd_en  (rd_en),

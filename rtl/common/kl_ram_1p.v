@@ -19,74 +19,9 @@ module kl_ram_1p #(
 );
 
   localparam AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam FLOP_LIMIT = 4096;
+  localparam SHAPE_SET = 0;
 
-  // macro shapes: words, bits and area in units of 0.1 um2
-  localparam SHAPES = 9;
-
-  function integer shape_words(input integer shape);
-    case (shape)
-      0: shape_words = 256;
-      1: shape_words = 64;
-      2: shape_words = 2048;
-      3: shape_words = 256;
-      4: shape_words = 256;
-      5: shape_words = 128;
-      6: shape_words = 64;
-      7: shape_words = 64;
-      default: shape_words = 64;
-    endcase
-  endfunction
-
-  function integer shape_bits(input integer shape);
-    case (shape)
-      0: shape_bits = 256;
-      1: shape_bits = 256;
-      2: shape_bits = 39;
-      3: shape_bits = 32;
-      4: shape_bits = 34;
-      5: shape_bits = 64;
-      6: shape_bits = 21;
-      7: shape_bits = 25;
-      default: shape_bits = 28;
-    endcase
-  endfunction
-
-  function integer shape_area(input integer shape);
-    case (shape)
-      0: shape_area = 27519;
-      1: shape_area = 15174;
-      2: shape_area = 33539;
-      3: shape_area = 3440;
-      4: shape_area = 3655;
-      5: shape_area = 3440;
-      6: shape_area = 564;
-      7: shape_area = 672;
-      default: shape_area = 752;
-    endcase
-  endfunction
-
-  function integer tiled_area(input integer shape, input integer width, input integer depth);
-    tiled_area = ((width + shape_bits(shape) - 1) / shape_bits(shape)) *
-        ((depth + shape_words(shape) - 1) / shape_words(shape)) * shape_area(shape);
-  endfunction
-
-  // cheapest shape, or -1 for flops
-  function integer best_shape(input integer width, input integer depth);
-    integer shape;
-    begin
-      best_shape = -1;
-      if (width * depth > FLOP_LIMIT) begin
-        best_shape = 0;
-        for (shape = 1; shape < SHAPES; shape = shape + 1) begin
-          if (tiled_area(shape, width, depth) < tiled_area(best_shape, width, depth))
-            best_shape = shape;
-        end
-      end
-    end
-  endfunction
-
-  localparam SHAPE = best_shape(WIDTH, DEPTH);
+  `include "kl_ram_shape.vh"
 
   generate
     if (SHAPE < 0) begin : g_flops
@@ -125,8 +60,6 @@ module kl_ram_1p #(
       assign rdata = rdata_reg;
 
     end else begin : g_macros
-      localparam MACRO_WORDS = shape_words(SHAPE);
-      localparam MACRO_BITS = shape_bits(SHAPE);
       localparam MACRO_AW = $clog2(MACRO_WORDS);
       localparam COLUMNS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
       localparam ROWS = (DEPTH + MACRO_WORDS - 1) / MACRO_WORDS;

@@ -1,3 +1,4 @@
++incdir+../../../rtl/common
 +incdir+../../../rtl/checkers
 -F ../../../rtl/models.f
 ../../../rtl/common/kl_clock_gate.v
