@@ -21,7 +21,9 @@ module kl_dma_read_buffer_chk #(
     input wire        read,
     input wire        write,
     input wire        direct,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire        pass,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire        fifo_ready,
     input wire [ 1:0] fifo_count
 );
