@@ -15,7 +15,10 @@ module kl_dma_fetch #(
 ) (
     input wire clk,
     input wire rst_n,
+    // the RAM's scan control, unused without a buffer
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire test_en,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // run setup, only while idle
     input wire                  start,

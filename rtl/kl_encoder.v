@@ -86,8 +86,15 @@ module kl_encoder #(
   localparam integer OUT_W = `KL_AXI_DW + `KL_AXI_SW;
   localparam integer IDX_W = `KL_SYM_IDX_W;
   localparam [$clog2(OUT_DEPTH):0] OUT_CREDIT = 3;
-  localparam integer FETCH_DEPTH = 128;
   localparam integer FETCH_ASK = 2 * `KL_BURST_MAX;
+
+  // The information read is sized to fit its buffer whole, so no request
+  // waits for room and the read covers any latency. With Mb >= 2 and Z >= 16
+  // there are at most 2,048 - 32 information symbols, 63 beats at m = 4 and
+  // 95 at m = 6.
+  localparam integer INFO_BEATS_MAX = ((`KL_N_MAX - 32) * GF_M_MAX + `KL_AXI_DW - 1) / `KL_AXI_DW;
+  localparam integer FETCH_DEPTH = (INFO_BEATS_MAX > 2 * FETCH_ASK) ? (1 << $clog2(INFO_BEATS_MAX)) :
+      2 * FETCH_ASK;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_SETUP_A = 4'd1;

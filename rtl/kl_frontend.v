@@ -127,8 +127,13 @@ module kl_frontend #(
   localparam integer BANK_GROUPS = LANES / CHUNK;
   localparam integer CHUNK_W = IDX_W - CHUNK_SHIFT;
   localparam integer FIFO_DEPTH = 4;
-  localparam integer FETCH_DEPTH = 128;
   localparam integer FETCH_ASK = 2 * `KL_BURST_MAX;
+
+  // Read windows, sized in doc/architecture.rst. The HARQ reader takes a
+  // beat every CHUNKS_PER_BEAT cycles, so at one a cycle it needs no buffer.
+  localparam integer SAMPLE_DEPTH = 128;
+  localparam integer HARQ_DEPTH = 128;
+  localparam integer HARQ_BUFFER = (CHUNKS_PER_BEAT > 1) ? 1 : 0;
   localparam integer FIFO_LIMIT_INT = FIFO_DEPTH - 2;
   localparam [$clog2(FIFO_DEPTH):0] FIFO_LIMIT = FIFO_LIMIT_INT[$clog2(FIFO_DEPTH):0];
 
@@ -429,8 +434,9 @@ module kl_frontend #(
   wire [`KL_LEN_W-1:0] harq_beats = {{(`KL_LEN_W - IDX_W + 4) {1'b0}}, n_reg[IDX_W-1:4]};
 
   kl_dma_fetch #(
-      .DEPTH(FETCH_DEPTH),
-      .ASK  (FETCH_ASK)
+      .DEPTH (HARQ_DEPTH),
+      .ASK   (FETCH_ASK),
+      .BUFFER(HARQ_BUFFER)
   ) u_hrd_fetch (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -641,7 +647,7 @@ module kl_frontend #(
   assign smp_ready = chan_beat_ready && sampling;
 
   kl_dma_fetch #(
-      .DEPTH(FETCH_DEPTH),
+      .DEPTH(SAMPLE_DEPTH),
       .ASK  (FETCH_ASK)
   ) u_smp_fetch (
       .clk          (clk),
