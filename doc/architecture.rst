@@ -98,7 +98,61 @@ A client must take every beat in the cycle it arrives, because a waiting
 beat stops the R channel for every client. The descriptor fetch and the
 profile loader ask only for what they can hold, and the frontend and the
 encoder read through ``kl_dma_fetch``, which asks for at most 32 beats at a
-time and only when its buffer has room for all of them.
+time and only when its window has room for all of them.
+
+Read fetch units
+~~~~~~~~~~~~~~~~
+
+A ``kl_dma_fetch`` unit counts each beat from its request until the reader
+takes it, and it issues a request only while that count leaves room for the
+whole request within ``DEPTH`` places. The beats wait in a read-ahead buffer
+of ``DEPTH`` words (``kl_dma_read_buffer``), a one-read one-write RAM read
+ahead into a two-entry FIFO, and a beat passes straight through while the
+buffer is empty. The profile loader uses the same buffer without the
+pass-through, so that its table words always leave from flops.
+
+We size each unit from its reader's rate r, in beats a cycle, and the read
+latency L that it must cover. The DMA keeps at most eight bursts of 16 beats
+outstanding, so the shared channel itself covers no more than L = 128 cycles
+at a beat a cycle, and no reader needs more. A reader keeps its rate when
+r L beats are in flight besides the request that waits for room, which gives
+``DEPTH`` = 32 + r L rounded up to a power of two. A reader whose longest
+read is shorter than that gets a buffer that holds the read whole, and then
+every request goes out at once whatever the latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - reader's rate r
+     - longest read
+     - ``DEPTH``
+     - buffer at the default build
+   * - samples (``u_smp_fetch``)
+     - 4 symbols of m 4-bit samples a cycle, m / 8 (1/2 at m = 4, 3/4 at
+       m = 6)
+     - E m / 32 beats, no bound
+     - 128 (32 + 64 at m = 4, 32 + 96 at m = 6)
+     - 2 ``fakeregfile_128x64``
+   * - HARQ bytes (``u_hrd_fetch``)
+     - ``LANES`` / 16 (a beat holds 16 symbols), at most 1
+     - N / 16, at most 128 beats
+     - 128, with no buffer at 16 lanes or more
+     - none
+   * - information (``u_info_fetch``)
+     - ``LANES`` m / 128
+     - (2,048 - 32) m / 128 (63 beats at m = 4, 95 at m = 6)
+     - 64 where ``GF_M_MAX`` = 4, 128 where it is 6
+     - 2 ``fakeregfile_64x64``
+
+At 16 lanes or more the HARQ reader writes a whole beat into the half every
+cycle and is always ready, so its beats never wait. That unit is built
+without a buffer (``BUFFER`` = 0), and its window of 128 beats only bounds
+what it has outstanding, which is still a whole HARQ buffer. At 8 lanes it
+takes a beat every second cycle and keeps a 128-word buffer (32 + 64). The
+buffers are chosen by the RAM wrapper's rule, so the three units of the
+default build have four register file macros where they had six, two of
+them at 64 words rather than 128.
 
 A write request gives an address and a length in beats. The client then
 supplies exactly that many beats on its ``wdata``/``wstrb`` port, in request
@@ -361,8 +415,8 @@ flags sit in flops (``kl_profile_tbl_lists``). The phase table store is
 ``kl_ram_1p`` and maps to eight 256 x 256 SRAM macros at the default build,
 and the frontend store to twenty 128 x 64 macros. A broadcast
 (``kl_profile_tbl_bcast``) has priority on a store, and load words wait
-behind it in a 64-word buffer (``kl_profile_tbl_buffer``), a one-read
-one-write RAM read ahead into a two-entry FIFO. The loader reads the header
+behind it in a 64-word read-ahead buffer (``kl_dma_read_buffer`` without
+its pass-through). The loader reads the header
 first and then requests of at most 32 beats, and it issues a request only
 when the buffer has a free place for each of its words, so every image beat
 is taken in the cycle it arrives and a broadcast never holds the shared read
@@ -385,13 +439,13 @@ forwards a symbol that recurs within three cycles from the pipeline. The
 channel memory (``kl_frontend_chmem``) has ``LANES`` one-read-one-write banks
 per half.
 
-The HARQ bytes and the samples come through two ``kl_dma_fetch`` units. A
-unit asks for at most 32 beats at a time, and only when its 128-beat buffer (a
-one-read one-write RAM and a two-entry FIFO) has room for all of them, so the
-frontend takes every beat in the cycle it arrives and never holds the shared
-read channel. Four requests of two bursts each fill the buffer, so a unit
-alone can keep the DMA's eight bursts outstanding. A beat passes straight
-through while the buffer is empty, so the buffer adds no cycle to a fill.
+The HARQ bytes and the samples come through two ``kl_dma_fetch`` units (see
+Read fetch units). A unit asks for at most 32 beats at a time, and only when
+its window of 128 beats has room for all of them, so the frontend takes every
+beat in the cycle it arrives and never holds the shared read channel. Four
+requests of two bursts each fill a window, so a unit alone can keep the DMA's
+eight bursts outstanding. A beat passes straight through while the buffer is
+empty, so the buffer adds no cycle to a fill.
 After an abort or a read error no request is issued, and the beats already
 asked for are taken and dropped before the half is handed over.
 
@@ -422,8 +476,9 @@ cycles in all.
 ``kl_encoder_pack`` packs the transmission into beats.
 
 The information beats come through a ``kl_dma_fetch`` unit like the
-frontend's, so the encoder takes each beat as it arrives although it uses one
-only as its groups leave (every 8 cycles at 8 lanes and GF(4)). An abort or a
+frontend's, whose buffer holds the longest information read, so the encoder
+takes each beat as it arrives although it uses one only as its groups leave
+(every 8 cycles at 8 lanes and GF(4)). An abort or a
 read error stops further requests, and the job completes once the beats
 already asked for have arrived.
 
@@ -591,7 +646,7 @@ edges and 4 lane table copies of 89 gates, both counted by elaborating the
 build with ``make elab`` and ``tools/elab --build l8``). ``kl_regs_jobq``
 gates its ring registers, descriptor beats, job entries and record stores
 itself, with 57 more gates at the default build. The macro RAMs (the phase
-and frontend table stores, the buffers of the three read fetch units, and
+and frontend table stores, the buffers of the read fetch units, and
 the macros of any larger build) are not gated further, because their chip
 selects are already low whenever they are not accessed.
 
