@@ -129,8 +129,10 @@ module kl_frontend #(
   localparam integer FIFO_DEPTH = 4;
   localparam integer FETCH_ASK = 2 * `KL_BURST_MAX;
 
-  // Read windows, sized in doc/architecture.rst. The HARQ reader takes a
-  // beat every CHUNKS_PER_BEAT cycles, so at one a cycle it needs no buffer.
+  // Read windows. Each covers the 128 cycles of read latency that the DMA's
+  // eight bursts cover, plus one request: the samples come at up to 3/4 of a
+  // beat a cycle (32 + 96 places). The HARQ reader takes a beat every
+  // CHUNKS_PER_BEAT cycles, so at one a cycle it needs no buffer.
   localparam integer SAMPLE_DEPTH = 128;
   localparam integer HARQ_DEPTH = 128;
   localparam integer HARQ_BUFFER = (CHUNKS_PER_BEAT > 1) ? 1 : 0;
