@@ -8,6 +8,7 @@ TESTS ?=
 SEED ?= 1
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
+TEST_ARGS ?=
 
 LINT_SOURCES = -F rtl/models.f -F rtl/build_$*.f -F rtl/checkers.f
 VERILATOR_LINT = verilator --lint-only -Wall --assert --top-module kl_top
@@ -22,7 +23,7 @@ all: test lint elab
 
 # tests
 test:
-	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
+	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TEST_ARGS) $(TESTS)
 
 # lint of every shipped build, checkers included, the stop of an illegal
 # field limit at elaboration and the GF header's generated tables
