@@ -165,6 +165,21 @@ module kl_dma_chk (
   a_wr_open :
   assert property (@(posedge clk) !checked_rst_n || wr_open_reg + OPEN_W'(m_axi_awvalid) <= 5'd8);
 
+  // RREADY is high while any read burst is open, from the cycle after its AR
+  // handshake to its last beat, because every reader takes each beat in the
+  // cycle it arrives (each reader's own checker asserts that). The check ends
+  // at the first beat that a reader holds back, which only a unit testbench
+  // with stand-in readers does.
+  logic beat_held_reg;
+
+  always_ff @(posedge clk) begin
+    if (!checked_rst_n) beat_held_reg <= 1'b0;
+    else if ((s_rdata_valid & ~s_rdata_ready) != '0) beat_held_reg <= 1'b1;
+  end
+
+  a_rready_open :
+  assert property (rd_open_reg != '0 && !beat_held_reg |-> m_axi_rready);
+
   // W beats against the burst lengths of the AW requests, in order. A W beat
   // may come before its AW handshake, so bursts are tracked from the first
   // cycle their AWVALID is high.
