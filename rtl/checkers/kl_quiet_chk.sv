@@ -2,7 +2,6 @@
 module kl_quiet_chk #(
     parameter integer ENABLES = 1
 ) (
-    input wire               clk,
     input wire               quiet_required,
     input wire [ENABLES-1:0] enables
 );
@@ -19,8 +18,9 @@ module kl_quiet_chk #(
   bit exempt;
   initial exempt = in_job_queue($sformatf("%m"));
 
+  // clocked by the edges at which quiet is required, see kl_top_chk
   a_quiet :
-  assert property (@(posedge clk) quiet_required && !exempt |-> enables == '0)
+  assert property (@(kl_top.u_kl_top_chk.quiet_edge) quiet_required && !exempt |-> enables == '0)
   else $error("%m: enables %b while the block must be quiet", enables);
 
 endmodule

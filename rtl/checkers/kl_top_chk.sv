@@ -43,6 +43,14 @@ module kl_top_chk #(
   wire quiet_due = checked_rst_n && queue_empty && (empty_cycles_reg == QUIET_CYCLES[4:0]);
   wire quiet_required = quiet_due || (checked_rst_n && status_quiet);
 
+  // The checkers in the gates, RAM wrappers and lanes wake on this event, at
+  // the edges where quiet_required is sampled high, rather than at every
+  // edge. There are over 18,000 of them, and their wake-ups cost more CPU
+  // than their checks.
+  event quiet_edge;
+
+  always @(posedge clk) if ($sampled(quiet_required)) ->quiet_edge;
+
   // scan test mode stays off in every functional test
   a_no_test_mode :
   assert property (@(posedge clk) checked_rst_n |-> !test_en)
@@ -113,7 +121,6 @@ bind kl_top kl_top_chk #(
 bind kl_clock_gate kl_quiet_chk #(
     .ENABLES(1)
 ) u_kl_quiet_chk (
-    .clk           (clk),
     .quiet_required(kl_top.u_kl_top_chk.quiet_required),
     .enables       (en)
 );
@@ -121,7 +128,6 @@ bind kl_clock_gate kl_quiet_chk #(
 bind kl_ram_1p kl_quiet_chk #(
     .ENABLES(1)
 ) u_kl_quiet_chk (
-    .clk           (clk),
     .quiet_required(kl_top.u_kl_top_chk.quiet_required),
     .enables       (en)
 );
@@ -129,7 +135,6 @@ bind kl_ram_1p kl_quiet_chk #(
 bind kl_ram_1r1w kl_quiet_chk #(
     .ENABLES(2)
 ) u_kl_quiet_chk (
-    .clk           (clk),
     .quiet_required(kl_top.u_kl_top_chk.quiet_required),
     .enables       ({rd_en, wr_en})
 );
@@ -137,7 +142,6 @@ bind kl_ram_1r1w kl_quiet_chk #(
 bind kl_ram_dp kl_quiet_chk #(
     .ENABLES(2)
 ) u_kl_quiet_chk (
-    .clk           (clk),
     .quiet_required(kl_top.u_kl_top_chk.quiet_required),
     .enables       ({a_en, b_en})
 );
@@ -145,7 +149,6 @@ bind kl_ram_dp kl_quiet_chk #(
 bind kl_cnp_lane kl_quiet_chk #(
     .ENABLES(11)
 ) u_kl_quiet_chk (
-    .clk(clk),
     .quiet_required(kl_top.u_kl_top_chk.quiet_required),
     .enables({
       in_msg_en,
@@ -165,7 +168,6 @@ bind kl_cnp_lane kl_quiet_chk #(
 bind kl_vnp_lane kl_quiet_chk #(
     .ENABLES(4)
 ) u_kl_quiet_chk (
-    .clk           (clk),
     .quiet_required(kl_top.u_kl_top_chk.quiet_required),
     .enables       ({in_en, store_en, out_en, dec_en})
 );
