@@ -35,9 +35,13 @@ async def load_encode_decode(env, m):
     await klwide.check_encode(env, ring, job, profile, f"{name} encode")
     word = job.expected.codeword
 
-    # decodes of random samples, noisy codewords and short limits
-    await kltb.post_decode(env, ring, slot, profile, kltb.random_samples(env.rng, profile.n, m),
-                           max_iter=20, label=f"{name} random samples")
+    # decodes of random samples, noisy codewords and short limits; the random
+    # samples stop at iteration 10, the first of phase 3
+    job = await kltb.post_decode(env, ring, slot, profile,
+                                 kltb.random_samples(env.rng, profile.n, m), max_iter=10,
+                                 label=f"{name} random samples")
+    check(profile.phase_of(10) == 3, f"{name} case enters phase 3 at another iteration")
+    check(job.expected.record.iterations == 10, f"model: {name} random samples converged")
     for ebn0 in (3.0, 6.0):
         samples = kltb.transmission_samples(env, profile, word, ebn0=ebn0)
         await kltb.post_decode(env, ring, slot, profile, samples, max_iter=12,
@@ -260,9 +264,9 @@ async def harq_third_transmission_busy_reads(dut):
     env = await kltb.start(dut, "wide_harq", delays=0.3)
 
     async def body():
-        # the memory holds back R beats most of the time
-        env.ram.read_if.r_channel.set_pause_generator(
-            kltb.random_pauses(np.random.default_rng(env.rng.integers(1 << 30)), 0.7))
+        # The memory holds back R beats most of the time once the profile is
+        # loaded. The pattern is drawn first, so the other draws stay as they were.
+        stalls = kltb.random_pauses(np.random.default_rng(env.rng.integers(1 << 30)), 0.7)
         ring = env.ring(1)
         other = env.ring(2)
         await ring.program()
@@ -271,6 +275,7 @@ async def harq_third_transmission_busy_reads(dut):
         _, _, _, data = klwide.image_bytes(env, profile)
         await klwide.load(env, ring, 2, data)
         await ring.collect()
+        env.ram.read_if.r_channel.set_pause_generator(stalls)
         _, _, _, competing = klwide.image_bytes(env, klwide.small_code(env.rng, 5))
 
         s, p = 24, 100
