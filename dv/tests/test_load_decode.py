@@ -21,12 +21,17 @@ async def load_and_decode(env, designed):
     check(after & 0x7 == 1, f"PROFILE_STATUS of slot {slot} is 0x{after:02x} after a load, expected valid")
     check(after >> 4 != before >> 4, f"generation of slot {slot} did not change ({before:02x} to {after:02x})")
 
-    # random samples, then a noisy codeword, then short iteration limits
+    # random samples, then a noisy codeword, then short iteration limits; the
+    # first two may run to the first iteration of phase 3
+    limit = profile.phase_start[3]
     samples = kltb.random_samples(env.rng, profile.n, profile.m)
-    await kltb.post_decode(env, ring, slot, profile, samples, max_iter=20, label="random samples")
+    job = await kltb.post_decode(env, ring, slot, profile, samples, max_iter=limit,
+                                 label="random samples")
+    check(job.expected.record.iterations == limit, "model: random samples converged")
     codeword = kltb.random_codeword(env, profile)
     samples = kltb.transmission_samples(env, profile, codeword, ebn0=3.0)
-    await kltb.post_decode(env, ring, slot, profile, samples, max_iter=20, label="codeword at 3 dB")
+    await kltb.post_decode(env, ring, slot, profile, samples, max_iter=limit,
+                           label="codeword at 3 dB")
     for max_iter in (1, 2):
         samples = kltb.random_samples(env.rng, profile.n, profile.m)
         await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
