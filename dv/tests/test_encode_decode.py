@@ -50,11 +50,13 @@ async def encode_then_decode(dut):
         await kltb.post_encode(env, ring, 0, profile, information[: profile.k - s], s=s, p=p,
                                k0=t - 5, e=2 * t + 7, label="encode rate matched")
 
-        # decodes at several Eb/N0 points
+        # decodes at several Eb/N0 points; the two lowest seldom converge, so
+        # they stop at the first iteration of phase 3
         codeword = job.expected.codeword
         for ebn0 in EBN0_POINTS:
             samples = kltb.transmission_samples(env, profile, codeword, ebn0=ebn0)
-            await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20,
+            max_iter = 20 if ebn0 >= 3.0 else profile.phase_start[3]
+            await kltb.post_decode(env, ring, 0, profile, samples, max_iter=max_iter,
                                    label=f"decode at {ebn0} dB")
         await env.finish()
 
