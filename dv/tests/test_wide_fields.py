@@ -6,6 +6,7 @@ import cocotb
 import numpy as np
 
 import kltb
+import kltraffic
 import klwide
 from kltb import check
 from klmodel import formats, ratematch
@@ -327,14 +328,23 @@ async def crc_symbols_straddle_bytes(dut):
 
     async def body():
         ring = env.ring(0, size=32, cpl_size=32)
+        loads = env.ring(1)
         await ring.program()
+        await loads.program()
         slot = 0
         for m in (5, 6):
             for crc_type, length in ((1, 16), (2, 24)):
                 name = f"{FIELD_NAMES[m]} CRC-{length}"
                 profile = klwide.rate_two_thirds(env.rng, m, crc_type=crc_type)
                 _, _, _, data = klwide.image_bytes(env, profile, "hard")
-                await klwide.load(env, ring, slot, data, label=f"load {name}")
+
+                # The loads go on a ring of their own, so that each runs beside the
+                # decodes of the slot before. The decodes are posted once the load is
+                # accepted, and are held until it ends.
+                await klwide.load(env, loads, slot, data, label=f"load {name}")
+                await kltraffic.wait_consumed(env, loads, loads.prod)
+                if len(ring.pending) > 20:
+                    await ring.collect(count=len(ring.pending) - 20)
                 for s in (0, 3, 13):
                     bits = (profile.k - s) * m
                     good = klwide.codeword(env, profile, s=s, crc_length=length)
@@ -354,7 +364,6 @@ async def crc_symbols_straddle_bytes(dut):
                     await kltb.post_decode(env, ring, slot, profile, noisy, s=s, max_iter=1,
                                            label=f"{name} S {s} flipped, one iteration")
                 slot = (slot + 1) % 4
-                await ring.collect()
         await env.finish()
 
     await env.run(body(), 400000)
