@@ -29,11 +29,11 @@ async def one_ring_reload(dut):
         profile = first[0]
         await kltb.load_profile(env, ring, 0, first[3], label="load A")
         samples = kltb.random_samples(env.rng, profile.n, profile.m)
-        await kltb.post_decode(env, ring, 0, profile, samples, max_iter=8, label="decode on A")
+        await kltb.post_decode(env, ring, 0, profile, samples, max_iter=4, label="decode on A")
         information = env.rng.integers(0, 1 << profile.m, size=profile.k)
         await kltb.post_encode(env, ring, 0, profile, information, label="encode on A")
         await kltb.load_profile(env, ring, 0, second[3], label="load B")
-        await kltb.post_decode(env, ring, 0, profile, samples, max_iter=8, label="same samples on B")
+        await kltb.post_decode(env, ring, 0, profile, samples, max_iter=4, label="same samples on B")
         await kltb.post_decode(env, ring, 0, profile, samples, max_iter=3, label="again on B")
         await env.finish()
 
@@ -59,7 +59,7 @@ async def two_rings_held_jobs(dut):
 
         # a long decode on A keeps the next load pending
         samples = kltb.random_samples(env.rng, profile.n, profile.m)
-        await kltb.post_decode(env, first, slot, profile, samples, max_iter=32, label="long decode on A")
+        await kltb.post_decode(env, first, slot, profile, samples, max_iter=12, label="long decode on A")
         await kltb.load_profile(env, first, slot, images[1][3], label="load C")
         await wait_accepted(env, first)
         state = await kltb.profile_status(env, slot)
@@ -77,6 +77,10 @@ async def two_rings_held_jobs(dut):
         consumed = await env.read(first.reg(kltb.DESC_CONS))
         check(consumed == (first.prod - 1) % first.size,
               f"LOAD_PROFILE accepted while slot {slot} had a load pending (DESC_CONS {consumed})")
+        produced = await env.read(first.reg(kltb.CPL_PROD))
+        check(produced == first.cpl_cons,
+              f"the long decode on A ended before load D was checked (CPL_PROD {produced})")
+        env.log.info("load D checked at cycle %d, while the long decode on A runs", env.cycle())
         await kltb.post_decode(env, first, slot, profile, samples, max_iter=4, label="decode on D")
         await env.wait_all()
         state = await kltb.profile_status(env, slot)
@@ -167,6 +171,15 @@ async def build_limits(dut):
         ring = env.ring(0, size=32, cpl_size=32)
         await ring.program()
         refused = 0
+
+        async def check_state(slot, wanted, label):
+            # the load, decode and encode of the profile, while the next load runs
+            await ring.collect(count=3)
+            state = await kltb.profile_status(env, slot)
+            check(state & 1 == (0 if wanted else 1),
+                  f"slot {slot} state 0x{state:02x} after the load of {label}")
+
+        previous = None
         for number, (label, profile) in enumerate(limit_profiles(env)):
             slot = number % 4
             data = kltb.table_image(env, profile)
@@ -177,6 +190,8 @@ async def build_limits(dut):
             load = await kltb.load_profile(env, ring, slot, data, label=f"load, {label}")
             status = formats.PROFILE_REFUSED if wanted else formats.OK
             check(load.expected.record.status == status, f"model status for {label}")
+            if previous is not None:
+                await check_state(*previous)
             refused += wanted
             samples = kltb.random_samples(env.rng, profile.n, profile.m)
             job = await kltb.post_decode(env, ring, slot, profile, samples, max_iter=2,
@@ -186,10 +201,8 @@ async def build_limits(dut):
                       f"model: decode after the refused {label}")
             information = env.rng.integers(0, 1 << profile.m, size=profile.k)
             await kltb.post_encode(env, ring, slot, profile, information, label=f"encode, {label}")
-            await ring.collect()
-            state = await kltb.profile_status(env, slot)
-            check(state & 1 == (0 if wanted else 1),
-                  f"slot {slot} state 0x{state:02x} after the load of {label}")
+            previous = (slot, wanted, label)
+        await check_state(*previous)
         env.log.info("%d of the limit profiles refused at LANES %d, EDGES %d", refused, env.lanes,
                      env.edges)
         await env.finish()
