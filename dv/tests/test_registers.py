@@ -218,7 +218,7 @@ async def protected_ring_registers(dut):
         profile, _, _, data = kltb.image_for(env, designed=False)
         await kltb.load_profile(env, ring, 0, data)
         samples = kltb.random_samples(env.rng, profile.n, profile.m)
-        job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=32)
+        job = await kltb.post_decode(env, ring, 0, profile, samples, max_iter=8)
         for _ in range(2000):
             consumed = await env.read(ring.reg(kltb.DESC_CONS))
             if consumed == ring.prod:
@@ -230,6 +230,8 @@ async def protected_ring_registers(dut):
         protected[kltb.DESC_CONS] = ring.prod
         check(status >> 16 & 0xFF, "the decode finished before the protection could be checked")
         await expect_protected("ring disabled with a job in flight")
+        status = await env.read(ring.reg(kltb.RING_STATUS))
+        check(status >> 16 & 0xFF, "the decode finished while the protection was checked")
         await env.write(ring.reg(kltb.RING_CTRL), kltb.RING_ENABLE)
         await ring.collect()
         check(job.record.status in (formats.OK, formats.NOT_CONVERGED), "decode status")
