@@ -4,6 +4,7 @@ import galois
 import numpy as np
 
 import kltb
+import kltraffic
 from kltb import check
 from klmodel import formats, image
 
@@ -257,6 +258,17 @@ async def load(env, ring, slot, data, label="load", status=formats.OK):
     job = await kltb.load_profile(env, ring, slot, data, label=label)
     check(job.expected.record.status == status,
           f"model: {label} gives status {job.expected.record.status}, expected {status}")
+    return job
+
+
+async def load_beside(env, ring, slot, data, label="load"):
+    """load() on a ring that carries loads only, returning once the block has accepted it.
+
+    Jobs of the slot posted from then on, on any ring, are held until the load
+    ends, while the jobs of other slots run beside it.
+    """
+    job = await load(env, ring, slot, data, label=label)
+    await kltraffic.wait_consumed(env, ring, ring.prod)
     return job
 
 
