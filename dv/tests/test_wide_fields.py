@@ -6,7 +6,6 @@ import cocotb
 import numpy as np
 
 import kltb
-import kltraffic
 import klwide
 from kltb import check
 from klmodel import formats, ratematch
@@ -207,14 +206,22 @@ async def punctured_parity_circulant(dut):
 
     async def body():
         ring = env.ring(3, size=32, cpl_size=32)
+        loads = env.ring(0)
         await ring.program()
+        await loads.program()
+
+        # both loads first, so that the second runs beside the jobs of the first
+        profiles = []
         for slot, m in ((1, 5), (2, 6)):
             profile = klwide.rate_two_thirds(env.rng, m)
             parity = profile.nb - profile.mb + 1
             profile.puncture_mask = 1 << 0 | 1 << parity
             _, _, _, data = klwide.image_bytes(env, profile)
             check(not klwide.image_errors(env, data), "masked profile refused by the model")
-            await klwide.load(env, ring, slot, data, label=f"load masked {FIELD_NAMES[m]}")
+            await klwide.load_beside(env, loads, slot, data, label=f"load masked {FIELD_NAMES[m]}")
+            profiles.append((slot, m, profile))
+
+        for slot, m, profile in profiles:
             for s, p, k0, e in ((0, 0, 0, profile.n), (17, 33, 5, 600),
                                 (0, profile.z + 3, 40, 3000), (3, 2 * profile.z, 0, 200)):
                 information = env.rng.integers(0, 1 << m, size=profile.k - s)
@@ -236,11 +243,19 @@ async def rate_match_5_and_6_bit_symbols(dut):
 
     async def body():
         ring = env.ring(0, size=32, cpl_size=32)
+        loads = env.ring(1)
         await ring.program()
+        await loads.program()
+
+        # both loads first, so that the second runs beside the jobs of the first
+        profiles = []
         for slot, m in ((0, 5), (1, 6)):
             profile = klwide.rate_two_thirds(env.rng, m)
             _, _, _, data = klwide.image_bytes(env, profile)
-            await klwide.load(env, ring, slot, data, label=f"load {FIELD_NAMES[m]}")
+            await klwide.load_beside(env, loads, slot, data, label=f"load {FIELD_NAMES[m]}")
+            profiles.append((slot, m, profile))
+
+        for slot, m, profile in profiles:
             for label, s, p, k0, e in rate_match_cases(profile, env.lanes):
                 label = f"{FIELD_NAMES[m]} {label}"
                 t = ratematch.circular_buffer(profile, s, p).size
@@ -338,11 +353,8 @@ async def crc_symbols_straddle_bytes(dut):
                 profile = klwide.rate_two_thirds(env.rng, m, crc_type=crc_type)
                 _, _, _, data = klwide.image_bytes(env, profile, "hard")
 
-                # The loads go on a ring of their own, so that each runs beside the
-                # decodes of the slot before. The decodes are posted once the load is
-                # accepted, and are held until it ends.
-                await klwide.load(env, loads, slot, data, label=f"load {name}")
-                await kltraffic.wait_consumed(env, loads, loads.prod)
+                # each load runs beside the decodes of the slot before
+                await klwide.load_beside(env, loads, slot, data, label=f"load {name}")
                 if len(ring.pending) > 20:
                     await ring.collect(count=len(ring.pending) - 20)
                 for s in (0, 3, 13):
