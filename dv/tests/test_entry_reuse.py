@@ -85,11 +85,13 @@ async def abort_during_field_check(dut):
             name = f"delay {delay}" + (" with pauses" if pauses else "")
             if pauses:
                 env.delays(pauses, register_port=False)
+            # the encoder runs one job at a time, so only the first holder needs to be long
             holding = []
             for number in range(3):
                 holding.append(await kltb.post_encode(
-                    env, holders, 1, long_code, kltraffic.information(env, long_code), e=4096,
-                    label=f"{name} holder {number}", doorbell=False))
+                    env, holders, 1, long_code, kltraffic.information(env, long_code),
+                    e=4096 if number == 0 else 256, label=f"{name} holder {number}",
+                    doorbell=False))
             await holders.doorbell()
             await kltraffic.wait_consumed(env, holders, holders.prod)
             await env.write(kltb.CTRL, 1)
