@@ -88,8 +88,9 @@ async def abort_during_field_check(dut):
             # the encoder runs one job at a time, so only the first holder needs to be long
             holding = []
             for number in range(3):
+                slot, held = (1, long_code) if number == 0 else (0, code)
                 holding.append(await kltb.post_encode(
-                    env, holders, 1, long_code, kltraffic.information(env, long_code),
+                    env, holders, slot, held, kltraffic.information(env, held),
                     e=4096 if number == 0 else 256, label=f"{name} holder {number}",
                     doorbell=False))
             await holders.doorbell()
