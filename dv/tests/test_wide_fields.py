@@ -35,9 +35,13 @@ async def load_encode_decode(env, m):
     await klwide.check_encode(env, ring, job, profile, f"{name} encode")
     word = job.expected.codeword
 
-    # decodes of random samples, noisy codewords and short limits
-    await kltb.post_decode(env, ring, slot, profile, kltb.random_samples(env.rng, profile.n, m),
-                           max_iter=20, label=f"{name} random samples")
+    # decodes of random samples, noisy codewords and short limits; the random
+    # samples stop at iteration 10, the first of phase 3
+    job = await kltb.post_decode(env, ring, slot, profile,
+                                 kltb.random_samples(env.rng, profile.n, m), max_iter=10,
+                                 label=f"{name} random samples")
+    check(profile.phase_of(10) == 3, f"{name} case enters phase 3 at another iteration")
+    check(job.expected.record.iterations == 10, f"model: {name} random samples converged")
     for ebn0 in (3.0, 6.0):
         samples = kltb.transmission_samples(env, profile, word, ebn0=ebn0)
         await kltb.post_decode(env, ring, slot, profile, samples, max_iter=12,
@@ -202,14 +206,22 @@ async def punctured_parity_circulant(dut):
 
     async def body():
         ring = env.ring(3, size=32, cpl_size=32)
+        loads = env.ring(0)
         await ring.program()
+        await loads.program()
+
+        # both loads first, so that the second runs beside the jobs of the first
+        profiles = []
         for slot, m in ((1, 5), (2, 6)):
             profile = klwide.rate_two_thirds(env.rng, m)
             parity = profile.nb - profile.mb + 1
             profile.puncture_mask = 1 << 0 | 1 << parity
             _, _, _, data = klwide.image_bytes(env, profile)
             check(not klwide.image_errors(env, data), "masked profile refused by the model")
-            await klwide.load(env, ring, slot, data, label=f"load masked {FIELD_NAMES[m]}")
+            await klwide.load_beside(env, loads, slot, data, label=f"load masked {FIELD_NAMES[m]}")
+            profiles.append((slot, m, profile))
+
+        for slot, m, profile in profiles:
             for s, p, k0, e in ((0, 0, 0, profile.n), (17, 33, 5, 600),
                                 (0, profile.z + 3, 40, 3000), (3, 2 * profile.z, 0, 200)):
                 information = env.rng.integers(0, 1 << m, size=profile.k - s)
@@ -231,11 +243,19 @@ async def rate_match_5_and_6_bit_symbols(dut):
 
     async def body():
         ring = env.ring(0, size=32, cpl_size=32)
+        loads = env.ring(1)
         await ring.program()
+        await loads.program()
+
+        # both loads first, so that the second runs beside the jobs of the first
+        profiles = []
         for slot, m in ((0, 5), (1, 6)):
             profile = klwide.rate_two_thirds(env.rng, m)
             _, _, _, data = klwide.image_bytes(env, profile)
-            await klwide.load(env, ring, slot, data, label=f"load {FIELD_NAMES[m]}")
+            await klwide.load_beside(env, loads, slot, data, label=f"load {FIELD_NAMES[m]}")
+            profiles.append((slot, m, profile))
+
+        for slot, m, profile in profiles:
             for label, s, p, k0, e in rate_match_cases(profile, env.lanes):
                 label = f"{FIELD_NAMES[m]} {label}"
                 t = ratematch.circular_buffer(profile, s, p).size
@@ -260,9 +280,9 @@ async def harq_third_transmission_busy_reads(dut):
     env = await kltb.start(dut, "wide_harq", delays=0.3)
 
     async def body():
-        # the memory holds back R beats most of the time
-        env.ram.read_if.r_channel.set_pause_generator(
-            kltb.random_pauses(np.random.default_rng(env.rng.integers(1 << 30)), 0.7))
+        # The memory holds back R beats most of the time once the profile is
+        # loaded. The pattern is drawn first, so the other draws stay as they were.
+        stalls = kltb.random_pauses(np.random.default_rng(env.rng.integers(1 << 30)), 0.7)
         ring = env.ring(1)
         other = env.ring(2)
         await ring.program()
@@ -271,6 +291,7 @@ async def harq_third_transmission_busy_reads(dut):
         _, _, _, data = klwide.image_bytes(env, profile)
         await klwide.load(env, ring, 2, data)
         await ring.collect()
+        env.ram.read_if.r_channel.set_pause_generator(stalls)
         _, _, _, competing = klwide.image_bytes(env, klwide.small_code(env.rng, 5))
 
         s, p = 24, 100
@@ -322,14 +343,20 @@ async def crc_symbols_straddle_bytes(dut):
 
     async def body():
         ring = env.ring(0, size=32, cpl_size=32)
+        loads = env.ring(1)
         await ring.program()
+        await loads.program()
         slot = 0
         for m in (5, 6):
             for crc_type, length in ((1, 16), (2, 24)):
                 name = f"{FIELD_NAMES[m]} CRC-{length}"
                 profile = klwide.rate_two_thirds(env.rng, m, crc_type=crc_type)
                 _, _, _, data = klwide.image_bytes(env, profile, "hard")
-                await klwide.load(env, ring, slot, data, label=f"load {name}")
+
+                # each load runs beside the decodes of the slot before
+                await klwide.load_beside(env, loads, slot, data, label=f"load {name}")
+                if len(ring.pending) > 20:
+                    await ring.collect(count=len(ring.pending) - 20)
                 for s in (0, 3, 13):
                     bits = (profile.k - s) * m
                     good = klwide.codeword(env, profile, s=s, crc_length=length)
@@ -349,7 +376,6 @@ async def crc_symbols_straddle_bytes(dut):
                     await kltb.post_decode(env, ring, slot, profile, noisy, s=s, max_iter=1,
                                            label=f"{name} S {s} flipped, one iteration")
                 slot = (slot + 1) % 4
-                await ring.collect()
         await env.finish()
 
     await env.run(body(), 400000)
