@@ -80,6 +80,7 @@ class Mixtures:
             "vn_dec": messages * messages,
         }
         self.joint = {name: np.zeros((q, size)) for name, size in sizes.items()}
+        self.column_weight = {}
 
     def add(self, name, joint, weight=1.0):
         self.joint[name] += weight * joint
@@ -133,7 +134,7 @@ def check_pass(field, graph, tables, v2c, messages, mixtures=None):
         for k, e in enumerate(row):
             joint = combined[k][field.mul[labels[k]]]
             if mixtures is not None:
-                mixtures.add_labelled("cn_inv", joint, labels[k])
+                mixtures.add_labelled("cn_inv", joint, labels[k], mixtures.column_weight.get(graph.columns_of[e], 1.0))
             c2v[e] = push(joint, tables["cn_inv"][labels[k] - 1], messages)
     return c2v
 
@@ -146,11 +147,12 @@ def variable_pass(field, graph, tables, c2v, channel, messages, mixtures=None):
     def node(name, first, second, inner=False):
         joint = equal_joint(first, second)
         if mixtures is not None:
-            mixtures.add(name, joint, mixtures.inner_weight if inner else 1.0)
+            mixtures.add(name, joint, (mixtures.inner_weight if inner else 1.0) * weight)
         return push(joint, tables[name], messages)
 
     for column, edges in graph.columns:
         ch = channel[column]
+        weight = 1.0 if mixtures is None else mixtures.column_weight.get(column, 1.0)
         y = [c2v[e] for e in edges]
         if len(edges) == 2:
             out = [node("vn_a", ch, y[1]), node("vn_a", ch, y[0])]
@@ -163,7 +165,7 @@ def variable_pass(field, graph, tables, c2v, channel, messages, mixtures=None):
 
         decision = equal_joint(out[0], y[0])
         if mixtures is not None:
-            mixtures.add("vn_dec", decision)
+            mixtures.add("vn_dec", decision, weight)
         correct = decision[tables["vn_dec"].reshape(-1), np.arange(decision.shape[1])].sum()
         errors.append(1.0 - correct)
     return v2c, float(np.mean(errors))

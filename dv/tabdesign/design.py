@@ -38,10 +38,13 @@ def _normalize(rows):
 class Designer:
     def __init__(
         self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10, phase_mixture=True, inner_weight=1.0, spread=(0.0,),
-        gf_m_max=None, name_symbols=False,
+        gf_m_max=None, name_symbols=False, erased=(), erasure_weight=1.0, erased_share=1.0,
     ):
         self.profile = profile
         self.name_symbols = name_symbols
+        self.erased = tuple(erased)
+        self.erasure_weight = erasure_weight
+        self.erased_share = erased_share
         self.gf_m_max = gf_m_max or (4 if profile.m <= 4 else 6)
         self.rows = density.label_rows(self.gf_m_max)
         self.ebn0_db = ebn0_db
@@ -58,12 +61,20 @@ class Designer:
         rate = profile.k / profile.n
         self.sigma = channel_module.noise_sigma(ebn0_db, rate)
         self.frontend = channel_module.design_frontend(profile.m, self.sigma)
-        self.channel = []
-        for column in range(profile.nb):
-            if profile.puncture_mask >> column & 1:
-                self.channel.append(self.frontend.erasure_joint())
-            else:
-                self.channel.append(self.frontend.channel_joint)
+        self.channel = self._columns(self.frontend.channel_joint)
+
+    def _columns(self, joint, erased=()):
+        """Channel joint of every column, the erasure where the profile or the rate matching punctures it."""
+        erasure = self.frontend.erasure_joint()
+        punctured = [self.profile.puncture_mask >> column & 1 or column in erased for column in range(self.profile.nb)]
+        return [erasure if gone else joint for gone in punctured]
+
+    def _channels(self, joint):
+        """Channels a phase is designed on: the profile's own, and with the erased columns punctured too."""
+        channels = [(self._columns(joint), 1.0)]
+        if self.erased:
+            channels.append((self._columns(joint, self.erased), self.erased_share))
+        return channels
 
     # meanings of alphabet symbols, used for table inputs that density evolution never reaches
     def _alphabet_meanings(self, mixtures):
@@ -191,7 +202,12 @@ class Designer:
 
     def run(self, tables_by_iteration, start_state, iterations, collect=None):
         """Density evolution over some iterations; start_state is v2c or None for iteration 1."""
-        mixtures = density.Mixtures(self.field.q, self.messages, self.inner_weight, self.rows) if collect else None
+        mixtures = None
+        if collect:
+            mixtures = density.Mixtures(self.field.q, self.messages, self.inner_weight, self.rows)
+            erasure = self.frontend.erasure_joint()
+            mixtures.column_weight = {column: self.erasure_weight for column in range(self.profile.nb)
+                                      if np.array_equal(self.channel[column], erasure)}
         state = start_state
         steps = []
         for k in iterations:
@@ -250,28 +266,33 @@ class Designer:
 
     def _collect_points(self, tables, points, iterations):
         total = None
-        for channel, state in points:
+        for channel, state, weight in points:
             self.channel = channel
             mixtures = self._collect(tables, state, iterations)
             if total is None:
                 total = mixtures
+                for joint in total.joint.values():
+                    joint *= weight
             else:
                 for name, joint in mixtures.joint.items():
-                    total.joint[name] += joint
+                    total.joint[name] += weight * joint
         return total
 
     def _phase_score(self, tables, points, iterations):
         scores = []
-        for channel, state in points:
+        weights = []
+        for channel, state, weight in points:
             self.channel = channel
             steps, _ = self.run(lambda k: tables, state, iterations)
             scores.append(np.mean([s.decision_error for s in steps]) + steps[-1].decision_error)
-        return float(np.mean(scores))
+            weights.append(weight)
+        return float(np.average(scores, weights=weights))
+
+    def _joint_at(self, ebn0_db):
+        return self.frontend.joint_at(channel_module.noise_sigma(ebn0_db, self.profile.k / self.profile.n))
 
     def _use_channel(self, ebn0_db):
-        sigma = channel_module.noise_sigma(ebn0_db, self.profile.k / self.profile.n)
-        joint = self.frontend.joint_at(sigma)
-        self.channel = [self.frontend.erasure_joint() if self.profile.puncture_mask >> j & 1 else joint for j in range(self.profile.nb)]
+        self.channel = self._columns(self._joint_at(ebn0_db))
 
     def design(self, phase_start, phase_ebn0=None):
         """Tables of every phase, each designed at its own Eb/N0 (the design point where None)."""
@@ -300,14 +321,16 @@ class Designer:
                 points = []
                 for offset in self.spread:
                     if phase_ebn0[p] is None and offset == 0.0:
-                        self.channel = saved
+                        joint = self.frontend.channel_joint
                     else:
-                        self._use_channel((self.ebn0_db if phase_ebn0[p] is None else phase_ebn0[p]) + offset)
-                    state = None
-                    if latest is not None:
-                        steps, _ = self.run(tables_of, None, range(1, iterations[0]))
-                        state = steps[-1].v2c
-                    points.append((self.channel, state))
+                        joint = self._joint_at((self.ebn0_db if phase_ebn0[p] is None else phase_ebn0[p]) + offset)
+                    for channel, weight in self._channels(joint):
+                        self.channel = channel
+                        state = None
+                        if latest is not None:
+                            steps, _ = self.run(tables_of, None, range(1, iterations[0]))
+                            state = steps[-1].v2c
+                        points.append((channel, state, weight))
 
                 if latest is None:
                     self.channel = points[0][0]
