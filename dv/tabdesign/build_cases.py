@@ -29,10 +29,13 @@ class Case:
     passes: int = 6
     restarts: int = 10
     name_symbols: bool = False
+    erased: tuple = ()
+    erasure_weight: float = 1.0
+    erased_share: float = 1.0
 
     def design_key(self):
         return (self.name, self.msg_w, self.ebn0_db, self.phase_start, self.seed, self.phase_ebn0, self.passes, self.restarts,
-                self.name_symbols)
+                self.name_symbols, self.erased, self.erasure_weight, self.erased_share)
 
 
 # The design Eb/N0, phase starts and seed of default at MSG_W = 5 and the
@@ -48,6 +51,10 @@ class Case:
 # design in minutes rather than hours. The 64 check-to-variable letters of
 # drops_gf64 merged symbols 44 and 45, which its punctured column cannot
 # tell apart without a channel, so its last phase gives every symbol a letter.
+# gf32, gf64 and z16_gf64 are also designed with their last parity column
+# erased, the column that a tail puncturing of Z symbols removes. That code
+# has a quarter of the weight of the code as sent, and its erased column's
+# tables eight times the weight of the other columns.
 CASES = (
     Case("default", 5, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
     Case("default", 6, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
@@ -64,9 +71,12 @@ CASES = (
     Case("z16", 5, 4.0, (1, 2, 4, 8)),
     Case("z16", 6, 4.0, (1, 2, 4, 8)),
     Case("z16", 6, 4.0, (1, 2, 4, 8), gf_m_max=6),
-    Case("gf32", 6, 7.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3),
-    Case("gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3),
-    Case("z16_gf64", 6, 10.0, (1, 2, 4, 8), gf_m_max=6, passes=2, restarts=3),
+    Case("gf32", 6, 7.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, erased=(15,), erasure_weight=8.0,
+         erased_share=0.25),
+    Case("gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, erased=(7,), erasure_weight=8.0,
+         erased_share=0.25),
+    Case("z16_gf64", 6, 10.0, (1, 2, 4, 8), gf_m_max=6, passes=2, restarts=3, erased=(7,), erasure_weight=8.0,
+         erased_share=0.25),
     Case("drops_gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, name_symbols=True),
 )
 
@@ -80,11 +90,13 @@ BUILDS = {
 }
 
 
-def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None, passes=6, restarts=10, name_symbols=False):
+def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None, passes=6, restarts=10, name_symbols=False,
+                  erased=(), erasure_weight=1.0, erased_share=1.0):
     """Profile, phase tables and frontend tables of one design point, at the profile's smallest field limit."""
     profile, _ = codes.PROFILES[name]()
     profile.phase_start = tuple(phase_start)
-    designer = Designer(profile, msg_w, ebn0_db, seed=seed, passes=passes, restarts=restarts, name_symbols=name_symbols)
+    designer = Designer(profile, msg_w, ebn0_db, seed=seed, passes=passes, restarts=restarts, name_symbols=name_symbols,
+                        erased=erased, erasure_weight=erasure_weight, erased_share=erased_share)
     phase_tables = designer.design(phase_start, phase_ebn0)
     tables = [image.PhaseTables(**t) for t in phase_tables]
     frontend = image.FrontendTables(**designer.frontend.tables)
@@ -235,7 +247,9 @@ def write_readme(rows):
         "where the others take six passes and ten starts. The last phase of",
         "``drops_gf64`` gives every symbol a check-to-variable letter of its own",
         "(``name_symbols``), because its punctured column has no channel to separate",
-        "two symbols that share one.",
+        "two symbols that share one. ``gf32``, ``gf64`` and ``z16_gf64`` are designed",
+        "both as sent and with their last parity column erased (``erased``), so that",
+        "they decode when a job punctures that column with a tail of Z symbols.",
         "",
     ]
     (CASES_DIR / "README.rst").write_text("\n".join(lines))

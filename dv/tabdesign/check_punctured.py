@@ -1,0 +1,81 @@
+"""Decode every GF(32) and GF(64) image with a parity column punctured: python3 -m tabdesign.check_punctured (from dv/)."""
+
+import sys
+
+import numpy as np
+
+from klmodel import decoder, frontend, image, ratematch
+
+from . import channel, codes
+from .build_cases import CASES, CASES_DIR, case_file
+from .check_cases import FRAMES, MARGIN_DB, confusions
+
+# Eb/N0 points above the design point, the last one close to noiseless
+POINTS_DB = (MARGIN_DB, 30.0)
+
+
+def punctured_columns(case, profile):
+    """Columns erased in the decode: the profile's puncture mask and a tail of whole parity columns."""
+    tail = len(case.erased) * profile.z
+    mask = ratematch.punctured(profile, 0, tail)
+    columns = sorted({int(c) for c in np.flatnonzero(mask) // profile.z})
+    return mask, columns
+
+
+def check(case, seed):
+    data = (CASES_DIR / case_file(case)).read_bytes()
+    profile, tables, fe_tables = image.read_profile_image(data, case.msg_w, case.gf_m_max)
+    mask, columns = punctured_columns(case, profile)
+    expected = sorted(set(case.erased) | {c for c in range(profile.nb) if profile.puncture_mask >> c & 1})
+    problems = []
+    if not columns or columns != expected or min(columns) < profile.nb - profile.mb:
+        return [f"columns {columns} punctured, designed for parity columns {expected}"]
+
+    rng = np.random.default_rng(seed)
+    for offset in POINTS_DB:
+        ebn0 = case.ebn0_db + offset if offset == MARGIN_DB else offset
+        sigma = channel.noise_sigma(ebn0, profile.k / profile.n)
+        information = rng.integers(0, 1 << profile.m, size=(FRAMES, profile.k))
+        shortened = profile.k // 4
+        information[FRAMES // 2 :, profile.k - shortened :] = 0
+        codewords = codes.encode(profile, information)
+        samples, _ = channel.symbol_samples(codewords, profile.m, sigma, rng)
+        indices = frontend.channel_indices(samples, fe_tables, profile.m)
+        indices[FRAMES // 2 :, profile.k - shortened : profile.k] = profile.known_zero
+        indices[:, mask] = profile.erasure
+        result = decoder.decode(profile, tables, indices, 20)
+        wrong = (result.decisions != codewords).any(axis=1)
+        if not result.converged.all() or wrong.any():
+            problems.append(
+                f"{ebn0:g} dB: {int((~result.converged).sum())} of {FRAMES} frames not converged, {int(wrong.sum())} wrong"
+                f"{confusions(codewords[:, mask], result.decisions[:, mask])}"
+            )
+    return problems
+
+
+def main():
+    # optional image names: check only these, or with --skip all but these
+    names = sys.argv[1:]
+    skip = bool(names) and names[0] == "--skip"
+    names = set(names[1:] if skip else names)
+    wide = [(number, case) for number, case in enumerate(CASES) if codes.PROFILES[case.name]()[0].m >= 5]
+    unknown = names - {case_file(case) for _, case in wide}
+    if unknown:
+        print(f"no such GF(32) or GF(64) case: {', '.join(sorted(unknown))}")
+        return 1
+    chosen = [(number, case) for number, case in wide if not names or (case_file(case) in names) != skip]
+    if not chosen:
+        print("no GF(32) or GF(64) case chosen")
+        return 1
+    failures = 0
+    for number, case in chosen:
+        problems = check(case, seed=number * 10 + case.msg_w + 1000)
+        status = "ok" if not problems else "FAIL " + "; ".join(problems)
+        print(f"{case_file(case)} punctured: {status}", flush=True)
+        failures += bool(problems)
+    print(f"{len(chosen) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
