@@ -53,8 +53,10 @@ class Case:
 # tell apart without a channel, so its last phase gives every symbol a letter.
 # gf32, gf64 and z16_gf64 are also designed with their last parity column
 # erased, the column that a tail puncturing of Z symbols removes. That code
-# has a quarter of the weight of the code as sent, and its erased column's
-# tables eight times the weight of the other columns.
+# has a quarter of the weight of the code as sent. At GF(64) the erased
+# column's tables take eight times the weight of the other columns, because
+# 64 letters cannot hold every symbol at every reliability. GF(32) needs no
+# such weight, and with it gf32 lost two to six times the frames as sent.
 CASES = (
     Case("default", 5, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
     Case("default", 6, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
@@ -71,8 +73,7 @@ CASES = (
     Case("z16", 5, 4.0, (1, 2, 4, 8)),
     Case("z16", 6, 4.0, (1, 2, 4, 8)),
     Case("z16", 6, 4.0, (1, 2, 4, 8), gf_m_max=6),
-    Case("gf32", 6, 7.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, erased=(15,), erasure_weight=8.0,
-         erased_share=0.25),
+    Case("gf32", 6, 7.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, erased=(15,), erased_share=0.25),
     Case("gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, erased=(7,), erasure_weight=8.0,
          erased_share=0.25),
     Case("z16_gf64", 6, 10.0, (1, 2, 4, 8), gf_m_max=6, passes=2, restarts=3, erased=(7,), erasure_weight=8.0,
