@@ -10,8 +10,8 @@ from . import channel, codes
 from .build_cases import CASES, CASES_DIR, case_file
 from .check_cases import FRAMES, MARGIN_DB, confusions
 
-# Eb/N0 points above the design point, the last one close to noiseless
-POINTS_DB = (MARGIN_DB, 30.0)
+# the frontend saturates well below this, so its channel indices are those without noise
+NOISELESS_DB = 30.0
 
 
 def punctured_columns(case, profile):
@@ -32,8 +32,7 @@ def check(case, seed):
         return [f"columns {columns} punctured, designed for parity columns {expected}"]
 
     rng = np.random.default_rng(seed)
-    for offset in POINTS_DB:
-        ebn0 = case.ebn0_db + offset if offset == MARGIN_DB else offset
+    for ebn0 in (case.ebn0_db + MARGIN_DB, NOISELESS_DB):
         sigma = channel.noise_sigma(ebn0, profile.k / profile.n)
         information = rng.integers(0, 1 << profile.m, size=(FRAMES, profile.k))
         shortened = profile.k // 4
