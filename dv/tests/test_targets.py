@@ -18,8 +18,8 @@ ACTIVITY_MARGIN = 1.05
 # ITERATIONS with default_w5.img, as make accuracy measures it on 2000 frames.
 # It must be measured again whenever that image is regenerated.
 OPERATING_EBN0 = 5.75
-# The same point for gf64_w6_g6.img on the wide-field build (FER 4.2e-2 there).
-GF64_OPERATING_EBN0 = 10.75
+# The same point for gf64_w6_g6.img on the wide-field build (FER 5.0e-3 there).
+GF64_OPERATING_EBN0 = 11.25
 
 
 def report(env, text):
