@@ -413,7 +413,7 @@ measured it, and the README copies them.
 On the wide-field build the same figures are measured for the table
 designer's ``gf64`` profile (GF(64), Z = 128, 4 x 8) and reported with no
 target: the latency at 20
-iterations, the throughput of 24 back-to-back decodes at 10.75 dB
+iterations, the throughput of 24 back-to-back decodes at 11.25 dB
 (``GF64_OPERATING_EBN0``, the lowest point of the 0.25 dB grid where the
 model averages four iterations or fewer) with the model's mean iterations, ``CN_ACTIVE``, ``VN_ACTIVE`` and ``SYN_ACTIVE``
 as multiples of edges times iterations, and the table loads per job. The

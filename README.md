@@ -173,8 +173,8 @@ sum-product decoding of the same 4-bit samples, as Eb/N0 at FER 1e-2:
 | GF(16) rate 2/3 | 5 bits | 2.21 dB | 5.49 dB | 3.28 dB | at most 0.8 dB, missed | `make accuracy` |
 | default | 6 bits | 1.72 dB | 2.57 dB | 0.85 dB | | `make accuracy` |
 | GF(16) rate 2/3 | 6 bits | 2.21 dB | 5.18 dB | 2.98 dB | | `make accuracy` |
-| GF(32) rate 1/2, 8 x 16 | 6 bits | above 1.2 dB (1.10e-1 there; the 1.4 dB point had not finished when stopped) | 6.69 dB | at most 5.49 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
-| GF(64) rate 1/2, 4 x 8 | 6 bits | above 1.4 dB (1.46e-2 there; the 1.5 dB point had not finished when stopped) | 11.64 dB | at most 10.24 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
+| GF(32) rate 1/2, 8 x 16 | 6 bits | above 1.2 dB (1.10e-1 there; the 1.4 dB point had not finished when stopped) | 6.70 dB | at most 5.50 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
+| GF(64) rate 1/2, 4 x 8 | 6 bits | above 1.4 dB (1.46e-2 there; the 1.5 dB point had not finished when stopped) | 11.02 dB | at most 9.62 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
 
 The default and GF(16) figures come from one `make accuracy` run with its
 own sum-product curves. The GF(32) and GF(64) figures come from runs of
@@ -294,17 +294,20 @@ none corrupts data or hangs the block.
   inside one unit. The lane table copies are searched one copy alone with its
   tables as black boxes, and the flop RAM word store and the table are
   searched once each at their own defaults, not at every size used.
-- The designed GF(64) tables of `gf64` and `z16_gf64` cannot decode an
-  erased symbol: with one parity column punctured, every frame fails in the
-  model at 30 dB, each erased symbol decided as the same value. The
-  `drops_gf64` tables decode a punctured column only because the designer
-  gives every symbol a letter of its own in their last phase, and they
-  still lose about 0.5% of frames there at 12 to 14 dB. Applying that rule
-  to every phase made the tables far worse, so it is used for that case
-  alone (`dv/tabdesign/README.rst`). The GF(32) and GF(64) images are
-  designed with two refinement passes a phase and the best of three starts,
-  where the smaller fields take six and ten, and the `gf64` tables cross
-  FER 1e-2 at most about 10.2 dB behind sum-product (`make accuracy`).
+- The `drops_gf64` tables decode their punctured column only because the
+  designer gives every symbol a letter of its own in their last phase, and
+  they still lose about 0.25% to 1% of frames there at 11 to 14 dB, so
+  `tables_check_punctured_drops_gf64` fails (1 of 40 frames at 14 dB, in
+  `dv/known_failures.txt`). The designer's erased-column weighting, which
+  lets `gf32`, `gf64` and `z16_gf64` decode their last parity column
+  punctured with the tables of every phase, made `drops_gf64` worse,
+  because its punctured column is never sent (`dv/tabdesign/README.rst`).
+  `z16_gf64` loses 1 of 400 frames with that column punctured at 12 and at
+  30 dB, with wrong symbols in sent columns. The GF(32) and GF(64) images
+  are designed with two refinement passes a phase and the best of three
+  starts, where the smaller fields take six and ten, and the `gf64` tables
+  cross FER 1e-2 at most about 9.6 dB behind sum-product (`make
+  accuracy`).
 - `BUILD` has no free field, so the field limit is read from `BUILD_GF`
   beside it. A block without that register reads 0 there.
 - The wide-field build is synthesized unit by unit (`make synth-wide`),
