@@ -150,7 +150,7 @@ commit 32bcbad, which this version keeps.
 | variable-node lane activity | 1.009 x edges x iterations | at most 1.05 | `make test` (`top_targets`) |
 | table set loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
 | GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables): latency at 20 iterations, with its check-node, variable-node and syndrome activity and set loads | 8,974 cycles; 1.044, 1.019 and 1.006 x edges x iterations; 8 set loads | none | `make test` (`top_targets_m6`) |
-| the same profile, 24 back-to-back decodes at 10.75 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 817.2 Mb/s (4.21 iterations a job); 0.75 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
+| the same profile, 24 back-to-back decodes at 11.25 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 745.1 Mb/s (4.38 iterations a job); 1.33 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
 | clock gates | 18,495 at the default build and 25,804 at the wide-field build, and no other latch | | `make elab` |
 | cells at the default build | 1,644,239, with 655,061 flops (477,605 of them in the lane tables), 18,494 clock gates, 28 SRAM macros and 18 register file macros (6 of them the buffers of the three read fetch units) | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +461 ps by the layout estimate; +62.0 ps with ideal clocks and wires by fan-out alone (from the HARQ input buffer's read stage to the rate de-matcher's symbol cursor) | 0 or more | `make synth` |
