@@ -6,10 +6,11 @@ import os
 import cocotb
 import numpy as np
 
+import klmemory
 import kltb
 import klwide
 from kltb import check
-from klmodel import formats, image
+from klmodel import formats, image, ratematch
 
 DEGREES = tuple(range(4, 13))
 
@@ -329,3 +330,316 @@ async def random_codes(dut):
     env = await kltb.start(dut, name, delays=0.1)
     env.log.info("random codes of %s, seed %s", name, os.environ.get("COCOTB_RANDOM_SEED"))
     await env.run(sweep(env), 600000)
+
+
+# rate matching, HARQ and several rings
+RATE_CASES = ("shortening", "tail puncturing", "column puncturing", "repetition", "tiny T",
+              "wrap", "HARQ chain", "encoder rate matching")
+
+STATUS_NAMES = {formats.OK: "OK", formats.NOT_CONVERGED: "NOT_CONVERGED",
+                formats.CRC_FAIL: "CRC_FAIL"}
+
+# (label, AXI channel pause chance, read beat delay chance, longest read beat
+# delay, shortest and longest write response delay) of each round
+PRESSURE_ROUNDS = (("heavy back-pressure", 0.5, 0.1, 8, 0, 16),
+                   ("long responses", 0.25, 0.35, 40, 16, 64),
+                   ("back-pressure and long responses", 0.6, 0.3, 24, 8, 48))
+
+
+def buffer_size(profile, s, p):
+    return ratematch.circular_buffer(profile, s, p).size
+
+
+def shortening_limit(profile):
+    """Largest S that leaves the CRC shorter than the information."""
+    return profile.k - 1 - profile.crc_length // profile.m
+
+
+def column_punctured(profile, s):
+    """Symbols that the puncture mask removes and shortening leaves."""
+    return int(np.count_nonzero(ratematch.punctured(profile, s, 0)))
+
+
+def rate_fields(rng, profile, kind):
+    """(S, P, K0, E) of a draw of one kind on one profile."""
+    n, k = profile.n, profile.k
+    s_high = shortening_limit(profile)
+    if kind == "tiny T":
+        # all parity punctured but a few symbols, then the largest S that keeps T >= 1
+        p = n - k - int(rng.integers(0, 3))
+        s = next(s for s in range(s_high, -1, -1) if buffer_size(profile, s, p) >= 1)
+        t = buffer_size(profile, s, p)
+        return s, p, int(rng.integers(t)), int(rng.integers(4 * t, 12 * t + 1))
+    s = int(rng.integers(1, max(2, min(s_high, k // 2) + 1)))
+    # keep part of a masked column that shortening would cover
+    while profile.puncture_mask and not column_punctured(profile, s):
+        s = int(rng.integers(1, s))
+    p = int(rng.integers(1, (n - k) // 2 + 1))
+    t = buffer_size(profile, s, p)
+    k0 = int(rng.integers(t))
+    if kind == "repetition":
+        e = int(rng.integers(t + 1, min(3 * t, 8192) + 1))
+    else:
+        e = int(rng.integers(max(1, t // 2), t + 1))
+    return s, p, k0, e
+
+
+def reached_cases(profile, descriptor):
+    d = descriptor
+    t = buffer_size(profile, d.s, d.p)
+    reached = set()
+    if d.s:
+        reached.add("shortening")
+    if d.p:
+        reached.add("tail puncturing")
+    if column_punctured(profile, d.s):
+        reached.add("column puncturing")
+    if d.e > t:
+        reached.add("repetition")
+    if t <= 3:
+        reached.add("tiny T")
+    if d.k0 + d.e > t:
+        reached.add("wrap")
+    if d.opcode == formats.OP_ENCODE:
+        reached.add("encoder rate matching")
+    return reached
+
+
+class Draw:
+    """Jobs of one random draw, the cases it was meant to reach and those it did."""
+
+    def __init__(self, label, slot, profile, meant):
+        self.label = label
+        self.slot = slot
+        self.profile = profile
+        self.meant = set(meant)
+        self.jobs = []
+        self.chain = None
+
+    def reached(self):
+        reached = set()
+        for job in self.jobs:
+            record = job.record
+            if job.descriptor.opcode == formats.OP_ENCODE:
+                if record is None or record.status != formats.OK:
+                    return set()
+            elif record is None or record.status not in klwide.DECODED:
+                return set()
+            reached |= reached_cases(self.profile, job.descriptor)
+        if self.chain is not None and len(self.jobs) >= 3 and self.chain.compared == len(self.jobs) - 1:
+            reached.add("HARQ chain")
+        return reached
+
+
+def draw_ebn0(rng, profile, low_end=False):
+    low, high = SNR_WINDOW[profile.m]
+    return float(rng.uniform(low, (low + high) / 2 if low_end else high))
+
+
+async def post_draw(env, ring, draw, kind, watch):
+    """Post the jobs of one draw back to back on its ring."""
+    rng = env.rng
+    profile = draw.profile
+    slot = draw.slot
+    crc_length = profile.crc_length
+
+    if kind == "HARQ chain":
+        s, p, _, _ = rate_fields(rng, profile, "rate")
+        t = buffer_size(profile, s, p)
+        word = klwide.codeword(env, profile, s=s, crc_length=crc_length)
+        harq = env.alloc(profile.n, f"{draw.label} HARQ")
+        draw.chain = watch.chain(draw.label, harq, profile.n)
+        count = int(rng.integers(3, 5))
+        ebn0 = draw_ebn0(rng, profile, low_end=True)
+        for number in range(count):
+            k0 = (number * t // count + int(rng.integers(0, 4))) % t
+            e = int(rng.integers(max(1, t // 3), t + t // 4 + 2))
+            last = number == count - 1
+            samples = kltb.transmission_samples(env, profile, word, s, p, k0, e, ebn0=ebn0)
+            job = await kltb.post_decode(
+                env, ring, slot, profile, samples, max_iter=int(rng.integers(1, 5)), s=s, p=p,
+                k0=k0, e=e, harq_in=number > 0, harq_out=not last or rng.random() < 0.7, harq=harq,
+                label=f"{draw.label} transmission {number + 1} of {count}")
+            draw.jobs.append(job)
+            draw.chain.jobs.append(job)
+        return
+
+    s, p, k0, e = rate_fields(rng, profile, "tiny T" if kind == "tiny T" else
+                              "repetition" if kind == "repetition" else "rate")
+    if kind == "encode":
+        information = rng.integers(0, 1 << profile.m, size=profile.k - s)
+        job = await klwide.encode(env, ring, slot, profile, information, s=s, p=p, k0=k0, e=e,
+                                  label=f"{draw.label} encode")
+        draw.jobs.append(job)
+        word = job.expected.codeword
+    else:
+        word = klwide.codeword(env, profile, s=s, crc_length=crc_length)
+    samples = kltb.transmission_samples(env, profile, word, s, p, k0, e,
+                                        ebn0=draw_ebn0(rng, profile))
+    max_iter = int(rng.integers(1, 4)) if kind == "tiny T" else int(rng.integers(1, 9))
+    draw.jobs.append(await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
+                                            s=s, p=p, k0=k0, e=e, label=f"{draw.label} decode"))
+
+
+def meant_cases(kind, profile, masked):
+    meant = {"HARQ chain": {"HARQ chain", "shortening", "tail puncturing"},
+             "tiny T": {"tiny T", "repetition", "tail puncturing"},
+             "repetition": {"repetition", "shortening", "tail puncturing", "wrap"},
+             "encode": {"encoder rate matching", "shortening", "tail puncturing"},
+             "rate": {"shortening", "tail puncturing"}}[kind]
+    if masked and kind != "tiny T":
+        meant = meant | {"column puncturing"}
+    return meant
+
+
+class RingWatch:
+    """The most rings seen with jobs in flight at once, from RING_STATUS."""
+
+    def __init__(self, env, rings, period=64):
+        self.env = env
+        self.rings = rings
+        self.period = period
+        self.most = 0
+        self.running = True
+        self.task = cocotb.start_soon(self._poll())
+
+    async def _poll(self):
+        env = self.env
+        while self.running:
+            busy = 0
+            for number in self.rings:
+                status = await env.read(kltb.ring_register(number, kltb.RING_STATUS))
+                busy += int(status >> 16 & 0xFF > 0)
+            self.most = max(self.most, busy)
+            await env.cycles(self.period)
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+
+async def ring_work(ring, posts, waiting=1):
+    """Post each draw's jobs once at most waiting jobs of the ring are without a record.
+
+    A ring whose descriptors queue up takes every job entry at once, because
+    the lowest ring wins each fetch, so we keep each ring short to let all
+    rings hold jobs together.
+    """
+    for post in posts:
+        if len(ring.pending) > waiting:
+            await ring.collect(count=len(ring.pending) - waiting)
+        await post()
+    await ring.collect()
+
+
+async def rate_sweep(env):
+    """Random codes with rate matching and HARQ on four rings, round by round."""
+    rng = env.rng
+    memory = klmemory.SlowMemory(env)
+    stalls = klmemory.StallCounter(env)
+    watch = klmemory.HarqWatch(env)
+    rings = [env.ring(number, size=16, cpl_size=16) for number in range(4)]
+    for ring in rings:
+        await ring.program()
+
+    # small codes, one at twice the smallest Z, two with columns in the puncture mask
+    run_fields = build_fields(env)
+    fields = field_plan(env, run_fields, 4)
+    step = math.lcm(16, env.lanes)
+    wider = int(rng.integers(4))
+    masked = set(int(s) for s in rng.choice(4, size=2, replace=False))
+    tiny = int(rng.choice(sorted(set(range(4)) - masked)))
+    profiles = {}
+    for slot in range(4):
+        z = 2 * step if slot == wider else step
+        profile = random_code(rng, fields[slot], env.lanes, env.edges, (), z=z)
+        if slot in masked:
+            info_columns = profile.nb - profile.mb
+            profile.puncture_mask = 1 << int(rng.integers(info_columns))
+            if rng.random() < 0.5:
+                profile.puncture_mask |= 1 << int(rng.integers(info_columns, profile.nb))
+        if slot == tiny:
+            profile.crc_type = 0
+        env.log.info("slot %d: %s, puncture mask 0x%x", slot, describe(profile),
+                     profile.puncture_mask)
+        load = await kltb.load_profile(env, rings[0], slot, code_image(env, profile),
+                                       label=f"load of slot {slot}")
+        check(load.expected.record.status == formats.OK, f"model refused the code of slot {slot}")
+        profiles[slot] = profile
+    await rings[0].collect()
+
+    kinds = ["HARQ chain", "HARQ chain", "repetition", "repetition", "rate", "encode", "encode"]
+    draws = []
+    for label, pause, read_chance, read_wait, b_low, b_high in PRESSURE_ROUNDS:
+        env.delays(pause, register_port=False)
+        memory.set(read_chance=read_chance, read_wait=read_wait, b_wait_low=b_low, b_wait=b_high)
+        before = dict(stalls.stalls)
+        delayed_before = (memory.pressure.read_beats_delayed, memory.pressure.responses_delayed)
+
+        # every kind once a round, one tiny T draw on its slot, dealt over the rings
+        plan = [(kind, int(rng.choice(sorted(set(range(4)) - {tiny})))) for kind in kinds]
+        plan.append(("tiny T", tiny))
+        order = rng.permutation(len(plan))
+        per_ring = {number: [] for number in range(4)}
+        for position, index in enumerate(order):
+            kind, slot = plan[index]
+            name = f"{label} draw {position} ({kind}, slot {slot})"
+            draw = Draw(name, slot, profiles[slot], meant_cases(kind, profiles[slot],
+                                                                 slot in masked))
+            draws.append(draw)
+            number = position % 4
+
+            async def post(draw=draw, kind=kind, ring=rings[number]):
+                await post_draw(env, ring, draw, kind, watch)
+
+            per_ring[number].append(post)
+        polls = RingWatch(env, range(4))
+        await cocotb.triggers.gather(*[ring_work(rings[n], per_ring[n]) for n in range(4)])
+        await polls.stop()
+
+        added = {name: stalls.stalls[name] - before[name] for name in stalls.stalls}
+        delayed = (memory.pressure.read_beats_delayed - delayed_before[0],
+                   memory.pressure.responses_delayed - delayed_before[1])
+        env.log.info("%s: stall cycles %s, read beats delayed %d, write responses delayed %d, "
+                     "most rings in flight at once %d", label, added, delayed[0], delayed[1],
+                     polls.most)
+        check(all(added.values()), f"{label}: a request channel never stalled: {added}")
+        check(all(delayed), f"{label}: read beats delayed {delayed[0]}, write responses "
+                            f"delayed {delayed[1]}")
+        check(polls.most >= 3, f"{label}: at most {polls.most} rings had jobs in flight at once")
+
+    stalls.stop()
+    await env.finish()
+
+    # each draw's cases, its HARQ outputs against the model's
+    compared = 0
+    for draw in draws:
+        if draw.chain is not None:
+            draw.chain.compared = watch.check(draw.chain)
+            compared += draw.chain.compared
+    seen = {case: 0 for case in RATE_CASES}
+    statuses = {}
+    for draw in draws:
+        reached = draw.reached()
+        for case in reached:
+            seen[case] += 1
+        for job in draw.jobs:
+            name = STATUS_NAMES.get(job.record.status, str(job.record.status))
+            statuses[name] = statuses.get(name, 0) + 1
+        env.log.info("%s: %d jobs, reached %s", draw.label, len(draw.jobs), sorted(reached))
+        missed = draw.meant - reached
+        check(not missed, f"{draw.label}: meant to reach {sorted(missed)}, reached {sorted(reached)} "
+                          f"(jobs: {[job.describe() for job in draw.jobs]})")
+    env.log.info("rate matching draws %d, cases %s, HARQ outputs compared %d, statuses %s",
+                 len(draws), seen, compared, statuses)
+    check(all(seen.values()), f"cases not reached: {[c for c, n in seen.items() if not n]}")
+
+
+@cocotb.test()
+async def random_rate_matching(dut):
+    lanes, edges, msg_w = kltb.build_parameters()
+    fields = os.environ.get("KL_CODES_FIELDS", "all").replace(",", "")
+    name = f"random_rate_matching_l{lanes}_e{edges}_w{msg_w}_g{kltb.build_field_limit()}_f{fields}"
+    env = await kltb.start(dut, name, delays=0.2)
+    env.log.info("random rate matching of %s, seed %s", name, os.environ.get("COCOTB_RANDOM_SEED"))
+    await env.run(rate_sweep(env), 400000)
