@@ -88,29 +88,66 @@ class SlowMemory:
             setattr(self.pressure, name, value)
 
 
-class StallCounter:
-    """Cycles in which the block holds a request valid that the memory does not take."""
+class PortMonitor:
+    """Stall cycles of the request channels, AR issue cycles and B handshakes.
+
+    A stall is a cycle in which the block holds a request valid that the
+    memory does not take.
+    """
 
     CHANNELS = ("ar", "aw", "w")
 
     def __init__(self, env):
         self.env = env
         self.stalls = dict.fromkeys(self.CHANNELS, 0)
+        self.ar_issues = []  # (cycle ARVALID rose, address)
+        self.b_handshakes = {}  # ID: [cycle, ...]
         self.running = True
-        self.task = cocotb.start_soon(self._count())
+        self.task = cocotb.start_soon(self._watch())
 
-    async def _count(self):
-        dut = self.env.dut
+    async def _watch(self):
+        env = self.env
+        dut = env.dut
         pairs = [(name, getattr(dut, f"m_axi_{name}valid"), getattr(dut, f"m_axi_{name}ready"))
                  for name in self.CHANNELS]
+        arvalid, arready, araddr = dut.m_axi_arvalid, dut.m_axi_arready, dut.m_axi_araddr
+        bvalid, bready, bid = dut.m_axi_bvalid, dut.m_axi_bready, dut.m_axi_bid
+        ar_open = False
         while self.running:
             await RisingEdge(dut.clk)
             for name, valid, ready in pairs:
                 if str(valid.value) == "1" and str(ready.value) != "1":
                     self.stalls[name] += 1
+            if str(arvalid.value) == "1":
+                if not ar_open:
+                    self.ar_issues.append((env.cycle(), int(araddr.value)))
+                ar_open = str(arready.value) != "1"
+            if str(bvalid.value) == "1" and str(bready.value) == "1":
+                self.b_handshakes.setdefault(int(bid.value), []).append(env.cycle())
 
     def stop(self):
         self.running = False
+
+    def issue_cycle(self, address, before):
+        """Cycle in which the last AR request for address up to cycle before was issued."""
+        issues = [cycle for cycle, issued in self.ar_issues
+                  if issued == address and cycle <= before]
+        return issues[-1] if issues else None
+
+    def response_cycles(self, writes):
+        """B handshake cycle of every AW burst of writes, None where none came.
+
+        Bursts of one ID are answered in order, so the j-th response with an
+        ID belongs to the j-th burst of that ID.
+        """
+        counts = {}
+        cycles = []
+        for _, _, _, identifier in writes:
+            j = counts.get(identifier, 0)
+            counts[identifier] = j + 1
+            answered = self.b_handshakes.get(identifier, [])
+            cycles.append(answered[j] if j < len(answered) else None)
+        return cycles
 
 
 @dataclass
@@ -122,7 +159,7 @@ class Chain:
     length: int
     jobs: list = dataclass_field(default_factory=list)
     written: bool = False
-    captures: list = dataclass_field(default_factory=list)  # (cycle, bytes)
+    captures: list = dataclass_field(default_factory=list)  # (cycle, first address, bytes)
     compared: int = 0
 
 
@@ -160,7 +197,8 @@ class HarqWatch:
             end = address + 16 * (int(burst.arlen) + 1)
             for chain in self.chains:
                 if chain.written and address < chain.address + chain.length and chain.address < end:
-                    chain.captures.append((env.cycle(), ram.read(chain.address, chain.length)))
+                    chain.captures.append((env.cycle(), address,
+                                           ram.read(chain.address, chain.length)))
                     chain.written = False
             return burst
 
@@ -180,7 +218,7 @@ class HarqWatch:
         check(len(chain.captures) == len(readers),
               f"{chain.label}: {len(chain.captures)} HARQ reads found after a HARQ write, "
               f"{len(readers)} transmissions read the buffer")
-        for (cycle, seen), index in zip(chain.captures, readers):
+        for (cycle, _, seen), index in zip(chain.captures, readers):
             writer = chain.jobs[index - 1]
             check(writer.descriptor.harq_out, f"{chain.label}: transmission {index} reads a "
                                               f"buffer that transmission {index - 1} did not write")
@@ -193,3 +231,31 @@ class HarqWatch:
                     f"{seen[offset]}, expected {wanted[offset]} (buffer as transmission "
                     f"{index + 1} began to read it at cycle {cycle})")
         return len(readers)
+
+    def check_order(self, chain, monitor):
+        """Each HARQ read issued only after the responses of the chain's earlier HARQ writes.
+
+        Returns the cycles from the last such response to each read's issue.
+        """
+        env = self.env
+        writes = env.writes_seen
+        answered = monitor.response_cycles(writes)
+        gaps = []
+        for number, (cycle, address, _) in enumerate(chain.captures, 2):
+            issued = monitor.issue_cycle(address, cycle)
+            check(issued is not None, f"{chain.label}: no AR issue seen for the HARQ read of "
+                                      f"transmission {number} at 0x{address:08x}")
+            last = None
+            for (seen, start, beats, identifier), response in zip(writes, answered):
+                if seen >= cycle or not (chain.address <= start < chain.address + chain.length):
+                    continue
+                check(response is not None and response < issued,
+                      f"{chain.label}: transmission {number} issued its HARQ read at cycle "
+                      f"{issued}, before the write response of the HARQ burst at 0x{start:08x} "
+                      f"(ID {identifier}, {beats} beats, taken at cycle {seen}) "
+                      + ("that never came" if response is None else f"at cycle {response}"))
+                last = response if last is None else max(last, response)
+            check(last is not None, f"{chain.label}: no HARQ write seen before the read of "
+                                    f"transmission {number}")
+            gaps.append(issued - last)
+        return gaps

@@ -334,7 +334,8 @@ async def random_codes(dut):
 
 # rate matching, HARQ and several rings
 RATE_CASES = ("shortening", "tail puncturing", "column puncturing", "repetition", "tiny T",
-              "wrap", "HARQ chain", "encoder rate matching")
+              "wrap", "HARQ chain", "interleaved HARQ chains", "4 KB crossing",
+              "encoder rate matching")
 
 STATUS_NAMES = {formats.OK: "OK", formats.NOT_CONVERGED: "NOT_CONVERGED",
                 formats.CRC_FAIL: "CRC_FAIL"}
@@ -384,10 +385,21 @@ def rate_fields(rng, profile, kind):
     return s, p, k0, e
 
 
+def crosses_4k(address, length):
+    return address % 4096 + length > 4096
+
+
 def reached_cases(profile, descriptor):
     d = descriptor
     t = buffer_size(profile, d.s, d.p)
     reached = set()
+    if d.opcode == formats.OP_DECODE:
+        buffers = [(d.src, formats.sample_beats(d.e, profile.m) * 16),
+                   (d.dst, formats.packed_length(profile.k - d.s, profile.m))]
+        if d.harq_in or d.harq_out:
+            buffers.append((d.harq, profile.n))
+        if any(crosses_4k(address, length) for address, length in buffers):
+            reached.add("4 KB crossing")
     if d.s:
         reached.add("shortening")
     if d.p:
@@ -414,7 +426,7 @@ class Draw:
         self.profile = profile
         self.meant = set(meant)
         self.jobs = []
-        self.chain = None
+        self.chains = []
 
     def reached(self):
         reached = set()
@@ -426,14 +438,22 @@ class Draw:
             elif record is None or record.status not in klwide.DECODED:
                 return set()
             reached |= reached_cases(self.profile, job.descriptor)
-        if self.chain is not None and len(self.jobs) >= 3 and self.chain.compared == len(self.jobs) - 1:
+        if self.chains and all(len(chain.jobs) >= 3 and chain.compared == len(chain.jobs) - 1
+                               for chain in self.chains):
             reached.add("HARQ chain")
+            if len(self.chains) > 1:
+                reached.add("interleaved HARQ chains")
         return reached
 
 
 def draw_ebn0(rng, profile, low_end=False):
+    """Eb/N0 in the low half of the field's window, or up to 3 dB above it.
+
+    Puncturing raises the rate well above the design's, so single
+    transmissions get the wider range to converge as often as not.
+    """
     low, high = SNR_WINDOW[profile.m]
-    return float(rng.uniform(low, (low + high) / 2 if low_end else high))
+    return float(rng.uniform(low, (low + high) / 2 if low_end else high + 3.0))
 
 
 async def post_draw(env, ring, draw, kind, watch):
@@ -443,29 +463,38 @@ async def post_draw(env, ring, draw, kind, watch):
     slot = draw.slot
     crc_length = profile.crc_length
 
-    if kind == "HARQ chain":
-        s, p, _, _ = rate_fields(rng, profile, "rate")
-        t = buffer_size(profile, s, p)
-        word = klwide.codeword(env, profile, s=s, crc_length=crc_length)
-        harq = env.alloc(profile.n, f"{draw.label} HARQ")
-        draw.chain = watch.chain(draw.label, harq, profile.n)
+    if kind in ("HARQ chain", "interleaved HARQ chains"):
+        # transmissions of each codeword at spread K0, the chains taking turns
         count = int(rng.integers(3, 5))
-        ebn0 = draw_ebn0(rng, profile, low_end=True)
-        for number in range(count):
-            k0 = (number * t // count + int(rng.integers(0, 4))) % t
-            e = int(rng.integers(max(1, t // 3), t + t // 4 + 2))
-            last = number == count - 1
-            samples = kltb.transmission_samples(env, profile, word, s, p, k0, e, ebn0=ebn0)
-            job = await kltb.post_decode(
-                env, ring, slot, profile, samples, max_iter=int(rng.integers(1, 5)), s=s, p=p,
-                k0=k0, e=e, harq_in=number > 0, harq_out=not last or rng.random() < 0.7, harq=harq,
-                label=f"{draw.label} transmission {number + 1} of {count}")
+        posts = []
+        for chain_number in range(2 if kind == "interleaved HARQ chains" else 1):
+            s, p, _, _ = rate_fields(rng, profile, "rate")
+            t = buffer_size(profile, s, p)
+            word = klwide.codeword(env, profile, s=s, crc_length=crc_length)
+            label = f"{draw.label} chain {chain_number + 1}"
+            harq = env.alloc(profile.n, f"{label} HARQ", cross_4k=rng.random() < 0.4)
+            chain = watch.chain(label, harq, profile.n)
+            draw.chains.append(chain)
+            ebn0 = draw_ebn0(rng, profile, low_end=True)
+            for number in range(count):
+                k0 = (number * t // count + int(rng.integers(0, 4))) % t
+                e = int(rng.integers(max(1, t // 3), t + t // 4 + 2))
+                last = number == count - 1
+                samples = kltb.transmission_samples(env, profile, word, s, p, k0, e, ebn0=ebn0)
+                options = dict(max_iter=int(rng.integers(1, 5)), s=s, p=p, k0=k0, e=e,
+                               harq_in=number > 0, harq_out=not last or rng.random() < 0.7,
+                               harq=harq, label=f"{label} transmission {number + 1} of {count}")
+                posts.append((number, chain, samples, options))
+        for _, chain, samples, options in sorted(posts, key=lambda post: post[0]):
+            job = await kltb.post_decode(env, ring, slot, profile, samples, **options)
             draw.jobs.append(job)
-            draw.chain.jobs.append(job)
+            chain.jobs.append(job)
         return
 
-    s, p, k0, e = rate_fields(rng, profile, "tiny T" if kind == "tiny T" else
-                              "repetition" if kind == "repetition" else "rate")
+    s, p, k0, e = rate_fields(rng, profile, kind if kind in ("tiny T", "repetition") else "rate")
+    if kind == "crossing":
+        # samples longer than the seven beats that alloc leaves below the 4 KB line
+        e = max(e, 256 // profile.m)
     if kind == "encode":
         information = rng.integers(0, 1 << profile.m, size=profile.k - s)
         job = await klwide.encode(env, ring, slot, profile, information, s=s, p=p, k0=k0, e=e,
@@ -478,11 +507,15 @@ async def post_draw(env, ring, draw, kind, watch):
                                         ebn0=draw_ebn0(rng, profile))
     max_iter = int(rng.integers(1, 4)) if kind == "tiny T" else int(rng.integers(1, 9))
     draw.jobs.append(await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
-                                            s=s, p=p, k0=k0, e=e, label=f"{draw.label} decode"))
+                                            s=s, p=p, k0=k0, e=e, label=f"{draw.label} decode",
+                                            cross_4k=kind == "crossing"))
 
 
 def meant_cases(kind, profile, masked):
     meant = {"HARQ chain": {"HARQ chain", "shortening", "tail puncturing"},
+             "interleaved HARQ chains": {"HARQ chain", "interleaved HARQ chains", "shortening",
+                                         "tail puncturing"},
+             "crossing": {"4 KB crossing", "shortening", "tail puncturing"},
              "tiny T": {"tiny T", "repetition", "tail puncturing"},
              "repetition": {"repetition", "shortening", "tail puncturing", "wrap"},
              "encode": {"encoder rate matching", "shortening", "tail puncturing"},
@@ -536,7 +569,7 @@ async def rate_sweep(env):
     """Random codes with rate matching and HARQ on four rings, round by round."""
     rng = env.rng
     memory = klmemory.SlowMemory(env)
-    stalls = klmemory.StallCounter(env)
+    ports = klmemory.PortMonitor(env)
     watch = klmemory.HarqWatch(env)
     rings = [env.ring(number, size=16, cpl_size=16) for number in range(4)]
     for ring in rings:
@@ -568,12 +601,13 @@ async def rate_sweep(env):
         profiles[slot] = profile
     await rings[0].collect()
 
-    kinds = ["HARQ chain", "HARQ chain", "repetition", "repetition", "rate", "encode", "encode"]
+    kinds = ["HARQ chain", "interleaved HARQ chains", "repetition", "repetition", "rate",
+             "crossing", "encode", "encode"]
     draws = []
     for label, pause, read_chance, read_wait, b_low, b_high in PRESSURE_ROUNDS:
         env.delays(pause, register_port=False)
         memory.set(read_chance=read_chance, read_wait=read_wait, b_wait_low=b_low, b_wait=b_high)
-        before = dict(stalls.stalls)
+        before = dict(ports.stalls)
         delayed_before = (memory.pressure.read_beats_delayed, memory.pressure.responses_delayed)
 
         # every kind once a round, one tiny T draw on its slot, dealt over the rings
@@ -597,7 +631,7 @@ async def rate_sweep(env):
         await cocotb.triggers.gather(*[ring_work(rings[n], per_ring[n]) for n in range(4)])
         await polls.stop()
 
-        added = {name: stalls.stalls[name] - before[name] for name in stalls.stalls}
+        added = {name: ports.stalls[name] - before[name] for name in ports.stalls}
         delayed = (memory.pressure.read_beats_delayed - delayed_before[0],
                    memory.pressure.responses_delayed - delayed_before[1])
         env.log.info("%s: stall cycles %s, read beats delayed %d, write responses delayed %d, "
@@ -608,15 +642,17 @@ async def rate_sweep(env):
                             f"delayed {delayed[1]}")
         check(polls.most >= 3, f"{label}: at most {polls.most} rings had jobs in flight at once")
 
-    stalls.stop()
+    ports.stop()
     await env.finish()
 
     # each draw's cases, its HARQ outputs against the model's
     compared = 0
+    gaps = []
     for draw in draws:
-        if draw.chain is not None:
-            draw.chain.compared = watch.check(draw.chain)
-            compared += draw.chain.compared
+        for chain in draw.chains:
+            chain.compared = watch.check(chain)
+            compared += chain.compared
+            gaps += watch.check_order(chain, ports)
     seen = {case: 0 for case in RATE_CASES}
     statuses = {}
     for draw in draws:
@@ -630,8 +666,9 @@ async def rate_sweep(env):
         missed = draw.meant - reached
         check(not missed, f"{draw.label}: meant to reach {sorted(missed)}, reached {sorted(reached)} "
                           f"(jobs: {[job.describe() for job in draw.jobs]})")
-    env.log.info("rate matching draws %d, cases %s, HARQ outputs compared %d, statuses %s",
-                 len(draws), seen, compared, statuses)
+    env.log.info("rate matching draws %d, cases %s, HARQ outputs compared %d, HARQ reads "
+                 "checked behind their write responses %d (cycles between, %d to %d), statuses %s",
+                 len(draws), seen, compared, len(gaps), min(gaps), max(gaps), statuses)
     check(all(seen.values()), f"cases not reached: {[c for c, n in seen.items() if not n]}")
 
 
