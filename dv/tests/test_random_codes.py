@@ -447,10 +447,10 @@ class Draw:
 
 
 def draw_ebn0(rng, profile, low_end=False):
-    """Eb/N0 in the low half of the field's window, or up to 3 dB above it.
+    """Eb/N0 in the low half of the field's window, or anywhere up to 3 dB above it.
 
-    Puncturing raises the rate well above the design's, so single
-    transmissions get the wider range to converge as often as not.
+    Puncturing takes the rate well above the design's, so single
+    transmissions get the higher range to converge now and then.
     """
     low, high = SNR_WINDOW[profile.m]
     return float(rng.uniform(low, (low + high) / 2 if low_end else high + 3.0))
