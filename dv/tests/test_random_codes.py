@@ -334,8 +334,8 @@ async def random_codes(dut):
 
 # rate matching, HARQ and several rings
 RATE_CASES = ("shortening", "tail puncturing", "column puncturing", "repetition", "tiny T",
-              "wrap", "HARQ chain", "interleaved HARQ chains", "4 KB crossing",
-              "encoder rate matching")
+              "wrap", "HARQ chain", "interleaved HARQ chains", "HARQ input from software",
+              "4 KB crossing", "encoder rate matching", "long repetition")
 
 STATUS_NAMES = {formats.OK: "OK", formats.NOT_CONVERGED: "NOT_CONVERGED",
                 formats.CRC_FAIL: "CRC_FAIL"}
@@ -365,12 +365,16 @@ def rate_fields(rng, profile, kind):
     """(S, P, K0, E) of a draw of one kind on one profile."""
     n, k = profile.n, profile.k
     s_high = shortening_limit(profile)
-    if kind == "tiny T":
+    if kind in ("tiny T", "long repetition"):
         # all parity punctured but a few symbols, then the largest S that keeps T >= 1
         p = n - k - int(rng.integers(0, 3))
         s = next(s for s in range(s_high, -1, -1) if buffer_size(profile, s, p) >= 1)
         t = buffer_size(profile, s, p)
-        return s, p, int(rng.integers(t)), int(rng.integers(4 * t, 12 * t + 1))
+        if kind == "long repetition":
+            e = 8192 if rng.random() < 0.5 else int(rng.integers(4096, 8192))
+        else:
+            e = int(rng.integers(4 * t, 12 * t + 1))
+        return s, p, int(rng.integers(t)), e
     s = int(rng.integers(1, max(2, min(s_high, k // 2) + 1)))
     # keep part of a masked column that shortening would cover
     while profile.puncture_mask and not column_punctured(profile, s):
@@ -410,6 +414,8 @@ def reached_cases(profile, descriptor):
         reached.add("repetition")
     if t <= 3:
         reached.add("tiny T")
+    if d.e >= 4096:
+        reached.add("long repetition")
     if d.k0 + d.e > t:
         reached.add("wrap")
     if d.opcode == formats.OP_ENCODE:
@@ -443,6 +449,8 @@ class Draw:
             reached.add("HARQ chain")
             if len(self.chains) > 1:
                 reached.add("interleaved HARQ chains")
+            if any(chain.jobs[0].descriptor.harq_in for chain in self.chains):
+                reached.add("HARQ input from software")
         return reached
 
 
@@ -476,13 +484,20 @@ async def post_draw(env, ring, draw, kind, watch):
             chain = watch.chain(label, harq, profile.n)
             draw.chains.append(chain)
             ebn0 = draw_ebn0(rng, profile, low_end=True)
+
+            # the second of two chains, and some single ones, begin from the
+            # buffer's random bytes, whose bits 7:6 the block must ignore
+            software = chain_number == 1 or rng.random() < 0.35
+            if software:
+                draw.meant.add("HARQ input from software")
             for number in range(count):
                 k0 = (number * t // count + int(rng.integers(0, 4))) % t
                 e = int(rng.integers(max(1, t // 3), t + t // 4 + 2))
                 last = number == count - 1
                 samples = kltb.transmission_samples(env, profile, word, s, p, k0, e, ebn0=ebn0)
                 options = dict(max_iter=int(rng.integers(1, 5)), s=s, p=p, k0=k0, e=e,
-                               harq_in=number > 0, harq_out=not last or rng.random() < 0.7,
+                               harq_in=number > 0 or software,
+                               harq_out=not last or rng.random() < 0.7,
                                harq=harq, label=f"{label} transmission {number + 1} of {count}")
                 posts.append((number, chain, samples, options))
         for _, chain, samples, options in sorted(posts, key=lambda post: post[0]):
@@ -491,7 +506,8 @@ async def post_draw(env, ring, draw, kind, watch):
             chain.jobs.append(job)
         return
 
-    s, p, k0, e = rate_fields(rng, profile, kind if kind in ("tiny T", "repetition") else "rate")
+    s, p, k0, e = rate_fields(rng, profile, kind if kind in ("tiny T", "long repetition",
+                                                             "repetition") else "rate")
     if kind == "crossing":
         # samples longer than the seven beats that alloc leaves below the 4 KB line
         e = max(e, 256 // profile.m)
@@ -505,7 +521,8 @@ async def post_draw(env, ring, draw, kind, watch):
         word = klwide.codeword(env, profile, s=s, crc_length=crc_length)
     samples = kltb.transmission_samples(env, profile, word, s, p, k0, e,
                                         ebn0=draw_ebn0(rng, profile))
-    max_iter = int(rng.integers(1, 4)) if kind == "tiny T" else int(rng.integers(1, 9))
+    short = kind in ("tiny T", "long repetition")
+    max_iter = int(rng.integers(1, 4)) if short else int(rng.integers(1, 9))
     draw.jobs.append(await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
                                             s=s, p=p, k0=k0, e=e, label=f"{draw.label} decode",
                                             cross_4k=kind == "crossing"))
@@ -517,10 +534,11 @@ def meant_cases(kind, profile, masked):
                                          "tail puncturing"},
              "crossing": {"4 KB crossing", "shortening", "tail puncturing"},
              "tiny T": {"tiny T", "repetition", "tail puncturing"},
+             "long repetition": {"tiny T", "long repetition", "repetition", "tail puncturing"},
              "repetition": {"repetition", "shortening", "tail puncturing", "wrap"},
              "encode": {"encoder rate matching", "shortening", "tail puncturing"},
              "rate": {"shortening", "tail puncturing"}}[kind]
-    if masked and kind != "tiny T":
+    if masked and kind not in ("tiny T", "long repetition"):
         meant = meant | {"column puncturing"}
     return meant
 
@@ -604,16 +622,22 @@ async def rate_sweep(env):
     kinds = ["HARQ chain", "interleaved HARQ chains", "repetition", "repetition", "rate",
              "crossing", "encode", "encode"]
     draws = []
-    for label, pause, read_chance, read_wait, b_low, b_high in PRESSURE_ROUNDS:
+    for round_number, pressure in enumerate(PRESSURE_ROUNDS):
+        label, pause, read_chance, read_wait, b_low, b_high = pressure
         env.delays(pause, register_port=False)
         memory.set(read_chance=read_chance, read_wait=read_wait, b_wait_low=b_low, b_wait=b_high)
         before = dict(ports.stalls)
         delayed_before = (memory.pressure.read_beats_delayed, memory.pressure.responses_delayed)
 
-        # every kind once a round, one tiny T draw on its slot, dealt over the rings
+        # every kind once a round and a tiny T draw on its slot, in the second
+        # round with E of 4,096 or more, dealt over the rings
         plan = [(kind, int(rng.choice(sorted(set(range(4)) - {tiny})))) for kind in kinds]
-        plan.append(("tiny T", tiny))
-        order = rng.permutation(len(plan))
+        plan.append(("long repetition" if round_number == 1 else "tiny T", tiny))
+        # Each ring begins with a draw of one or two jobs, so all four rings have
+        # a job in flight within a few register writes of the round's start.
+        order = sorted(rng.permutation(len(plan)), key=lambda index: "chain" in plan[index][0])
+        rest = order[4:]
+        order = order[:4] + [rest[i] for i in rng.permutation(len(rest))]
         per_ring = {number: [] for number in range(4)}
         for position, index in enumerate(order):
             kind, slot = plan[index]
