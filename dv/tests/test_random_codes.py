@@ -656,9 +656,14 @@ async def rate_sweep(env):
         # round with E of 4,096 or more, dealt over the rings
         plan = [(kind, int(rng.choice(sorted(set(range(4)) - {tiny})))) for kind in kinds]
         plan.append(("long repetition" if round_number == 1 else "tiny T", tiny))
-        # Each ring begins with a draw of one or two jobs, so all four rings have
-        # a job in flight within a few register writes of the round's start.
-        order = sorted(rng.permutation(len(plan)), key=lambda index: "chain" in plan[index][0])
+        # Each ring begins with a draw of one or two short jobs, so all four
+        # rings have a job in flight within a few register writes of the
+        # round's start. The memory serves one read burst at a time, and the
+        # long repetition's samples would hold back the other rings' fetches.
+        def late(index):
+            return "chain" in plan[index][0] or plan[index][0] == "long repetition"
+
+        order = sorted(rng.permutation(len(plan)), key=late)
         rest = order[4:]
         order = order[:4] + [rest[i] for i in rng.permutation(len(rest))]
         per_ring = {number: [] for number in range(4)}
