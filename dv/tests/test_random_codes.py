@@ -6,10 +6,11 @@ import os
 import cocotb
 import numpy as np
 
+import klmemory
 import kltb
 import klwide
 from kltb import check
-from klmodel import formats, image
+from klmodel import formats, image, ratematch
 
 DEGREES = tuple(range(4, 13))
 
@@ -329,3 +330,406 @@ async def random_codes(dut):
     env = await kltb.start(dut, name, delays=0.1)
     env.log.info("random codes of %s, seed %s", name, os.environ.get("COCOTB_RANDOM_SEED"))
     await env.run(sweep(env), 600000)
+
+
+# rate matching, HARQ and several rings
+RATE_CASES = ("shortening", "tail puncturing", "column puncturing", "repetition", "tiny T",
+              "wrap", "HARQ chain", "interleaved HARQ chains", "HARQ input from software",
+              "4 KB crossing", "encoder rate matching", "long repetition")
+
+STATUS_NAMES = {formats.OK: "OK", formats.NOT_CONVERGED: "NOT_CONVERGED",
+                formats.CRC_FAIL: "CRC_FAIL"}
+
+# (label, AXI channel pause chance, read beat delay chance, longest read beat
+# delay, shortest and longest write response delay) of each round
+PRESSURE_ROUNDS = (("heavy back-pressure", 0.5, 0.1, 8, 0, 16),
+                   ("long responses", 0.25, 0.35, 40, 16, 64),
+                   ("back-pressure and long responses", 0.6, 0.3, 24, 8, 48))
+
+
+def buffer_size(profile, s, p):
+    return ratematch.circular_buffer(profile, s, p).size
+
+
+def shortening_limit(profile):
+    """Largest S that leaves the CRC shorter than the information."""
+    return profile.k - 1 - profile.crc_length // profile.m
+
+
+def column_punctured(profile, s):
+    """Symbols that the puncture mask removes and shortening leaves."""
+    return int(np.count_nonzero(ratematch.punctured(profile, s, 0)))
+
+
+def rate_fields(rng, profile, kind):
+    """(S, P, K0, E) of a draw of one kind on one profile."""
+    n, k = profile.n, profile.k
+    s_high = shortening_limit(profile)
+    if kind in ("tiny T", "long repetition"):
+        # all parity punctured but a few symbols, then the largest S that keeps T >= 1
+        p = n - k - int(rng.integers(0, 3))
+        s = next(s for s in range(s_high, -1, -1) if buffer_size(profile, s, p) >= 1)
+        t = buffer_size(profile, s, p)
+        if kind == "long repetition":
+            e = 8192 if rng.random() < 0.5 else int(rng.integers(4096, 8192))
+        else:
+            e = int(rng.integers(4 * t, 12 * t + 1))
+        return s, p, int(rng.integers(t)), e
+    s = int(rng.integers(1, max(2, min(s_high, k // 2) + 1)))
+    # keep part of a masked column that shortening would cover
+    while profile.puncture_mask and not column_punctured(profile, s):
+        s = int(rng.integers(1, s))
+    p = int(rng.integers(1, (n - k) // 2 + 1))
+    t = buffer_size(profile, s, p)
+    k0 = int(rng.integers(t))
+    if kind == "repetition":
+        e = int(rng.integers(t + 1, min(3 * t, 8192) + 1))
+    else:
+        e = int(rng.integers(max(1, t // 2), t + 1))
+    return s, p, k0, e
+
+
+def clear_of_4k_line(env):
+    """Move the next buffer past a 4 KB line that lies close ahead.
+
+    alloc with cross_4k starts its buffer up to 112 bytes below the next
+    line, which can reach back into the buffer allocated just before.
+    """
+    if env.next_address % 4096 > 4096 - 128:
+        env.next_address = (env.next_address // 4096 + 1) * 4096
+
+
+def check_no_overlap(env):
+    """Buffers of the run, with their guard bytes, lie apart."""
+    regions = sorted(env.regions)
+    for (start, length, label), (after, _, after_label) in zip(regions, regions[1:]):
+        check(start + length <= after, f"testbench: {label} at 0x{start:08x} runs into "
+                                       f"{after_label} at 0x{after:08x}")
+
+
+def crosses_4k(address, length):
+    return address % 4096 + length > 4096
+
+
+def reached_cases(profile, descriptor):
+    d = descriptor
+    t = buffer_size(profile, d.s, d.p)
+    reached = set()
+    if d.opcode == formats.OP_DECODE:
+        buffers = [(d.src, formats.sample_beats(d.e, profile.m) * 16),
+                   (d.dst, formats.packed_length(profile.k - d.s, profile.m))]
+        if d.harq_in or d.harq_out:
+            buffers.append((d.harq, profile.n))
+        if any(crosses_4k(address, length) for address, length in buffers):
+            reached.add("4 KB crossing")
+    if d.s:
+        reached.add("shortening")
+    if d.p:
+        reached.add("tail puncturing")
+    if column_punctured(profile, d.s):
+        reached.add("column puncturing")
+    if d.e > t:
+        reached.add("repetition")
+    if t <= 3:
+        reached.add("tiny T")
+    if d.e >= 4096:
+        reached.add("long repetition")
+    if d.k0 + d.e > t:
+        reached.add("wrap")
+    if d.opcode == formats.OP_ENCODE:
+        reached.add("encoder rate matching")
+    return reached
+
+
+class Draw:
+    """Jobs of one random draw, the cases it was meant to reach and those it did."""
+
+    def __init__(self, label, slot, profile, meant):
+        self.label = label
+        self.slot = slot
+        self.profile = profile
+        self.meant = set(meant)
+        self.jobs = []
+        self.chains = []
+
+    def reached(self):
+        reached = set()
+        for job in self.jobs:
+            record = job.record
+            if job.descriptor.opcode == formats.OP_ENCODE:
+                if record is None or record.status != formats.OK:
+                    return set()
+            elif record is None or record.status not in klwide.DECODED:
+                return set()
+            reached |= reached_cases(self.profile, job.descriptor)
+        if self.chains and all(len(chain.jobs) >= 3 and chain.compared == len(chain.jobs) - 1
+                               for chain in self.chains):
+            reached.add("HARQ chain")
+            if len(self.chains) > 1:
+                reached.add("interleaved HARQ chains")
+            if any(chain.jobs[0].descriptor.harq_in for chain in self.chains):
+                reached.add("HARQ input from software")
+        return reached
+
+
+def draw_ebn0(rng, profile, low_end=False):
+    """Eb/N0 in the low half of the field's window, or anywhere up to 3 dB above it.
+
+    Puncturing takes the rate well above the design's, so single
+    transmissions get the higher range to converge now and then.
+    """
+    low, high = SNR_WINDOW[profile.m]
+    return float(rng.uniform(low, (low + high) / 2 if low_end else high + 3.0))
+
+
+async def post_draw(env, ring, draw, kind, watch):
+    """Post the jobs of one draw back to back on its ring."""
+    rng = env.rng
+    profile = draw.profile
+    slot = draw.slot
+    crc_length = profile.crc_length
+
+    if kind in ("HARQ chain", "interleaved HARQ chains"):
+        # transmissions of each codeword at spread K0, the chains taking turns
+        count = int(rng.integers(3, 5))
+        posts = []
+        for chain_number in range(2 if kind == "interleaved HARQ chains" else 1):
+            s, p, _, _ = rate_fields(rng, profile, "rate")
+            t = buffer_size(profile, s, p)
+            word = klwide.codeword(env, profile, s=s, crc_length=crc_length)
+            label = f"{draw.label} chain {chain_number + 1}"
+            cross = rng.random() < 0.4
+            if cross:
+                clear_of_4k_line(env)
+            harq = env.alloc(profile.n, f"{label} HARQ", cross_4k=cross)
+            chain = watch.chain(label, harq, profile.n)
+            draw.chains.append(chain)
+            ebn0 = draw_ebn0(rng, profile, low_end=True)
+
+            # the second of two chains, and some single ones, begin from the
+            # buffer's random bytes, whose bits 7:6 the block must ignore
+            software = chain_number == 1 or rng.random() < 0.35
+            if software:
+                draw.meant.add("HARQ input from software")
+            for number in range(count):
+                k0 = (number * t // count + int(rng.integers(0, 4))) % t
+                e = int(rng.integers(max(1, t // 3), t + t // 4 + 2))
+                last = number == count - 1
+                samples = kltb.transmission_samples(env, profile, word, s, p, k0, e, ebn0=ebn0)
+                options = dict(max_iter=int(rng.integers(1, 5)), s=s, p=p, k0=k0, e=e,
+                               harq_in=number > 0 or software,
+                               harq_out=not last or rng.random() < 0.7,
+                               harq=harq, label=f"{label} transmission {number + 1} of {count}")
+                posts.append((number, chain, samples, options))
+        for _, chain, samples, options in sorted(posts, key=lambda post: post[0]):
+            job = await kltb.post_decode(env, ring, slot, profile, samples, **options)
+            draw.jobs.append(job)
+            chain.jobs.append(job)
+        return
+
+    s, p, k0, e = rate_fields(rng, profile, kind if kind in ("tiny T", "long repetition",
+                                                             "repetition") else "rate")
+    if kind == "crossing":
+        # samples longer than the seven beats that alloc leaves below the 4 KB line
+        e = max(e, 256 // profile.m)
+    if kind == "encode":
+        information = rng.integers(0, 1 << profile.m, size=profile.k - s)
+        job = await klwide.encode(env, ring, slot, profile, information, s=s, p=p, k0=k0, e=e,
+                                  label=f"{draw.label} encode")
+        draw.jobs.append(job)
+        word = job.expected.codeword
+    else:
+        word = klwide.codeword(env, profile, s=s, crc_length=crc_length)
+    samples = kltb.transmission_samples(env, profile, word, s, p, k0, e,
+                                        ebn0=draw_ebn0(rng, profile))
+    if kind == "crossing":
+        clear_of_4k_line(env)
+    short = kind in ("tiny T", "long repetition")
+    max_iter = int(rng.integers(1, 4)) if short else int(rng.integers(1, 9))
+    draw.jobs.append(await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
+                                            s=s, p=p, k0=k0, e=e, label=f"{draw.label} decode",
+                                            cross_4k=kind == "crossing"))
+
+
+def meant_cases(kind, profile, masked):
+    meant = {"HARQ chain": {"HARQ chain", "shortening", "tail puncturing"},
+             "interleaved HARQ chains": {"HARQ chain", "interleaved HARQ chains", "shortening",
+                                         "tail puncturing"},
+             "crossing": {"4 KB crossing", "shortening", "tail puncturing"},
+             "tiny T": {"tiny T", "repetition", "tail puncturing"},
+             "long repetition": {"tiny T", "long repetition", "repetition", "tail puncturing"},
+             "repetition": {"repetition", "shortening", "tail puncturing", "wrap"},
+             "encode": {"encoder rate matching", "shortening", "tail puncturing"},
+             "rate": {"shortening", "tail puncturing"}}[kind]
+    if masked and kind not in ("tiny T", "long repetition"):
+        meant = meant | {"column puncturing"}
+    return meant
+
+
+class RingWatch:
+    """The most rings seen with jobs in flight at once, from RING_STATUS."""
+
+    def __init__(self, env, rings, period=64):
+        self.env = env
+        self.rings = rings
+        self.period = period
+        self.most = 0
+        self.running = True
+        self.task = cocotb.start_soon(self._poll())
+
+    async def _poll(self):
+        env = self.env
+        while self.running:
+            busy = 0
+            for number in self.rings:
+                status = await env.read(kltb.ring_register(number, kltb.RING_STATUS))
+                busy += int(status >> 16 & 0xFF > 0)
+            self.most = max(self.most, busy)
+            await env.cycles(self.period)
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+
+async def ring_work(ring, posts, waiting=1):
+    """Post each draw's jobs once at most waiting jobs of the ring are without a record.
+
+    A ring whose descriptors queue up takes every job entry at once, because
+    the lowest ring wins each fetch, so we keep each ring short to let all
+    rings hold jobs together.
+    """
+    for post in posts:
+        if len(ring.pending) > waiting:
+            await ring.collect(count=len(ring.pending) - waiting)
+        await post()
+    await ring.collect()
+
+
+async def rate_sweep(env):
+    """Random codes with rate matching and HARQ on four rings, round by round."""
+    rng = env.rng
+    memory = klmemory.SlowMemory(env)
+    ports = klmemory.PortMonitor(env)
+    watch = klmemory.HarqWatch(env)
+    rings = [env.ring(number, size=16, cpl_size=16) for number in range(4)]
+    for ring in rings:
+        await ring.program()
+
+    # small codes, one at twice the smallest Z, two with columns in the puncture mask
+    run_fields = build_fields(env)
+    fields = field_plan(env, run_fields, 4)
+    step = math.lcm(16, env.lanes)
+    wider = int(rng.integers(4))
+    masked = set(int(s) for s in rng.choice(4, size=2, replace=False))
+    tiny = int(rng.choice(sorted(set(range(4)) - masked)))
+    profiles = {}
+    for slot in range(4):
+        z = 2 * step if slot == wider else step
+        profile = random_code(rng, fields[slot], env.lanes, env.edges, (), z=z)
+        if slot in masked:
+            info_columns = profile.nb - profile.mb
+            profile.puncture_mask = 1 << int(rng.integers(info_columns))
+            if rng.random() < 0.5:
+                profile.puncture_mask |= 1 << int(rng.integers(info_columns, profile.nb))
+        if slot == tiny:
+            profile.crc_type = 0
+        env.log.info("slot %d: %s, puncture mask 0x%x", slot, describe(profile),
+                     profile.puncture_mask)
+        load = await kltb.load_profile(env, rings[0], slot, code_image(env, profile),
+                                       label=f"load of slot {slot}")
+        check(load.expected.record.status == formats.OK, f"model refused the code of slot {slot}")
+        profiles[slot] = profile
+    await rings[0].collect()
+
+    kinds = ["HARQ chain", "interleaved HARQ chains", "repetition", "repetition", "rate",
+             "crossing", "encode", "encode"]
+    draws = []
+    for round_number, pressure in enumerate(PRESSURE_ROUNDS):
+        label, pause, read_chance, read_wait, b_low, b_high = pressure
+        env.delays(pause, register_port=False)
+        memory.set(read_chance=read_chance, read_wait=read_wait, b_wait_low=b_low, b_wait=b_high)
+        before = dict(ports.stalls)
+        delayed_before = (memory.pressure.read_beats_delayed, memory.pressure.responses_delayed)
+
+        # every kind once a round and a tiny T draw on its slot, in the second
+        # round with E of 4,096 or more, dealt over the rings
+        plan = [(kind, int(rng.choice(sorted(set(range(4)) - {tiny})))) for kind in kinds]
+        plan.append(("long repetition" if round_number == 1 else "tiny T", tiny))
+        # Each ring begins with a draw of one or two short jobs, so all four
+        # rings have a job in flight within a few register writes of the
+        # round's start. The memory serves one read burst at a time, and the
+        # long repetition's samples would hold back the other rings' fetches.
+        def late(index):
+            return "chain" in plan[index][0] or plan[index][0] == "long repetition"
+
+        order = sorted(rng.permutation(len(plan)), key=late)
+        rest = order[4:]
+        order = order[:4] + [rest[i] for i in rng.permutation(len(rest))]
+        per_ring = {number: [] for number in range(4)}
+        for position, index in enumerate(order):
+            kind, slot = plan[index]
+            name = f"{label} draw {position} ({kind}, slot {slot})"
+            draw = Draw(name, slot, profiles[slot], meant_cases(kind, profiles[slot],
+                                                                 slot in masked))
+            draws.append(draw)
+            number = position % 4
+
+            async def post(draw=draw, kind=kind, ring=rings[number]):
+                await post_draw(env, ring, draw, kind, watch)
+
+            per_ring[number].append(post)
+        polls = RingWatch(env, range(4))
+        await cocotb.triggers.gather(*[ring_work(rings[n], per_ring[n]) for n in range(4)])
+        await polls.stop()
+
+        added = {name: ports.stalls[name] - before[name] for name in ports.stalls}
+        delayed = (memory.pressure.read_beats_delayed - delayed_before[0],
+                   memory.pressure.responses_delayed - delayed_before[1])
+        env.log.info("%s: stall cycles %s, read beats delayed %d, write responses delayed %d, "
+                     "most rings in flight at once %d", label, added, delayed[0], delayed[1],
+                     polls.most)
+        check(all(added.values()), f"{label}: a request channel never stalled: {added}")
+        check(all(delayed), f"{label}: read beats delayed {delayed[0]}, write responses "
+                            f"delayed {delayed[1]}")
+        check(polls.most >= 3, f"{label}: at most {polls.most} rings had jobs in flight at once")
+
+    ports.stop()
+    await env.finish()
+    check_no_overlap(env)
+
+    # each draw's cases, its HARQ outputs against the model's
+    compared = 0
+    gaps = []
+    for draw in draws:
+        for chain in draw.chains:
+            chain.compared = watch.check(chain)
+            compared += chain.compared
+            gaps += watch.check_order(chain, ports)
+    seen = {case: 0 for case in RATE_CASES}
+    statuses = {}
+    for draw in draws:
+        reached = draw.reached()
+        for case in reached:
+            seen[case] += 1
+        for job in draw.jobs:
+            name = STATUS_NAMES.get(job.record.status, str(job.record.status))
+            statuses[name] = statuses.get(name, 0) + 1
+        env.log.info("%s: %d jobs, reached %s", draw.label, len(draw.jobs), sorted(reached))
+        missed = draw.meant - reached
+        check(not missed, f"{draw.label}: meant to reach {sorted(missed)}, reached {sorted(reached)} "
+                          f"(jobs: {[job.describe() for job in draw.jobs]})")
+    env.log.info("rate matching draws %d, cases %s, HARQ outputs compared %d, HARQ reads "
+                 "checked behind their write responses %d (cycles between, %d to %d), statuses %s",
+                 len(draws), seen, compared, len(gaps), min(gaps), max(gaps), statuses)
+    check(all(seen.values()), f"cases not reached: {[c for c, n in seen.items() if not n]}")
+
+
+@cocotb.test()
+async def random_rate_matching(dut):
+    lanes, edges, msg_w = kltb.build_parameters()
+    fields = os.environ.get("KL_CODES_FIELDS", "all").replace(",", "")
+    name = f"random_rate_matching_l{lanes}_e{edges}_w{msg_w}_g{kltb.build_field_limit()}_f{fields}"
+    env = await kltb.start(dut, name, delays=0.2)
+    env.log.info("random rate matching of %s, seed %s", name, os.environ.get("COCOTB_RANDOM_SEED"))
+    await env.run(rate_sweep(env), 400000)
