@@ -510,7 +510,9 @@ class Env:
         """A 16-byte aligned buffer filled with random bytes in memory and mirror."""
         start = self.next_address
         if cross_4k:
-            start = (start // 4096 + 1) * 4096 - 16 * int(self.rng.integers(1, 8))
+            # The next 4 KB line that leaves room below it for the buffer's head
+            head = 16 * int(self.rng.integers(1, 8))
+            start = (start + head + 4095) // 4096 * 4096 - head
         else:
             start += 16 * int(self.rng.integers(0, 64))
         end = start + length

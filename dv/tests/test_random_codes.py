@@ -389,16 +389,6 @@ def rate_fields(rng, profile, kind):
     return s, p, k0, e
 
 
-def clear_of_4k_line(env):
-    """Move the next buffer past a 4 KB line that lies close ahead.
-
-    alloc with cross_4k starts its buffer up to 112 bytes below the next
-    line, which can reach back into the buffer allocated just before.
-    """
-    if env.next_address % 4096 > 4096 - 128:
-        env.next_address = (env.next_address // 4096 + 1) * 4096
-
-
 def check_no_overlap(env):
     """Buffers of the run, with their guard bytes, lie apart."""
     regions = sorted(env.regions)
@@ -499,8 +489,6 @@ async def post_draw(env, ring, draw, kind, watch):
             word = klwide.codeword(env, profile, s=s, crc_length=crc_length)
             label = f"{draw.label} chain {chain_number + 1}"
             cross = rng.random() < 0.4
-            if cross:
-                clear_of_4k_line(env)
             harq = env.alloc(profile.n, f"{label} HARQ", cross_4k=cross)
             chain = watch.chain(label, harq, profile.n)
             draw.chains.append(chain)
@@ -542,8 +530,6 @@ async def post_draw(env, ring, draw, kind, watch):
         word = klwide.codeword(env, profile, s=s, crc_length=crc_length)
     samples = kltb.transmission_samples(env, profile, word, s, p, k0, e,
                                         ebn0=draw_ebn0(rng, profile))
-    if kind == "crossing":
-        clear_of_4k_line(env)
     short = kind in ("tiny T", "long repetition")
     max_iter = int(rng.integers(1, 4)) if short else int(rng.integers(1, 9))
     draw.jobs.append(await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
