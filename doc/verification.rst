@@ -153,8 +153,9 @@ Test plan
        ``encoder_*``, ``profile_tbl_load*``
      - sample, HARQ input and encoder information reads beside profile
        loads, encodes and decodes, with every beat taken in the cycle it
-       arrives (``kl_dma_fetch_chk``, ``kl_profile_tbl_chk``) and no burst
-       waiting more than 16 cycles for ``RREADY`` at the port
+       arrives (``kl_dma_fetch_chk``, ``kl_profile_tbl_chk``), ``RREADY``
+       high at the port while read bursts are open (``kl_dma_chk``) and no
+       burst waiting more than 16 cycles for ``RREADY`` at the port
    * - dispatch and quiescing
      - top ``dispatch``, ``quiesce``
      - encodes and a profile load passing decodes that wait for the decoder,
@@ -288,7 +289,12 @@ R beat to wait more than 16 cycles with ``RVALID`` high and ``RREADY`` low,
 the bound of ``top_review_read_channel_m6``, and reports the longest wait.
 Each reader is held to
 taking every beat at once by its checker (``kl_dma_fetch_chk`` and
-``kl_profile_tbl_chk``) and by the frontend and encoder unit testbenches.
+``kl_profile_tbl_chk``) and by the frontend and encoder unit testbenches, and
+``a_rready_open`` in ``kl_dma_chk`` holds ``RREADY`` high at the block's
+port from the cycle after each AR handshake to the burst's last beat. That
+assertion stops at the first beat a reader holds back, which only the
+stand-in readers of the ``dma_axi`` unit testbench do, so it checks the
+top-level tests and little of ``dma_axi``.
 The waits are counted on each offered beat and, for each burst, from its AR
 to its last beat, so a beat queued behind a slowly taken burst counts too.
 On the default and 8-lane builds, eight back-to-back decodes with HARQ input
@@ -322,8 +328,24 @@ shift 15, with at least two early stops, two unconverged decodes, two
 decodes that ran to ``MAX_ITER``, five different iteration counts and three
 changes of degree between consecutive jobs. The wide-field build runs GF(4)
 to GF(16) and GF(32) with GF(64) as two runs, so that each stays near five
-minutes. The codes carry no shortening, puncturing or HARQ, which the other
-files cover.
+minutes.
+
+In the same simulation, ``random_rate_matching`` draws four more small codes
+(the smallest Z the build takes, one at twice that, two with masked columns)
+and runs three rounds of nine draws, dealt over all four rings: one round
+with AXI channel pauses of 0.5, one with read beats held up to 40 cycles
+and write responses held 16 to 64, and one with both. The draws are
+shortening with tail puncturing, repetition up to E = 3T, a tiny T of 1 to
+3 with E up to 12T (and once E of 4,096 to 8,192), HARQ chains of three or
+four transmissions in which the HARQ output of one is the HARQ input of the
+next (two of them interleaved on one ring, some starting from a buffer of
+random bytes), buffers across a 4 KB line, and encodes with rate matching
+whose output is then decoded. Every job is checked against the model, every
+intermediate HARQ buffer against the model's, and every HARQ read must come
+after the write responses of the earlier writes of its chain. A draw fails
+when it misses a case it was drawn for, and a round fails when an AXI
+channel never stalled, no response was delayed or fewer than three rings had
+jobs in flight at once.
 
 Builds
 ------
