@@ -152,8 +152,8 @@ commit 32bcbad, which this version keeps.
 | GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables): latency at 20 iterations, with its check-node, variable-node and syndrome activity and set loads | 8,974 cycles; 1.044, 1.019 and 1.006 x edges x iterations; 8 set loads | none | `make test` (`top_targets_m6`) |
 | the same profile, 24 back-to-back decodes at 11.25 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 745.1 Mb/s (4.38 iterations a job); 1.33 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
 | clock gates | 18,495 at the default build and 25,804 at the wide-field build, and no other latch | | `make elab` |
-| cells at the default build | 1,644,239, with 655,061 flops (477,605 of them in the lane tables), 18,494 clock gates, 28 SRAM macros and 18 register file macros (6 of them the buffers of the three read fetch units) | | `make synth` |
-| worst setup slack at the slow corner, 2.60 ns, same run | +461 ps by the layout estimate; +62.0 ps with ideal clocks and wires by fan-out alone (from the HARQ input buffer's read stage to the rate de-matcher's symbol cursor) | 0 or more | `make synth` |
+| cells at the default build | 1,645,247, with 654,757 flops (477,605 of them in the lane tables), 18,494 clock gates, 28 SRAM macros and 16 register file macros (4 of them the buffers of the read fetch units of the samples and the encoder's information; the HARQ reader has none at 16 lanes) | | `make synth` |
+| worst setup slack at the slow corner, 2.60 ns, same run | +442 ps by the layout estimate; +155.2 ps with ideal clocks and wires by fan-out alone (from the encoder's state register to the read stage of an encoder buffer bank) | 0 or more | `make synth` |
 | the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by the layout estimate but the lane table copy, which misses by 185 ps between its own ports (in known issues); with ideal clocks every unit meets, `kl_cnp` by +580.2 ps, `kl_frontend` by +158.3 ps (+174 ps by the layout estimate, both from the start of a fill to a read fetch unit's credit count, and no endpoint of the rate de-matcher among the 50 worst), `kl_encoder` by +193.7 ps (+2 ps by the layout estimate) and `kl_frontend_chan` by +178.3 ps (+15 ps) | 0 or more | `make synth-wide` |
 | the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (817,133 cells, 301,357 flops) | +476.5 ps with ideal clocks and +27 ps by the layout estimate, both from the bank select port through the copy to lane 0's backward chain; the lookups of lanes 0 and 1 meet register to register by +564.4 ps at the least (CN_CONV), and the check-node syndrome, now an AND-XOR with a registered label matrix, by +1,766.2 ps (it missed by 71.4 ps with the field decoded in every lane) | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
@@ -236,10 +236,12 @@ none corrupts data or hangs the block.
   to its bit count that left the unit's own netlist the same, and the
   unpacker now decides a cycle ahead whether a group is whole. The layout
   estimate also splits its budget at the boundary of each kept lane table
-  copy, and there a variable-node lane's VN_A address misses the share given
-  to it by up to 7.1 ps, although the whole path meets the clock (`make
-  synth`, whose results give these shares as the estimate's register slack
-  of -7.09 ps; -9.02 ps on VN_DEC data in the run before).
+  copy, and there a variable-node lane's VN_B address misses the share
+  given to it by up to 28.1 ps (and check-node CN_CONV addresses by up to
+  27.7 ps), although the whole path meets the clock (`make synth`, whose
+  results give these shares as the estimate's register slack of -28.15 ps;
+  -7.09 ps on VN_A addresses in the run before, with the same lane and
+  table RTL).
 - The default build comes to 1.64 million cells against the plan's 1.3
   million, because each lane pair now holds its own copy of the tables
   (480,000 table flops in all).
