@@ -437,8 +437,11 @@ positions a cycle. Its cursor, the end of the current run and the count of
 symbols left are kept from the first slot of the group being filled, so a
 group that fills moves each of them by a constant. A flag, decided a cycle
 ahead, tells whether the current run ends within the group, and only then is
-the length of the next run added to the run end. A group that reaches past
-two run ends takes a second cycle. ``kl_frontend_combine`` splits a group
+the length of the next run added to the run end. A cycle fills from the
+current run and the next one, so a group takes a cycle more for each run
+end inside it beyond the first, up to four cycles when runs of one symbol
+follow each other (a circular buffer of T = 1, for example).
+``kl_frontend_combine`` splits a group
 over as many cycles as its fullest bank needs, reads, combines and writes
 each symbol, and forwards a symbol that recurs within three cycles from the
 pipeline. The channel memory (``kl_frontend_chmem``) has ``LANES``

@@ -5,8 +5,9 @@
 // symbols (the unshortened, unpunctured head of each column) and the run and
 // offset of K0. The generator then steps through the runs, wrapping at the
 // last one, and fills a group from the current and the next run each cycle. A
-// group that crosses more than one run end takes another cycle. The output
-// stage ranks each symbol among the earlier ones of its group in the same bank.
+// group takes another cycle for each run end it crosses beyond the first. The
+// output stage ranks each symbol among the earlier ones of its group in the
+// same bank.
 module kl_frontend_rmatch #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,

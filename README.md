@@ -304,8 +304,9 @@ none corrupts data or hangs the block.
   lets `gf32`, `gf64` and `z16_gf64` decode their last parity column
   punctured with the tables of every phase, made `drops_gf64` worse,
   because its punctured column is never sent (`dv/tabdesign/README.rst`).
-  `z16_gf64` loses 1 of 400 frames with that column punctured at 12 and at
-  30 dB, with wrong symbols in sent columns. The GF(32) and GF(64) images
+  In a run by hand of 400 seeded frames in the model, `z16_gf64` lost 1
+  with that column punctured at 12 and at 30 dB, with wrong symbols in sent
+  columns. The GF(32) and GF(64) images
   are designed with two refinement passes a phase and the best of three
   starts, where the smaller fields take six and ten, and the `gf64` tables
   cross FER 1e-2 at most about 9.6 dB behind sum-product (`make
