@@ -167,9 +167,10 @@ module kl_dma_chk (
 
   // RREADY is high while any read burst is open, from the cycle after its AR
   // handshake to its last beat, because every reader takes each beat in the
-  // cycle it arrives (each reader's own checker asserts that). The check ends
-  // at the first beat that a reader holds back, which only a unit testbench
-  // with stand-in readers does.
+  // cycle it arrives (the checkers of the fetch units, the profile loader and
+  // the descriptor fetch assert that). The check ends at the first beat that
+  // a reader holds back, which only a unit testbench with stand-in readers
+  // does.
   logic beat_held_reg;
 
   always_ff @(posedge clk) begin

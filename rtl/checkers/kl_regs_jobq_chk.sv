@@ -202,6 +202,9 @@ module kl_regs_jobq_chk (
   a_rdata_expected :
   assert property (@(posedge clk) !checked_rst_n ||
       !((m_desc_rdata_valid || m_desc_rdata_ready) && m_desc_rreq_valid));
+  // the DMA's RREADY assertion relies on this reader too
+  a_desc_take_on_arrival :
+  assert property (@(posedge clk) !checked_rst_n || !m_desc_rdata_valid || m_desc_rdata_ready);
 
   // dispatch: one unit at a time, held until taken
   a_job_one :
