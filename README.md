@@ -160,8 +160,8 @@ commit 32bcbad, which this version keeps.
 | the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
 | synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
-| planted faults (37 rows, six of them drawn on the lines of the wide-field change and two on those of the read fetch unit) | 32 killed, 3 proved equivalent, 2 waived | all killed, proved or waived (at most 2) | `make mutants` |
-| line and branch coverage of the unit tests (34 tests under Verilator) | every RTL file and header at 100% of lines and branches but `kl_regs_jobq.v` at 99.2% of lines (122 of 123), `kl_regs_jobq_check.v` at 98.0% of branches (49 of 50) and `kl_output.v` at 93.1% of lines (175 of 188) and 97.4% of branches (74 of 76), whose misses are all in the constant function that builds the CRC matrices at elaboration; 218 of 218 cover points hit | 90% of lines and branches in every file, every cover point hit | `make coverage` |
+| planted faults (39 rows, six of them drawn on the lines of the wide-field change, two on those of the read fetch unit and two on those of the shared read buffer) | 34 killed, 3 proved equivalent, 2 waived | all killed, proved or waived (at most 2) | `make mutants` |
+| line and branch coverage of the unit tests (34 tests under Verilator) | every RTL file and header at 100% of lines and branches but `kl_regs_jobq.v` at 99.2% of lines (122 of 123), `kl_regs_jobq_check.v` at 98.0% of branches (49 of 50) and `kl_output.v` at 93.1% of lines (175 of 188) and 97.4% of branches (74 of 76), whose misses are all in the constant function that builds the CRC matrices at elaboration; 219 of 219 cover points hit | 90% of lines and branches in every file, every cover point hit | `make coverage` |
 
 Accuracy of the table decoder (reference model with the designed tables, 20
 iterations, at least 50 frame errors a point) against double-precision
