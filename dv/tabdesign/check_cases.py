@@ -24,6 +24,32 @@ def confusions(sent, decided, shown=3):
     return f" ({int(wrong.sum())} wrong symbols: {listed})"
 
 
+def decode_frames(profile, tables, fe_tables, ebn0_db, rng, erased):
+    """FRAMES random codewords at ebn0_db, half of them shortened, decoded with the erased symbols."""
+    sigma = channel.noise_sigma(ebn0_db, profile.k / profile.n)
+    information = rng.integers(0, 1 << profile.m, size=(FRAMES, profile.k))
+    shortened = profile.k // 4
+    information[FRAMES // 2 :, profile.k - shortened :] = 0
+    codewords = codes.encode(profile, information)
+    samples, _ = channel.symbol_samples(codewords, profile.m, sigma, rng)
+    indices = frontend.channel_indices(samples, fe_tables, profile.m)
+    indices[FRAMES // 2 :, profile.k - shortened : profile.k] = profile.known_zero
+    indices[:, erased] = profile.erasure
+    return codewords, decoder.decode(profile, tables, indices, 20)
+
+
+def run_checks(chosen, check, seed_offset, suffix=""):
+    """Check each chosen case, print a line for it and a count; the exit code."""
+    failures = 0
+    for number, case in chosen:
+        problems = check(case, seed=number * 10 + case.msg_w + seed_offset)
+        status = "ok" if not problems else "FAIL " + "; ".join(problems)
+        print(f"{case_file(case)}{suffix}: {status}", flush=True)
+        failures += bool(problems)
+    print(f"{len(chosen) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
 def check(case, seed):
     name, msg_w, ebn0_db = case.name, case.msg_w, case.ebn0_db
     data = (CASES_DIR / case_file(case)).read_bytes()
@@ -38,18 +64,10 @@ def check(case, seed):
     if image.write_profile_image(profile, tables, fe_tables, msg_w, case.gf_m_max) != data:
         problems.append("image does not survive a read and write")
 
-    # random codewords well above the design point, half of them shortened
+    # random codewords well above the design point
     rng = np.random.default_rng(seed)
-    sigma = channel.noise_sigma(ebn0_db + MARGIN_DB, profile.k / profile.n)
-    information = rng.integers(0, 1 << profile.m, size=(FRAMES, profile.k))
-    shortened = profile.k // 4
-    information[FRAMES // 2 :, profile.k - shortened :] = 0
-    codewords = codes.encode(profile, information)
-    samples, _ = channel.symbol_samples(codewords, profile.m, sigma, rng)
-    indices = frontend.channel_indices(samples, fe_tables, profile.m)
-    indices[FRAMES // 2 :, profile.k - shortened : profile.k] = profile.known_zero
-    indices[:, ratematch.punctured(profile, 0, 0)] = profile.erasure
-    result = decoder.decode(profile, tables, indices, 20)
+    codewords, result = decode_frames(profile, tables, fe_tables, ebn0_db + MARGIN_DB, rng,
+                                      ratematch.punctured(profile, 0, 0))
     wrong = (result.decisions != codewords).any(axis=1)
     if not result.converged.all() or wrong.any():
         problems.append(
@@ -76,14 +94,7 @@ def main():
         return 1
     chosen = [(number, case) for number, case in enumerate(CASES)
               if not names or (case_file(case) in names) != skip]
-    failures = 0
-    for number, case in chosen:
-        problems = check(case, seed=number * 10 + case.msg_w)
-        status = "ok" if not problems else "FAIL " + "; ".join(problems)
-        print(f"{case_file(case)}: {status}", flush=True)
-        failures += bool(problems)
-    print(f"{len(chosen) - failures} passed, {failures} failed")
-    return 1 if failures else 0
+    return run_checks(chosen, check, 0)
 
 
 if __name__ == "__main__":

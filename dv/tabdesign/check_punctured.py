@@ -4,11 +4,11 @@ import sys
 
 import numpy as np
 
-from klmodel import decoder, frontend, image, ratematch
+from klmodel import image, ratematch
 
-from . import channel, codes
+from . import codes
 from .build_cases import CASES, CASES_DIR, case_file
-from .check_cases import FRAMES, MARGIN_DB, confusions
+from .check_cases import FRAMES, MARGIN_DB, confusions, decode_frames, run_checks
 
 # the frontend saturates well below this, so its channel indices are those without noise
 NOISELESS_DB = 30.0
@@ -33,16 +33,7 @@ def check(case, seed):
 
     rng = np.random.default_rng(seed)
     for ebn0 in (case.ebn0_db + MARGIN_DB, NOISELESS_DB):
-        sigma = channel.noise_sigma(ebn0, profile.k / profile.n)
-        information = rng.integers(0, 1 << profile.m, size=(FRAMES, profile.k))
-        shortened = profile.k // 4
-        information[FRAMES // 2 :, profile.k - shortened :] = 0
-        codewords = codes.encode(profile, information)
-        samples, _ = channel.symbol_samples(codewords, profile.m, sigma, rng)
-        indices = frontend.channel_indices(samples, fe_tables, profile.m)
-        indices[FRAMES // 2 :, profile.k - shortened : profile.k] = profile.known_zero
-        indices[:, mask] = profile.erasure
-        result = decoder.decode(profile, tables, indices, 20)
+        codewords, result = decode_frames(profile, tables, fe_tables, ebn0, rng, mask)
         wrong = (result.decisions != codewords).any(axis=1)
         if not result.converged.all() or wrong.any():
             problems.append(
@@ -66,14 +57,7 @@ def main():
     if not chosen:
         print("no GF(32) or GF(64) case chosen")
         return 1
-    failures = 0
-    for number, case in chosen:
-        problems = check(case, seed=number * 10 + case.msg_w + 1000)
-        status = "ok" if not problems else "FAIL " + "; ".join(problems)
-        print(f"{case_file(case)} punctured: {status}", flush=True)
-        failures += bool(problems)
-    print(f"{len(chosen) - failures} passed, {failures} failed")
-    return 1 if failures else 0
+    return run_checks(chosen, check, 1000, " punctured")
 
 
 if __name__ == "__main__":
