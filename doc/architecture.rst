@@ -892,6 +892,225 @@ to about 6.3 million, and its synthesis would need about 28 GB of memory.
 The wide-field build is therefore synthesized and timed unit by unit, with
 one lane table copy standing for the eight.
 
+Layered schedule
+----------------
+
+A profile can ask for a layered schedule instead of flooding. A layer is one
+base row with all Z of its checks, and an iteration runs the layers once each
+in the order in which the rows appear in the row-order list. Each layer reads
+the newest check-to-variable messages of every column it touches, so a frame
+needs about half the iterations of flooding. Layered and flooding jobs use the
+same image layout, table sets, lane table ports and job flow, and they mix
+freely in the rings and in the decoder. The schedule is a byte of the profile
+header, and ``kl_iter_ctl`` reads it per job from the slot's record.
+
+Datapath
+~~~~~~~~
+
+Only check-to-variable messages are kept in the edge memory. For an edge of
+layer r on symbol v in column j, the variable-to-check message (v2c) is formed
+in the step from the channel index of v and the stored messages on the
+column's other edges, and the check node then runs as in a check-node pass.
+At departure the new message c2v overwrites the edge, and the new decision of
+v is ``VN_DEC`` [v2c × 2^W + c2v], written to the decision memory.
+
+A column has one or two other circulants besides the step's own. We call
+them a and b, a being the one earlier in the column-order list. The v2c
+message of a step is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - other edges read
+     - v2c
+   * - none
+     - ``CH2MSG`` [ch], taken by the check-node lane as in a first pass
+   * - a only
+     - ``VN_A`` [ch, y_a]
+   * - b only
+     - ``VN_A`` [ch, y_b]
+   * - a and b
+     - ``VN_B`` [``VN_A`` [ch, y_a], y_b]
+
+In iteration 2 and later every other edge is read. In iteration 1 an other
+edge is read only if its row comes earlier in the layer order, because only
+then has this job written it. With rows contiguous in the row-order list,
+that is exactly when the other circulant's row-order index is below the
+step's own. The loader works out a, b and these two availability bits for
+every circulant while it checks the lists, so the decoder never searches.
+An edge memory word is therefore never read before the job has written it,
+and the edge memory needs no clearing between jobs.
+
+A degree-3 step reads two edge words of the same symbols, and a bank of the
+edge memory has one read port. So the edge memory has a second copy of the
+same shape. In a layered job both copies are written with every c2v, copy A
+is read for edge a and copy B for edge b. A flooding job neither reads nor
+writes copy B, and its chip selects stay low.
+
+The step reads the channel index, edge a from copy A, edge b from copy B and
+the decision, all of the symbols of one check-node group, so every read goes
+through the check-node permutation at the step's shift (the block word or the
+next one, then the rotation by s mod ``LANES``). The c2v and the decision are
+written back through the reverse rotation, to the edge address of the step's
+own circulant in both copies and to the symbol address in the decision
+memory. The decision memory write therefore takes a bank address per bank,
+as the edge memory write does.
+
+Within a layer no two steps touch the same symbol, because a base row holds
+a column at most once. Between layers the plain rule holds: layer r + 1 takes
+its first step only after the last write of layer r is done
+(``mm_idle``). It costs the lane tail, about d + 14 cycles a layer at the
+default build. An earlier start would be allowed where it gives the same
+result, and it is not built.
+
+Lane buses in a layered step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kl_iter_ctl`` marks a layered step with step kind ``STEP_LAYER`` (3) and
+adds the fields below to the step stream. The other fields are those of a
+check-node step of the same circulant and row group.
+
+.. list-table:: Step fields of a layered step
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``m_step_read_a``, ``m_step_read_b``
+     - read edge a from copy A, edge b from copy B
+   * - ``m_step_base_a``, ``m_step_base_b``
+     - edge memory block of circulants a and b (index × Z / ``LANES``)
+   * - ``m_step_first_pass``
+     - neither edge is read, so the check node takes ``CH2MSG`` [ch]
+   * - ``m_step_syn``
+     - high, every layer computes its syndrome
+
+``kl_msgmem_perm`` presents the step on the variable-node bus with
+``vn_in_layered`` high, ``vn_in_read_a`` and ``vn_in_read_b``, the channel
+index on ``vn_in_ch``, copy A's word on ``vn_in_msg`` and copy B's on
+``vn_in_msg_b``, all in lane order. Node start, end, edge and degree are not
+used by a layered edge. ``kl_vnp`` returns v2c on ``vn_v2c`` exactly two
+cycles later (``VN_A`` in the first cycle, ``VN_B`` or a register in the
+second), with ``vn_v2c_valid``. In that same cycle ``kl_msgmem_perm``
+presents the step on the check-node bus with ``cn_in_layered`` high,
+``cn_in_msg`` holding the channel index and ``cn_in_dec`` the decision read,
+and ``kl_cnp`` takes ``vn_v2c`` as the lane's message unless
+``cn_in_first_pass`` is high. In a layered step ``cn_in_table_en`` and
+``cn_in_syn_en`` are high.
+
+The check-node lane keeps the message it used (v2c, after ``CH2MSG`` where
+that applies) and the decision with each edge in its row-group store. At
+departure it looks up ``CN_INV``, registers c2v, and looks up ``VN_DEC`` with
+v2c and c2v through the ``VN_DEC`` port of its own lane. ``kl_cnp`` drives
+that port through ``kl_vnp`` (``cn_vdec_en``, ``cn_vdec_addr``), which
+forwards the address when the enable is high and its own otherwise, and both
+units see ``vn_dec_data``. ``kl_vnp`` never looks up ``VN_DEC`` in a layered
+job. The output then carries c2v on ``cn_out_msg`` and the new decision on
+``cn_out_dec`` in the same cycle, one cycle later than a check-node pass's
+output, with ``cn_out_layered`` high. ``cn_out_changed`` is high when any
+lane's new decision differs from the one it read. Only the low m bits of a
+decision take part in that comparison and in the syndrome.
+
+Stopping
+~~~~~~~~
+
+Each layer computes the syndrome of the decisions it reads, as a check-node
+pass does (``cn_syn_valid`` per row group). A layer is clean when every row
+group's syndrome is zero and no write-back of the layer changed a decision.
+``kl_iter_ctl`` counts consecutive clean layers. The count is held at zero
+through iteration 1, because some decisions read there may still be the
+previous job's, and it counts from layer 0 of iteration 2. A layer that is
+not clean sets it back to zero. When it reaches Mb the job ends with
+success, ``ITERATIONS`` is the number of the iteration that the last layer
+belongs to, and ``SYNDROME_WEIGHT`` is 0. Those Mb layers read one decision
+vector that none of them changed, and every row's syndrome on it is zero, so
+success never comes with a nonzero syndrome.
+
+A window can close across an iteration boundary. For example with Mb = 8,
+layers 5 to 7 of iteration 3 and layers 0 to 4 of iteration 4 clean give
+success after layer 4 with ``ITERATIONS`` = 4.
+
+When the last layer of iteration ``MAX_ITER`` ends without success, the
+final syndrome-only check runs over every row as in flooding, and the job
+ends with ``ITERATIONS`` = ``MAX_ITER``, converged when the syndrome is zero.
+At an iteration limit of 1 the job runs iteration 1 and the final check.
+
+The decision memory is read and written from layer 0 on, so the first layer
+of a job waits for ``kl_output`` to release the decisions of the job before
+it (``dec_release``), where a flooding job waits only before its first
+variable-node pass.
+
+Table sets in a layered job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every layered step uses both sets of its iteration's phase, the check-node
+set in ``kl_cnp`` and ``VN_DEC``, and the variable-node set in ``kl_vnp``. A
+layer waits before its first step until both sets of its phase are in
+banks, and ``TABLE_WAIT`` counts the cycles of that wait. The bank selects
+of both sets move at layer 0 of the iteration that starts the phase.
+
+Let iteration k be in phase p and let phase p' start at k + 1, within the
+job's iteration limit. Both sets of p' are wanted, the check-node set first,
+once the job is sure to enter iteration k + 1:
+
+* in iteration 1, from layer 0, because a job never ends in iteration 1
+  before its limit;
+* in a later iteration, after its first layer that is not clean, because the
+  window of Mb clean layers cannot then close within iteration k. An
+  iteration whose layers are all clean ends the job.
+
+So every layer that waits for a set has that set's load started or queued.
+The first-phase sets of the next job, the load order among requests, the
+idle bank of each set, cancels and aborts follow the flooding rules per set
+(see Table sets). A pending LOAD_PROFILE never stops a set load, because it
+waits for exactly the jobs that need these sets. A load stops only while its
+slot is invalid or being rewritten.
+
+An abort of the ring of a running layered job ends it after its running
+layer drains, or at once while it waits for a set. A job that waits for the
+decision release is ended the same way.
+
+Loader
+~~~~~~
+
+The loader refuses a schedule byte other than 0 (flooding) or 1 (layered).
+In its list passes it writes, for every row-order entry, the row-order index
+of circulants a and b of the entry's column, the column degree, and the two
+availability bits (a or b has a lower row-order index than the entry). These
+fields sit in the row-order entry of list port A beside the existing ones
+(field positions in ``kl_defs.vh``). For a degree-2 column b is unused and
+reads as zero with its availability bit clear.
+
+Budgets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - default code (8 x 16, Z = 128)
+     - GF(64) code (4 x 8, Z = 128)
+   * - steps per iteration
+     - 320
+     - 160
+   * - layer drains under the plain rule
+     - about 8 x 19 = 152 cycles
+     - about 4 x 21 = 84 cycles
+   * - one iteration
+     - about 480 cycles (flooding about 680)
+     - about 250 cycles
+   * - both sets of a phase
+     - 118 words, hidden when the load starts at layer 0 of the iteration,
+       up to about 125 cycles of wait when only the last layer starts it
+     - 576 words, more than two iterations, so the phase switch waits
+   * - second edge copy
+     - 6,144 x 5 bits in 16 banks
+     - 6,144 x 6 bits
+
+The activity, throughput and latency targets stay checked on the default
+flooding profile. Under the plain rule each layer ends with its last row
+group leaving alone, so the check-node lanes of a layered job run about 20%
+over edges / lanes a layer, and the figures are reported as measured.
+
 Budgets as measured
 -------------------
 

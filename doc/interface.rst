@@ -210,7 +210,14 @@ clear, W1S write one to set (reads return the current state), WO write-only
      - 0
      - WO
      - 0
-     - writing 1 clears the four counters above
+     - writing 1 clears the four counters above and ``TABLE_WAIT``
+   * - 0x034
+     - ``TABLE_WAIT``
+     - 31:0
+     - RO
+     - 0
+     - cycles in which the decoder waits for a table set (see Activity
+       counters)
 
 Each ring r (0 to 3) has a block of registers at 0x100 + 0x40 r.
 
@@ -662,7 +669,10 @@ rather than read with the wrong layout. Multi-byte fields are little-endian.
    * - 257
      - table field limit
      - equal to ``GF_M_MAX``
-   * - 258 to 287
+   * - 258
+     - schedule
+     - 0 flooding, 1 layered
+   * - 259 to 287
      - reserved
      - ignored
 
@@ -824,9 +834,10 @@ one byte per symbol (bits 5:0, bits 7:6 zero), N bytes at ``HARQ``. With
 Iterations
 ~~~~~~~~~~
 
-The decoder uses flooding. Iteration k (1 to ``MAX_ITER``) is a check-node
-pass and then a variable-node pass, both with the tables of phase p(k), the
-largest p whose start is at most k.
+A profile's schedule byte selects flooding or the layered schedule below.
+Under flooding, iteration k (1 to ``MAX_ITER``) is a check-node pass and
+then a variable-node pass, both with the tables of phase p(k), the largest p
+whose start is at most k.
 
 Check-node pass. For check (r, z) let its edges be the circulants of row r in
 row-order list order, k = 0 to d - 1, with labels h_k, and let y_k be the
@@ -864,6 +875,61 @@ computes the syndrome of its decisions without running the tables. The job
 then ends with ``ITERATIONS`` = ``MAX_ITER``, converged when the syndrome is
 zero. ``SYNDROME_WEIGHT`` counts the checks with a nonzero sum in the
 delivered decisions, so it is 0 for a converged decode.
+
+Layered schedule
+~~~~~~~~~~~~~~~~
+
+A layered profile runs its base rows as layers. Layer order is the order in
+which the rows appear in the row-order list, and iteration k (1 to
+``MAX_ITER``) runs every layer once in that order with both table sets of
+phase p(k). The decoder keeps one message per edge, the check-to-variable
+message of the edge's last update, and the decisions of all N symbols. Layer
+r + 1 sees every message and decision written by layer r.
+
+For an edge of row r on symbol v in column j, let a and b be the column's
+other circulants, a being the one earlier in the column-order list (a degree-2
+column has only a). Their messages on symbol v are y_a and y_b. In iteration
+1 an other circulant counts as available when its row comes before r in the
+layer order, and in every later iteration it is always available. The
+message from v into the check (v2c) is then, with x the channel index of v:
+
+.. list-table::
+   :header-rows: 1
+
+   * - available
+     - v2c
+   * - neither
+     - ``CH2MSG[x]``
+   * - a only
+     - ``VN_A[x, y_a]``
+   * - b only
+     - ``VN_A[x, y_b]``
+   * - a and b
+     - ``VN_B[VN_A[x, y_a], y_b]``
+
+The check runs the check-node equations of a flooding pass on these v2c
+messages (``CN_MUL``, the chains, the combine and ``CN_INV``), in row-order
+list edge order. For every edge, c2v is the result of ``CN_INV``. The
+edge's message becomes c2v, and the decision of v becomes ``VN_DEC[v2c, c2v]``
+(low m bits). A row never holds a column twice, so the checks of one layer
+touch every symbol at most once.
+
+Each layer also computes, for every check of the row, the sum of h_k times
+the decisions of its symbols as read before the layer's writes. The layer is
+clean when every such sum is zero and no decision written by the layer
+differs from the decision read for that symbol. Let c count consecutive
+clean layers. It is 0 at the start of a job and stays 0 through iteration 1.
+From layer 0 of iteration 2 on, each clean layer adds one and each layer that
+is not clean sets it to 0. When c reaches Mb the job ends with status OK,
+``ITERATIONS`` = the iteration in which that layer ran, and
+``SYNDROME_WEIGHT`` = 0, and the decisions then held are delivered.
+
+Otherwise, after the last layer of iteration ``MAX_ITER``, the decisions held
+are checked as in the final check of flooding. The job ends with
+``ITERATIONS`` = ``MAX_ITER``, OK when every check sums to zero and
+NOT_CONVERGED otherwise, with ``SYNDROME_WEIGHT`` the number of nonzero
+checks. The decisions held after iteration 1 depend only on this job, so the
+result never depends on an earlier job.
 
 Results
 ~~~~~~~
@@ -920,8 +986,20 @@ has not finished loading waits for it, and the wait counts in the job's
 latency. Back-to-back decodes of one profile whose jobs end in the first
 phase load no set after the first job (``TABLE_LOADS`` stays constant).
 
+A layered job uses both sets of its phase in every layer. Both sets of its
+next phase are loaded, the check-node set first, from layer 0 of iteration
+1 when the next phase starts at iteration 2, and otherwise from the end of
+the first layer that is not clean in the iteration before the phase starts,
+because the job cannot then end before that phase. A layer whose sets have
+not finished loading waits before its first step. ``TABLE_WAIT`` adds one
+for every cycle in which a pass or a layer of either schedule waits for a
+table set.
+
 For a run of decodes of the default profile, ``CN_ACTIVE`` must stay within
 1.05 × (edges of the code) × (iterations run), and ``VN_ACTIVE`` the same.
+The limit applies to the default flooding profile. Layered jobs count their
+lane-cycles in the same counters, and their figures are reported as
+measured.
 
 Quiescing
 ---------
