@@ -87,6 +87,10 @@
 `define KL_PH_IDX_W 10
 `define KL_FE_IDX_W 8
 
+// Schedules, profile header byte 258
+`define KL_SCHED_FLOODING 8'd0
+`define KL_SCHED_LAYERED 8'd1
+
 // Profile image
 `define KL_PROF_MAGIC 8'h4B
 `define KL_PROF_VERSION 8'd2
@@ -94,7 +98,8 @@
 
 // Profile list entries read through kl_profile_tbl's list ports. The label
 // field is GF_M_MAX bits, so these expand only where that parameter is in scope.
-//   row-order entry: {degree, last, first, label, shift, col, row}
+//   row-order entry: {column degree 3, availability of b and a, other
+//   circulants b and a of the column, degree, last, first, label, shift, col, row}
 `define KL_RE_ROW_LSB 0
 `define KL_RE_COL_LSB (`KL_RE_ROW_LSB + `KL_ROW_W)
 `define KL_RE_SHIFT_LSB (`KL_RE_COL_LSB + `KL_COL_W)
@@ -102,7 +107,12 @@
 `define KL_RE_FIRST_BIT (`KL_RE_LABEL_LSB + GF_M_MAX)
 `define KL_RE_LAST_BIT (`KL_RE_FIRST_BIT + 1)
 `define KL_RE_DEG_LSB (`KL_RE_LAST_BIT + 1)
-`define KL_ROW_ENTRY_W (`KL_RE_DEG_LSB + `KL_DEG_W)
+`define KL_RE_OTHER_A_LSB (`KL_RE_DEG_LSB + `KL_DEG_W)
+`define KL_RE_OTHER_B_LSB (`KL_RE_OTHER_A_LSB + `KL_CIRC_W)
+`define KL_RE_AVAIL_A_BIT (`KL_RE_OTHER_B_LSB + `KL_CIRC_W)
+`define KL_RE_AVAIL_B_BIT (`KL_RE_AVAIL_A_BIT + 1)
+`define KL_RE_VDEG3_BIT (`KL_RE_AVAIL_B_BIT + 1)
+`define KL_ROW_ENTRY_W (`KL_RE_VDEG3_BIT + 1)
 //   column-order entry: {degree, last, first, circulant index, label, shift, col, row}
 `define KL_CE_ROW_LSB 0
 `define KL_CE_COL_LSB (`KL_CE_ROW_LSB + `KL_ROW_W)
