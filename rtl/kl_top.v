@@ -154,6 +154,7 @@ module kl_top #(
 
   // profile records
   wire [                 `KL_SLOTS-1:0] prof_valid;
+  wire [                 `KL_SLOTS-1:0] prof_layered;
   wire [                 `KL_SLOTS-1:0] prof_busy;
   wire [       `KL_SLOTS*`KL_GEN_W-1:0] prof_gen;
   wire [      `KL_SLOTS*`KL_GF_M_W-1:0] prof_gf_m;
@@ -228,6 +229,7 @@ module kl_top #(
   wire [     4*`KL_PHASE_W-1:0] tbl_tag_phase;
   wire [                   3:0] tbl_loading;
   wire                          table_load_pulse;
+  wire                          table_wait;
 
   // step stream
   wire                    step_valid;
@@ -237,6 +239,10 @@ module kl_top #(
   wire                    step_syn;
   wire                    step_half;
   wire [     EDGE_AW-1:0] step_base;
+  wire                    step_read_a;
+  wire                    step_read_b;
+  wire [     EDGE_AW-1:0] step_base_a;
+  wire [     EDGE_AW-1:0] step_base_b;
   wire [   `KL_COL_W-1:0] step_col;
   wire [ `KL_SHIFT_W-1:0] step_shift;
   wire [ GF_M_MAX-1:0] step_label;
@@ -262,10 +268,14 @@ module kl_top #(
   wire [      GF_M_MAX-1:0] cn_in_label;
   wire [   LANES*`KL_CH_W-1:0] cn_in_msg;
   wire [  LANES*GF_M_MAX-1:0] cn_in_dec;
+  wire                         cn_in_layered;
   wire                         cn_out_valid;
   wire [        `KL_DEG_W-1:0] cn_out_edge;
   wire                         cn_out_group;
   wire [      LANES*MSG_W-1:0] cn_out_msg;
+  wire                         cn_out_layered;
+  wire [  LANES*GF_M_MAX-1:0] cn_out_dec;
+  wire                         cn_out_changed;
   wire                         cn_syn_valid;
   wire [            LANES-1:0] cn_syn_nonzero;
   wire                         vn_in_valid;
@@ -276,6 +286,12 @@ module kl_top #(
   wire                         vn_in_group;
   wire [      LANES*MSG_W-1:0] vn_in_msg;
   wire [   LANES*`KL_CH_W-1:0] vn_in_ch;
+  wire                         vn_in_layered;
+  wire                         vn_in_read_a;
+  wire                         vn_in_read_b;
+  wire [      LANES*MSG_W-1:0] vn_in_msg_b;
+  wire                         vn_v2c_valid;
+  wire [      LANES*MSG_W-1:0] vn_v2c;
   wire                         vn_out_valid;
   wire [       `KL_VDEG_W-1:0] vn_out_edge;
   wire                         vn_out_group;
@@ -302,6 +318,8 @@ module kl_top #(
   wire [              LANES*MSG_W-1:0] vn_b_data;
   wire [            LANES*2*MSG_W-1:0] vn_dec_addr;
   wire [         LANES*GF_M_MAX-1:0] vn_dec_data;
+  wire                                 cn_vdec_en;
+  wire [            LANES*2*MSG_W-1:0] cn_vdec_addr;
 
   // decoded job and decision memory
   wire                       out_job_valid;
@@ -444,7 +462,8 @@ module kl_top #(
       .cn_active_count       (cn_active_count),
       .vn_active_count       (vn_active_count),
       .syn_active_count      (syn_active_count),
-      .table_load_pulse      (table_load_pulse)
+      .table_load_pulse      (table_load_pulse),
+      .table_wait_pulse      (table_wait)
   );
 
   kl_dma #(
@@ -544,6 +563,7 @@ module kl_top #(
       .m_prof_rdata_last (rdata_last),
       .m_prof_rdata_err  (rdata_err),
       .prof_valid        (prof_valid),
+      .prof_layered      (prof_layered),
       .prof_busy         (prof_busy),
       .prof_gen          (prof_gen),
       .prof_gf_m         (prof_gf_m),
@@ -753,6 +773,7 @@ module kl_top #(
       .ch_release_half     (ch_release_half),
       .abort_ring          (abort_ring),
       .prof_valid          (prof_valid),
+      .prof_layered        (prof_layered),
       .prof_busy           (prof_busy),
       .prof_gen            (prof_gen),
       .prof_gf_m           (prof_gf_m),
@@ -787,6 +808,10 @@ module kl_top #(
       .m_step_syn          (step_syn),
       .m_step_half         (step_half),
       .m_step_base         (step_base),
+      .m_step_read_a       (step_read_a),
+      .m_step_read_b       (step_read_b),
+      .m_step_base_a       (step_base_a),
+      .m_step_base_b       (step_base_b),
       .m_step_col          (step_col),
       .m_step_shift        (step_shift),
       .m_step_label        (step_label),
@@ -800,6 +825,9 @@ module kl_top #(
       .gf_m                (gf_m),
       .cn_syn_valid        (cn_syn_valid),
       .cn_syn_nonzero      (cn_syn_nonzero),
+      .cn_out_valid        (cn_out_valid),
+      .cn_out_changed      (cn_out_changed),
+      .table_wait          (table_wait),
       .m_out_job_valid     (out_job_valid),
       .m_out_job_ready     (out_job_ready),
       .m_out_job_tag       (out_job_tag),
@@ -830,6 +858,10 @@ module kl_top #(
       .s_step_syn       (step_syn),
       .s_step_half      (step_half),
       .s_step_base      (step_base),
+      .s_step_read_a    (step_read_a),
+      .s_step_read_b    (step_read_b),
+      .s_step_base_a    (step_base_a),
+      .s_step_base_b    (step_base_b),
       .s_step_col       (step_col),
       .s_step_shift     (step_shift),
       .s_step_label     (step_label),
@@ -856,10 +888,13 @@ module kl_top #(
       .cn_in_label      (cn_in_label),
       .cn_in_msg        (cn_in_msg),
       .cn_in_dec        (cn_in_dec),
+      .cn_in_layered    (cn_in_layered),
       .cn_out_valid     (cn_out_valid),
       .cn_out_edge      (cn_out_edge),
       .cn_out_group     (cn_out_group),
       .cn_out_msg       (cn_out_msg),
+      .cn_out_layered   (cn_out_layered),
+      .cn_out_dec       (cn_out_dec),
       .vn_in_valid      (vn_in_valid),
       .vn_in_node_start (vn_in_node_start),
       .vn_in_node_end   (vn_in_node_end),
@@ -868,6 +903,10 @@ module kl_top #(
       .vn_in_group      (vn_in_group),
       .vn_in_msg        (vn_in_msg),
       .vn_in_ch         (vn_in_ch),
+      .vn_in_layered    (vn_in_layered),
+      .vn_in_read_a     (vn_in_read_a),
+      .vn_in_read_b     (vn_in_read_b),
+      .vn_in_msg_b      (vn_in_msg_b),
       .vn_out_valid     (vn_out_valid),
       .vn_out_edge      (vn_out_edge),
       .vn_out_group     (vn_out_group),
@@ -954,10 +993,15 @@ module kl_top #(
       .cn_in_label     (cn_in_label),
       .cn_in_msg       (cn_in_msg),
       .cn_in_dec       (cn_in_dec),
+      .cn_in_layered   (cn_in_layered),
+      .cn_in_v2c       (vn_v2c),
       .cn_out_valid    (cn_out_valid),
       .cn_out_edge     (cn_out_edge),
       .cn_out_group    (cn_out_group),
       .cn_out_msg      (cn_out_msg),
+      .cn_out_layered  (cn_out_layered),
+      .cn_out_dec      (cn_out_dec),
+      .cn_out_changed  (cn_out_changed),
       .cn_syn_valid    (cn_syn_valid),
       .cn_syn_nonzero  (cn_syn_nonzero),
       .cn_mul_addr     (cn_mul_addr),
@@ -968,6 +1012,9 @@ module kl_top #(
       .cn_inv_data     (cn_inv_data),
       .cn_ch2msg_addr  (cn_ch2msg_addr),
       .cn_ch2msg_data  (cn_ch2msg_data),
+      .cn_vdec_en      (cn_vdec_en),
+      .cn_vdec_addr    (cn_vdec_addr),
+      .vn_dec_data     (vn_dec_data),
       .cn_active_count (cn_active_count),
       .syn_active_count(syn_active_count),
       .busy            (cnp_busy)
@@ -989,6 +1036,14 @@ module kl_top #(
       .vn_in_group     (vn_in_group),
       .vn_in_msg       (vn_in_msg),
       .vn_in_ch        (vn_in_ch),
+      .vn_in_layered   (vn_in_layered),
+      .vn_in_read_a    (vn_in_read_a),
+      .vn_in_read_b    (vn_in_read_b),
+      .vn_in_msg_b     (vn_in_msg_b),
+      .vn_v2c_valid    (vn_v2c_valid),
+      .vn_v2c          (vn_v2c),
+      .cn_vdec_en      (cn_vdec_en),
+      .cn_vdec_addr    (cn_vdec_addr),
       .vn_out_valid    (vn_out_valid),
       .vn_out_edge     (vn_out_edge),
       .vn_out_group    (vn_out_group),
