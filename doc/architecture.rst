@@ -956,8 +956,12 @@ own circulant in both copies and to the symbol address in the decision
 memory. The decision memory write therefore takes a bank address per bank,
 as the edge memory write does.
 
-Within a layer no two steps touch the same symbol, because a base row holds
-a column at most once. Between layers the plain rule holds: layer r + 1 takes
+The edge memory holds a circulant's Z messages in symbol order (word w of
+the circulant's block, bank b, holds the edge of symbol offset w ``LANES`` +
+b), as in flooding, so the words of the column's other circulants for the
+same symbols sit at the same word offsets and rotation as the step's own,
+and only the block base differs. Within a layer no two steps touch the same
+symbol, because a base row holds a column at most once. Between layers the plain rule holds: layer r + 1 takes
 its first step only after the last write of layer r is done
 (``mm_idle``). It costs the lane tail, about d + 14 cycles a layer at the
 default build. An earlier start would be allowed where it gives the same
@@ -1034,10 +1038,16 @@ final syndrome-only check runs over every row as in flooding, and the job
 ends with ``ITERATIONS`` = ``MAX_ITER``, converged when the syndrome is zero.
 At an iteration limit of 1 the job runs iteration 1 and the final check.
 
-The decision memory is read and written from layer 0 on, so the first layer
-of a job waits for ``kl_output`` to release the decisions of the job before
-it (``dec_release``), where a flooding job waits only before its first
-variable-node pass.
+The decision memory is read and written from layer 0 on. ``kl_iter_ctl``
+keeps one ownership flag on it: the flag is dropped when a job whose result
+``kl_output`` will read (status OK or NOT_CONVERGED) is handed over, and
+raised again by ``dec_release`` once ``kl_output`` has read the decisions. A
+job that ends with an error or an abort never touches the flag. The first
+layer of a layered job, like the first variable-node pass of a flooding job,
+waits while the flag is down. So a job ended between two decodes can neither
+let the next one overwrite decisions still being read nor make it wait for a
+release that never comes. A layered job's first layer also waits for
+``mm_idle``, so no step of the job before it is still in flight.
 
 Table sets in a layered job
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1045,17 +1055,23 @@ Table sets in a layered job
 Every layered step uses both sets of its iteration's phase, the check-node
 set in ``kl_cnp`` and ``VN_DEC``, and the variable-node set in ``kl_vnp``. A
 layer waits before its first step until both sets of its phase are in
-banks, and ``TABLE_WAIT`` counts the cycles of that wait. The bank selects
+banks. ``TABLE_WAIT`` counts every cycle in which the first step of a pass or
+layer is held and a set of its phase is not yet in a bank with a valid tag,
+whatever else the step also waits for. The bank selects
 of both sets move at layer 0 of the iteration that starts the phase.
 
-Let iteration k be in phase p and let phase p' start at k + 1, within the
-job's iteration limit. Both sets of p' are wanted, the check-node set first,
-once the job is sure to enter iteration k + 1:
+Let iteration k run phase p = p(k), and let p' = p(k + 1) be the phase that
+iteration k + 1 runs, with p' different from p and k + 1 within the job's
+iteration limit. Two phases with the same start are never both loaded, since
+only the later of them runs. Both sets of p' are wanted, the check-node set
+first, once the job is sure to enter iteration k + 1:
 
 * in iteration 1, from layer 0, because a job never ends in iteration 1
   before its limit;
-* in a later iteration, after its first layer that is not clean, because the
-  window of Mb clean layers cannot then close within iteration k. An
+* in a later iteration, once its first layer that is not clean has drained,
+  because the window of Mb clean layers cannot then close within iteration
+  k. A layer's clean flag is known only after its last write-back, so the
+  request is made in the cycle in which the layer is seen drained. An
   iteration whose layers are all clean ends the job.
 
 So every layer that waits for a set has that set's load started or queued.
@@ -1094,13 +1110,14 @@ Budgets
      - 160
    * - layer drains under the plain rule
      - about 8 x 19 = 152 cycles
-     - about 4 x 21 = 84 cycles
+     - about 4 x 19 = 76 cycles
    * - one iteration
      - about 480 cycles (flooding about 680)
-     - about 250 cycles
+     - about 236 cycles
    * - both sets of a phase
      - 118 words, hidden when the load starts at layer 0 of the iteration,
-       up to about 125 cycles of wait when only the last layer starts it
+       up to about 132 cycles of wait (42 + 7 and then 76 + 7, one set load
+       at a time) when only the last layer starts it
      - 576 words, more than two iterations, so the phase switch waits
    * - second edge copy
      - 6,144 x 5 bits in 16 banks

@@ -625,8 +625,8 @@ rather than read with the wrong layout. Multi-byte fields are little-endian.
      - magic 0x4B
      - must match
    * - 1
-     - version 2
-     - must match
+     - version 3, or 2 for an image without a schedule byte
+     - 2 or 3
    * - 2
      - m
      - 2 to ``GF_M_MAX``
@@ -670,8 +670,9 @@ rather than read with the wrong layout. Multi-byte fields are little-endian.
      - table field limit
      - equal to ``GF_M_MAX``
    * - 258
-     - schedule
-     - 0 flooding, 1 layered
+     - schedule (version 3)
+     - 0 flooding, 1 layered. A version 2 image is flooding, and its byte 258
+       is ignored as before
    * - 259 to 287
      - reserved
      - ignored
@@ -883,8 +884,9 @@ A layered profile runs its base rows as layers. Layer order is the order in
 which the rows appear in the row-order list, and iteration k (1 to
 ``MAX_ITER``) runs every layer once in that order with both table sets of
 phase p(k). The decoder keeps one message per edge, the check-to-variable
-message of the edge's last update, and the decisions of all N symbols. Layer
-r + 1 sees every message and decision written by layer r.
+message of the edge's last update, and the decisions of all N symbols. Each
+layer sees every message and decision written by the layer before it in
+layer order.
 
 For an edge of row r on symbol v in column j, let a and b be the column's
 other circulants, a being the one earlier in the column-order list (a degree-2
@@ -986,14 +988,16 @@ has not finished loading waits for it, and the wait counts in the job's
 latency. Back-to-back decodes of one profile whose jobs end in the first
 phase load no set after the first job (``TABLE_LOADS`` stays constant).
 
-A layered job uses both sets of its phase in every layer. Both sets of its
-next phase are loaded, the check-node set first, from layer 0 of iteration
-1 when the next phase starts at iteration 2, and otherwise from the end of
-the first layer that is not clean in the iteration before the phase starts,
-because the job cannot then end before that phase. A layer whose sets have
-not finished loading waits before its first step. ``TABLE_WAIT`` adds one
-for every cycle in which a pass or a layer of either schedule waits for a
-table set.
+A layered job uses both sets of its phase in every layer. Let p(k) be the
+phase of iteration k. When p(k + 1) differs from p(k) and k + 1 is at most
+the job's ``MAX_ITER``, both sets of p(k + 1) are loaded, the check-node set
+first: from layer 0 of iteration 1 when k = 1, and otherwise once the first
+layer of iteration k that is not clean has finished its last write, because
+the job cannot then end in iteration k. A layer whose sets have not finished
+loading waits before its first step. ``TABLE_WAIT`` adds one for every cycle
+in which the first step of a pass or a layer of either schedule is held and
+a table set of its phase is not yet loaded, whatever else it also waits
+for. It wraps at 2^32 like the other counters.
 
 For a run of decodes of the default profile, ``CN_ACTIVE`` must stay within
 1.05 × (edges of the code) × (iterations run), and ``VN_ACTIVE`` the same.
