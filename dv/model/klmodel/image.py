@@ -20,6 +20,11 @@ CRC_LENGTH = {0: 0, 1: 16, 2: 24}
 # header bytes that name the table layout
 MSG_W_BYTE = 256
 FIELD_LIMIT_BYTE = 257
+SCHEDULE_BYTE = 258
+
+# schedule byte values
+FLOODING = 0
+LAYERED = 1
 
 # (MSG_W, GF_M_MAX) pairs a build can have
 LAYOUTS = {(4, 4), (5, 4), (6, 4), (6, 6)}
@@ -71,6 +76,7 @@ class Profile:
     erasure: int = 0
     known_zero: int = 63
     puncture_mask: int = 0
+    schedule: int = FLOODING
 
     @property
     def count(self):
@@ -221,6 +227,7 @@ def _pack_header(profile, msg_w, gf_m_max):
         header[208 + i] = index
     header[MSG_W_BYTE] = msg_w
     header[FIELD_LIMIT_BYTE] = gf_m_max
+    header[SCHEDULE_BYTE] = profile.schedule
     return bytes(header)
 
 
@@ -240,6 +247,7 @@ def _parse_header(header):
         erasure=header[12],
         known_zero=header[13],
         puncture_mask=int.from_bytes(header[14:16], "little"),
+        schedule=header[SCHEDULE_BYTE],
     )
 
 
@@ -386,6 +394,8 @@ def header_errors(header, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
     mask = int.from_bytes(header[14:16], "little")
     if mask >> nb:
         errors.append("puncture mask")
+    if header[SCHEDULE_BYTE] not in (FLOODING, LAYERED):
+        errors.append("schedule")
     if errors:
         return errors
 
@@ -470,6 +480,7 @@ def random_profile(
     phase_start=None,
     crc_type=0,
     puncture_mask=0,
+    schedule=FLOODING,
     max_tries=1000,
 ):
     """A random profile that passes every LOAD_PROFILE rule."""
@@ -550,6 +561,7 @@ def random_profile(
         erasure=int(rng.integers(64)),
         known_zero=int(rng.integers(64)),
         puncture_mask=puncture_mask,
+        schedule=schedule,
     )
 
 

@@ -62,6 +62,7 @@ class Expected:
     channel: np.ndarray = None
     decisions: np.ndarray = None
     codeword: np.ndarray = None
+    layers: list = None  # LayerStep list of a layered decode
 
 
 class Block:
@@ -153,6 +154,8 @@ class Block:
         decisions = result.decisions[0]
         expected.channel = channel[0]
         expected.decisions = decisions
+        if result.trace is not None:
+            expected.layers = result.layers[0]
 
         # record
         record.iterations = int(result.iterations[0])

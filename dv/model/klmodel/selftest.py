@@ -1,6 +1,7 @@
 """Self-test of the model: python3 -m klmodel.selftest (exit 1 on any mismatch)."""
 
 import sys
+from pathlib import Path
 
 import galois
 import numpy as np
@@ -147,6 +148,19 @@ def test_image(rng):
     bad[208], bad[209] = bad[209], bad[209]
     expect(image.image_errors(bytes(bad)), "column-order list with a repeat accepted")
     expect(image.image_errors(data, lanes=16, edges=4096), "C Z above EDGES accepted")
+
+    # schedule byte
+    expect(data[258] == 0 and profile.schedule == 0, "flooding by default")
+    for value, accepted in ((0, True), (1, True), (2, False), (255, False)):
+        bad = bytearray(data)
+        bad[258] = value
+        errors = image.image_errors(bytes(bad), msg_w=5, gf_m_max=4)
+        expect(not errors if accepted else errors == ["schedule"], f"schedule byte {value}: {errors}")
+    layered = image.Profile(**{**profile.__dict__, "schedule": 1})
+    written = image.write_profile_image(layered, phases, fe, 5)
+    expect(written[258] == 1 and written[:258] == data[:258] and written[259:] == data[259:],
+           "schedule 1 changes byte 258 alone")
+    expect(image.read_profile_image(written, 5)[0] == layered, "schedule round trip")
 
     # m against the field limit of the wide build
     for m, accepted in ((5, True), (6, True)):
@@ -379,6 +393,225 @@ def test_decoder(rng):
     expect(single.iterations[0] == 1 and single.syndrome_weight[0] == 0, "MAX_ITER 1 final check")
 
 
+def galois_products(m):
+    field = galois_field(m)
+    q = 1 << m
+    a, b = np.meshgrid(np.arange(q), np.arange(q), indexing="ij")
+    return np.array(field(a) * field(b)).tolist()
+
+
+def reference_layered(profile, tables, channel, max_iter, cases=None):
+    """Scalar layered decoder, one layer, check and edge at a time, messages keyed by symbol.
+
+    Returns decisions, iterations, weight and (syndrome zero, changed, window)
+    per layer run. cases counts the availability of the other edges of
+    degree-3 columns in iteration 1.
+    """
+    mul = galois_products(profile.m)
+    z = profile.z
+    mask = (1 << profile.m) - 1
+    circulants = profile.circulants
+    layer_rows = []
+    for row, _, _, _ in circulants:
+        if row not in layer_rows:
+            layer_rows.append(row)
+    row_members = {row: [i for i, entry in enumerate(circulants) if entry[0] == row] for row in layer_rows}
+    column_members = {}
+    for index in profile.col_order:
+        column_members.setdefault(circulants[index][1], []).append(index)
+    position = {row: p for p, row in enumerate(layer_rows)}
+
+    def phase(iteration):
+        return max(p for p in range(4) if profile.phase_start[p] <= iteration)
+
+    def syndrome_weight(decision):
+        h = parity_check_matrix(profile)
+        return int(np.count_nonzero(np.array(h @ galois_field(profile.m)(np.array(decision)[:, None]))))
+
+    message = {}  # (circulant, symbol) -> c2v of its last update
+    decision = [0] * profile.n
+    window = 0
+    steps = []
+    for iteration in range(1, max_iter + 1):
+        t = tables[phase(iteration)]
+        for layer, row in enumerate(layer_rows):
+            members = row_members[row]
+            labels = [circulants[i][3] for i in members]
+            before = list(decision)
+            syndrome_zero = True
+            changed = 0
+            for offset in range(z):
+                symbols = [circulants[i][1] * z + (offset + circulants[i][2]) % z for i in members]
+                total = 0
+                for label, v in zip(labels, symbols):
+                    total ^= mul[label][before[v]]
+                syndrome_zero = syndrome_zero and total == 0
+
+                v2c = []
+                for i, v in zip(members, symbols):
+                    others = [o for o in column_members[circulants[i][1]] if o != i]
+                    seen = [iteration > 1 or position[circulants[o][0]] < layer for o in others]
+                    x = int(channel[v])
+                    if len(others) == 2 and iteration == 1 and cases is not None:
+                        key = {(False, False): "neither", (True, False): "a only",
+                               (False, True): "b only", (True, True): "both"}[tuple(seen)]
+                        cases[key] = cases.get(key, 0) + 1
+                    ys = [message[(o, v)] for o, ok in zip(others, seen) if ok]
+                    if not ys:
+                        v2c.append(int(t.ch2msg[x]))
+                    elif len(ys) == 1:
+                        v2c.append(int(t.vn_a[x, ys[0]]))
+                    else:
+                        v2c.append(int(t.vn_b[t.vn_a[x, ys[0]], ys[1]]))
+
+                d = len(members)
+                prod = [int(t.cn_mul[labels[k] - 1, v2c[k]]) for k in range(d)]
+                fwd = [prod[0]]
+                for k in range(1, d):
+                    fwd.append(int(t.cn_conv[fwd[-1], prod[k]]))
+                bwd = [0] * d
+                bwd[d - 1] = prod[d - 1]
+                for k in range(d - 2, -1, -1):
+                    bwd[k] = int(t.cn_conv[prod[k], bwd[k + 1]])
+                for k, (i, v) in enumerate(zip(members, symbols)):
+                    if k == 0:
+                        comb = bwd[1]
+                    elif k == d - 1:
+                        comb = fwd[d - 2]
+                    else:
+                        comb = int(t.cn_conv[fwd[k - 1], bwd[k + 1]])
+                    c2v = int(t.cn_inv[labels[k] - 1, comb])
+                    message[(i, v)] = c2v
+                    new = int(t.vn_dec[v2c[k], c2v]) & mask
+                    changed += new != before[v]
+                    decision[v] = new
+            if iteration >= 2:
+                window = window + 1 if syndrome_zero and not changed else 0
+            steps.append((syndrome_zero, changed, window))
+            if window == profile.mb:
+                return decision, iteration, 0, steps
+    return decision, max_iter, syndrome_weight(decision), steps
+
+
+def compare_layered(result, f, reference, what):
+    decisions, iterations, weight, steps = reference
+    trace = result.layers[f]
+    same = (np.array_equal(result.decisions[f], decisions) and result.iterations[f] == iterations
+            and result.syndrome_weight[f] == weight
+            and [(s.syndrome_zero, s.changed, s.window) for s in trace] == steps)
+    expect(same, f"layered {what}: model iterations {result.iterations[f]} weight "
+                 f"{result.syndrome_weight[f]} layers {len(trace)}, reference {iterations} {weight} {len(steps)}")
+
+
+def test_layered(rng):
+    # random tables against the scalar decoder, row and column orders shuffled
+    cases = {}
+    layouts = [(2, 4, 4, 2), (2, 5, 4, 2), (3, 5, 4, 3), (4, 6, 4, 4), (2, 6, 6, 5), (5, 6, 6, 3),
+               (6, 6, 6, 4), (4, 5, 4, 5), (2, 5, 4, 3), (3, 4, 4, 4)]
+    for case, (m, msg_w, gf_m_max, mb) in enumerate(layouts):
+        profile = image.random_profile(rng, m=m, z=16, mb=mb, nb=2 * mb + int(rng.integers(1, 4)),
+                                       sort_by_degree=False, phase_start=(1, 2, 2, 4), schedule=1)
+        tables = [image.random_phase_tables(rng, msg_w, m, gf_m_max) for _ in range(4)]
+        for t in tables:
+            t.vn_dec = rng.integers(0, 1 << gf_m_max, size=t.vn_dec.shape)
+        channel = rng.integers(0, 64, size=(3, profile.n))
+        max_iter = int(rng.integers(1, 6))
+        result = decoder.decode(profile, tables, channel, max_iter)
+        for f in range(3):
+            compare_layered(result, f, reference_layered(profile, tables, channel[f], max_iter, cases),
+                            f"random tables case {case} frame {f}")
+    for key in ("neither", "a only", "b only", "both"):
+        expect(cases.get(key, 0) > 0, f"iteration 1 availability '{key}' never drawn")
+
+    # hard decisions: a clean codeword stops at the last layer of iteration 2
+    profile = image.random_profile(rng, m=3, z=32, mb=4, nb=9, info_degrees=3, sort_by_degree=False,
+                                   phase_start=(1, 2, 3, 4), schedule=1)
+    tables = [image.hard_phase_tables(3, 5)] * 4
+    codeword = encoder.encode(profile, rng.integers(0, 8, size=(2, profile.k)))
+    channel = codeword.copy()
+    channel[1, 5] ^= 3
+    result = decoder.decode(profile, tables, channel, 6)
+    layers = result.layers[0]
+    expect(result.iterations[0] == 2 and result.syndrome_weight[0] == 0, "layered early stop at 2")
+    expect(np.array_equal(result.decisions[0], codeword[0]), "layered clean decisions")
+    expect(len(layers) == 2 * profile.mb and layers[-1].window == profile.mb, "window closes at layer Mb - 1")
+    expect(result.iterations[1] == 6 and result.syndrome_weight[1] > 0, "layered: no stop on an error")
+    theirs = int(np.count_nonzero(np.array(parity_check_matrix(profile) @ galois_field(3)(result.decisions[1][:, None]))))
+    expect(theirs == result.syndrome_weight[1], "layered syndrome weight against galois")
+    single = decoder.decode(profile, tables, codeword[:1], 1)
+    expect(single.iterations[0] == 1 and single.syndrome_weight[0] == 0, "layered MAX_ITER 1 final check")
+    for f in range(2):
+        compare_layered(result, f, reference_layered(profile, tables, channel[f], 6), f"hard tables frame {f}")
+
+    # designed tables over a noisy channel: every success is a codeword, and
+    # frames with the window's special events match the scalar decoder
+    path = Path(__file__).resolve().parents[2] / "tests" / "cases" / "z16_w5.img"
+    profile, tables, fe = image.read_profile_image(path.read_bytes(), 5, 4)
+    profile.schedule = 1
+    frames = 300
+    info = rng.integers(0, 4, size=(frames, profile.k))
+    codeword = encoder.encode(profile, info)
+    bits = formats.symbols_to_bits(codeword, 2).reshape(frames, profile.n, 2)
+    sigma = np.sqrt(1.0 / (2.0 * 0.5 * 10.0 ** (np.linspace(1.0, 4.0, frames)[:, None, None] / 10.0)))
+    received = 1.0 - 2.0 * bits + sigma * rng.standard_normal(bits.shape)
+    samples = np.clip(np.floor(received / 0.25) + 8, 0, 15).astype(np.int64)
+    channel = frontend.combine(profile, fe, frontend.channel_indices(samples, fe, 2), 0, 0, 0)
+    result = decoder.decode(profile, tables, channel, 20)
+    h = parity_check_matrix(profile)
+    field = galois_field(2)
+    success = np.flatnonzero(result.syndrome_weight == 0)
+    expect(success.size > frames // 2, f"{success.size} of {frames} designed-table frames decoded")
+    for f in success:
+        expect(not np.any(np.array(h @ field(result.decisions[f][:, None]))), f"success of frame {f} is no codeword")
+    layers = result.layers
+    events = {
+        "closes across an iteration boundary": [f for f in success
+                                                if result.layers[f][-1].layer != profile.mb - 1],
+        "closes at the last layer after iteration 2": [f for f in success if result.iterations[f] > 2
+                                                       and layers[f][-1].layer == profile.mb - 1],
+        "window reset by a changed decision": [f for f in range(frames) if any(
+            s.iteration > 1 and s.syndrome_zero and s.changed and i and layers[f][i - 1].window
+            for i, s in enumerate(layers[f]))],
+        "window reset by a syndrome": [f for f in range(frames) if any(
+            s.iteration > 1 and not s.syndrome_zero and i and layers[f][i - 1].window
+            for i, s in enumerate(layers[f]))],
+        "not converged": list(np.flatnonzero(result.syndrome_weight != 0)),
+    }
+    for name, found in events.items():
+        expect(found, f"designed tables: no frame {name}")
+        for f in found[:2]:
+            compare_layered(result, f, reference_layered(profile, tables, channel[f], 20), f"{name}, frame {f}")
+
+    # the same frames under flooding need more iterations on average
+    flooding = decoder.decode(image.Profile(**{**profile.__dict__, "schedule": 0}), tables, channel, 20)
+    both = (result.syndrome_weight == 0) & (flooding.syndrome_weight == 0)
+    expect(result.iterations[both].mean() < flooding.iterations[both].mean(),
+           f"layered {result.iterations[both].mean():.2f} iterations against flooding "
+           f"{flooding.iterations[both].mean():.2f}")
+
+    # the job model: a layered load and decode, and schedule bytes it refuses
+    block = Block(lanes=16, edges=6144, msg_w=5)
+    memory = Memory()
+    hard = image.Profile(**{**profile.__dict__, "phase_start": (1, 2, 3, 4)})
+    data = image.write_profile_image(hard, [image.hard_phase_tables(2, 5)] * 4, image.hard_frontend_tables(), 5)
+    memory.write(0x10000, data)
+    load = formats.Descriptor(formats.OP_LOAD_PROFILE, slot=2, src=0x10000)
+    expect(block.run(load, memory.read).record.status == formats.OK, "layered load")
+    memory.write(0x40000, formats.pack_samples(np.where(formats.symbols_to_bits(codeword[0], 2) == 1, 3, 12)))
+    decode = formats.Descriptor(formats.OP_DECODE, slot=2, e=profile.n, max_iter=9, src=0x40000, dst=0x50000)
+    expected = block.run(decode, memory.read)
+    expect(expected.record.status == formats.OK and expected.record.iterations == 2
+           and len(expected.layers) == 2 * profile.mb, f"layered decode job {expected.record.describe()}")
+    expect(expected.writes[0][1] == formats.pack_symbols(info[0], 2), "layered result bytes")
+    for value in (2, 255):
+        bad = bytearray(data)
+        bad[258] = value
+        memory.write(0x10000, bytes(bad))
+        expect(block.run(load, memory.read).record.status == formats.PROFILE_REFUSED, f"schedule {value} loaded")
+        expect(block.run(decode, memory.read).record.status == formats.PROFILE_INVALID,
+               f"decode after a refused schedule {value}")
+
+
 def test_jobs(rng):
     block = Block(lanes=16, edges=6144, msg_w=5)
     memory = Memory()
@@ -485,7 +718,7 @@ def test_wide_jobs(rng):
 def main():
     rng = np.random.default_rng(20260101)
     for test in (test_field, test_image, test_crc, test_encoder, test_ratematch, test_frontend,
-                 test_decoder, test_jobs, test_wide_jobs):
+                 test_decoder, test_layered, test_jobs, test_wide_jobs):
         before = len(failures)
         test(rng) if test.__code__.co_argcount else test()
         print(f"{'ok  ' if len(failures) == before else 'FAIL'} {test.__name__}", flush=True)
