@@ -7,7 +7,9 @@ import numpy as np
 from . import gf
 
 MAGIC = 0x4B
-VERSION = 2
+VERSION = 3
+# images made before the schedule byte, read as flooding
+VERSION_FLOODING = 2
 HEADER_BYTES = 288
 WORD_BYTES = 32
 LIST_ENTRIES = 48
@@ -209,7 +211,8 @@ def _unpack_table(data, offset, entries, width):
 def _pack_header(profile, msg_w, gf_m_max):
     header = bytearray(HEADER_BYTES)
     header[0] = MAGIC
-    header[1] = VERSION
+    # flooding images keep the version that has no schedule byte
+    header[1] = VERSION_FLOODING if profile.schedule == FLOODING else VERSION
     header[2] = profile.m
     header[3] = profile.z & 0xFF
     header[4] = profile.mb
@@ -247,7 +250,7 @@ def _parse_header(header):
         erasure=header[12],
         known_zero=header[13],
         puncture_mask=int.from_bytes(header[14:16], "little"),
-        schedule=header[SCHEDULE_BYTE],
+        schedule=header[SCHEDULE_BYTE] if header[1] == VERSION else FLOODING,
     )
 
 
@@ -362,7 +365,7 @@ def header_errors(header, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
     errors = []
     if header[0] != MAGIC:
         errors.append("magic")
-    if header[1] != VERSION:
+    if header[1] not in (VERSION, VERSION_FLOODING):
         errors.append("version")
     layout = image_layout(header)
     if msg_w is None and gf_m_max is None:
@@ -394,7 +397,7 @@ def header_errors(header, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
     mask = int.from_bytes(header[14:16], "little")
     if mask >> nb:
         errors.append("puncture mask")
-    if header[SCHEDULE_BYTE] not in (FLOODING, LAYERED):
+    if header[1] == VERSION and header[SCHEDULE_BYTE] not in (FLOODING, LAYERED):
         errors.append("schedule")
     if errors:
         return errors
