@@ -149,17 +149,29 @@ def test_image(rng):
     expect(image.image_errors(bytes(bad)), "column-order list with a repeat accepted")
     expect(image.image_errors(data, lanes=16, edges=4096), "C Z above EDGES accepted")
 
-    # schedule byte
-    expect(data[258] == 0 and profile.schedule == 0, "flooding by default")
-    for value, accepted in ((0, True), (1, True), (2, False), (255, False)):
+    # schedule byte: version 3 carries it, version 2 is flooding and ignores it
+    expect(data[1] == 2 and data[258] == 0 and profile.schedule == 0, "flooding by default, version 2")
+    for version in (2, 3):
+        for value, accepted in ((0, True), (1, True), (2, False), (255, False)):
+            bad = bytearray(data)
+            bad[1] = version
+            bad[258] = value
+            errors = image.image_errors(bytes(bad), msg_w=5, gf_m_max=4)
+            if version == 2:
+                expect(not errors, f"version 2, byte 258 = {value}: {errors}")
+                expect(image.read_profile_image(bytes(bad), 5)[0].schedule == 0,
+                       f"version 2, byte 258 = {value} read as layered")
+            else:
+                expect(not errors if accepted else errors == ["schedule"],
+                       f"version 3, schedule byte {value}: {errors}")
+    for version in (1, 4):
         bad = bytearray(data)
-        bad[258] = value
-        errors = image.image_errors(bytes(bad), msg_w=5, gf_m_max=4)
-        expect(not errors if accepted else errors == ["schedule"], f"schedule byte {value}: {errors}")
+        bad[1] = version
+        expect(image.image_errors(bytes(bad), msg_w=5, gf_m_max=4) == ["version"], f"version {version} accepted")
     layered = image.Profile(**{**profile.__dict__, "schedule": 1})
     written = image.write_profile_image(layered, phases, fe, 5)
-    expect(written[258] == 1 and written[:258] == data[:258] and written[259:] == data[259:],
-           "schedule 1 changes byte 258 alone")
+    expect(written[1] == 3 and written[258] == 1 and written[2:258] == data[2:258] and written[259:] == data[259:],
+           "schedule 1 changes the version and byte 258 alone")
     expect(image.read_profile_image(written, 5)[0] == layered, "schedule round trip")
 
     # m against the field limit of the wide build
