@@ -7,7 +7,9 @@ import numpy as np
 from . import gf
 
 MAGIC = 0x4B
-VERSION = 2
+VERSION = 3
+# images made before the schedule byte, read as flooding
+VERSION_FLOODING = 2
 HEADER_BYTES = 288
 WORD_BYTES = 32
 LIST_ENTRIES = 48
@@ -20,6 +22,11 @@ CRC_LENGTH = {0: 0, 1: 16, 2: 24}
 # header bytes that name the table layout
 MSG_W_BYTE = 256
 FIELD_LIMIT_BYTE = 257
+SCHEDULE_BYTE = 258
+
+# schedule byte values
+FLOODING = 0
+LAYERED = 1
 
 # (MSG_W, GF_M_MAX) pairs a build can have
 LAYOUTS = {(4, 4), (5, 4), (6, 4), (6, 6)}
@@ -71,6 +78,7 @@ class Profile:
     erasure: int = 0
     known_zero: int = 63
     puncture_mask: int = 0
+    schedule: int = FLOODING
 
     @property
     def count(self):
@@ -203,7 +211,8 @@ def _unpack_table(data, offset, entries, width):
 def _pack_header(profile, msg_w, gf_m_max):
     header = bytearray(HEADER_BYTES)
     header[0] = MAGIC
-    header[1] = VERSION
+    # flooding images keep the version that has no schedule byte
+    header[1] = VERSION_FLOODING if profile.schedule == FLOODING else VERSION
     header[2] = profile.m
     header[3] = profile.z & 0xFF
     header[4] = profile.mb
@@ -221,6 +230,7 @@ def _pack_header(profile, msg_w, gf_m_max):
         header[208 + i] = index
     header[MSG_W_BYTE] = msg_w
     header[FIELD_LIMIT_BYTE] = gf_m_max
+    header[SCHEDULE_BYTE] = profile.schedule
     return bytes(header)
 
 
@@ -240,6 +250,7 @@ def _parse_header(header):
         erasure=header[12],
         known_zero=header[13],
         puncture_mask=int.from_bytes(header[14:16], "little"),
+        schedule=header[SCHEDULE_BYTE] if header[1] == VERSION else FLOODING,
     )
 
 
@@ -354,7 +365,7 @@ def header_errors(header, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
     errors = []
     if header[0] != MAGIC:
         errors.append("magic")
-    if header[1] != VERSION:
+    if header[1] not in (VERSION, VERSION_FLOODING):
         errors.append("version")
     layout = image_layout(header)
     if msg_w is None and gf_m_max is None:
@@ -386,6 +397,8 @@ def header_errors(header, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
     mask = int.from_bytes(header[14:16], "little")
     if mask >> nb:
         errors.append("puncture mask")
+    if header[1] == VERSION and header[SCHEDULE_BYTE] not in (FLOODING, LAYERED):
+        errors.append("schedule")
     if errors:
         return errors
 
@@ -470,6 +483,7 @@ def random_profile(
     phase_start=None,
     crc_type=0,
     puncture_mask=0,
+    schedule=FLOODING,
     max_tries=1000,
 ):
     """A random profile that passes every LOAD_PROFILE rule."""
@@ -550,6 +564,7 @@ def random_profile(
         erasure=int(rng.integers(64)),
         known_zero=int(rng.integers(64)),
         puncture_mask=puncture_mask,
+        schedule=schedule,
     )
 
 
