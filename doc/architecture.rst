@@ -424,6 +424,15 @@ channel. Four requests fill the buffer, which keeps as many beats in flight
 as the DMA's eight bursts. After a read error or an abort no new request is
 issued. A broadcast word leaves two cycles after its read.
 
+The column links of the layered schedule come from the column pass. Its
+entries pass through a window of five, and an entry is linked when it sits in
+the middle, so the window holds every other circulant of its column. The
+entry's place in its column (from the column's first flag) and the column
+degree (from the row pass's counts) choose a and b among its neighbours, two
+comparators give the availability bits, and one write a cycle stores the
+fields behind a clock gate per entry. The last links are written early in the
+degree pass, so a load takes as many cycles as before.
+
 ``kl_frontend``
 ~~~~~~~~~~~~~~~
 

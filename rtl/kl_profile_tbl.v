@@ -3,8 +3,8 @@
 // Profile slots and their table stores. A LOAD_PROFILE job reads its image
 // as the header and then requests of at most 32 beats. Header beats are
 // range-checked and stored as they arrive, then three passes over the lists
-// check the list rules one entry a cycle and fill in the precomputed flags and
-// degrees, while the table words stream into the phase and frontend stores.
+// check the list rules one entry a cycle and fill in the precomputed flags,
+// column links and degrees, while the table words stream into the phase and frontend stores.
 // Broadcasts read a store one word a cycle and win its port over the load,
 // whose words wait in a 64-word buffer. A table request is issued only when
 // the buffer has room for all of its words, so the unit takes every image
@@ -57,6 +57,7 @@ module kl_profile_tbl #(
     output wire [      `KL_SLOTS*`KL_CH_W-1:0] prof_erase_idx,
     output wire [      `KL_SLOTS*`KL_CH_W-1:0] prof_zero_idx,
     output wire [  `KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
+    output wire [               `KL_SLOTS-1:0] prof_layered,
 
     // list port A (decoder), combinational
     input  wire [     `KL_SLOT_W-1:0] list_a_slot,
@@ -233,6 +234,7 @@ module kl_profile_tbl #(
   // slot records
   reg [SLOTS-1:0] valid_reg;
   reg [SLOTS-1:0] busy_reg;
+  reg [SLOTS-1:0] layered_reg;
   reg [`KL_GEN_W-1:0] gen_reg[0:SLOTS-1];
   wire [`KL_GF_M_W-1:0] gf_m_slot[0:SLOTS-1];
   wire [`KL_Z_W-1:0] z_slot[0:SLOTS-1];
@@ -457,9 +459,16 @@ module kl_profile_tbl #(
       && (header_index_reg <= HDR_COL_LAST);
   wire header_done = header_valid_reg && (header_index_reg == HDR_LAST);
 
-  // table layout of the image, which must be the build's
+  // table layout of the image, which must be the build's, and the schedule
   wire layout_beat = header_valid_reg && (header_index_reg == HDR_LAYOUT);
   wire layout_bad = (header_byte[0] != LAYOUT_MSG_W) || (header_byte[1] != LAYOUT_GF_M_MAX);
+  wire schedule_bad = (header_byte[2] != `KL_SCHED_FLOODING)
+      && (header_byte[2] != `KL_SCHED_LAYERED);
+
+  always @(posedge clk) begin
+    if (!rst_n) layered_reg <= {SLOTS{1'b0}};
+    else if (layout_beat) layered_reg[slot_reg] <= (header_byte[2] == `KL_SCHED_LAYERED);
+  end
 
   always @(posedge clk) begin
     if (scalar_beat) begin
@@ -560,6 +569,9 @@ module kl_profile_tbl #(
   wire [`KL_CIRC_W-1:0] degree_index;
   wire [`KL_DEG_W-1:0] row_degree;
   wire [`KL_VDEG_W-1:0] col_degree;
+  wire link_we;
+  wire [`KL_CIRC_W-1:0] link_index;
+  wire [`KL_ROW_ENTRY_W-`KL_RE_OTHER_A_LSB-1:0] link_data;
 
   kl_profile_tbl_check #(
       .GF_M_MAX(GF_M_MAX)
@@ -595,11 +607,14 @@ module kl_profile_tbl #(
       .degree_index   (degree_index),
       .row_degree     (row_degree),
       .col_degree     (col_degree),
+      .link_we        (link_we),
+      .link_index     (link_index),
+      .link_data      (link_data),
       .bad            (check_bad),
       .done           (check_done)
   );
 
-  assign refuse_set = (scalar_beat && scalar_bad) || (layout_beat && layout_bad)
+  assign refuse_set = (scalar_beat && scalar_bad) || (layout_beat && (layout_bad || schedule_bad))
       || (entry_bad != 4'd0) || check_bad;
 
   // list store
@@ -628,6 +643,9 @@ module kl_profile_tbl #(
       .degree_index     (degree_index),
       .row_degree       (row_degree),
       .col_degree       (col_degree),
+      .link_we          (link_we),
+      .link_index       (link_index),
+      .link_data        (link_data),
       .check_row_index  (check_row_index),
       .check_row_fields (check_row_fields),
       .check_circ_index (check_circ_index),
@@ -818,6 +836,7 @@ module kl_profile_tbl #(
 
   assign prof_valid = valid_reg;
   assign prof_busy = busy_reg;
+  assign prof_layered = layered_reg;
 
   genvar slot_id;
   generate

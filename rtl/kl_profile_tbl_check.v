@@ -6,9 +6,11 @@
 // positions of the slot being loaded. The row pass checks row contiguity,
 // repeated (row, column) pairs and the parity columns, and counts the degrees.
 // The column pass checks that the column-order list is a permutation with
-// contiguous columns and writes the column-order entries. The degree pass
-// writes every entry's degree while the parity label products are formed,
-// and a last step checks the degree ranges and the label ratio.
+// contiguous columns and writes the column-order entries, and a window of five
+// entries trailing it gives every row-order entry the other circulants of its
+// column. The degree pass writes every entry's degree while the parity label
+// products are formed, and a last step checks the degree ranges and the label
+// ratio.
 module kl_profile_tbl_check #(
     parameter integer GF_M_MAX = 4
 ) (
@@ -29,27 +31,30 @@ module kl_profile_tbl_check #(
     input  wire [           7:0] order_entry,
 
     // list reads
-    output wire [               `KL_CIRC_W-1:0] row_index,
-    input  wire [`KL_ROW_ENTRY_W-`KL_DEG_W-3:0] row_fields,
-    output wire [               `KL_CIRC_W-1:0] circ_index,
-    input  wire [`KL_ROW_ENTRY_W-`KL_DEG_W-3:0] circ_fields,
-    output wire [               `KL_CIRC_W-1:0] col_index,
-    input  wire [                `KL_COL_W-1:0] col_column,
+    output wire [      `KL_CIRC_W-1:0] row_index,
+    input  wire [`KL_RE_FIRST_BIT-1:0] row_fields,
+    output wire [      `KL_CIRC_W-1:0] circ_index,
+    input  wire [`KL_RE_FIRST_BIT-1:0] circ_fields,
+    output wire [      `KL_CIRC_W-1:0] col_index,
+    input  wire [       `KL_COL_W-1:0] col_column,
 
     // list writes
-    output wire                                  row_flags_we,
-    output wire [                `KL_CIRC_W-1:0] row_flags_index,
-    output wire                                  row_first,
-    output wire                                  row_last,
-    output wire                                  col_we,
-    output wire [                `KL_CIRC_W-1:0] col_write_index,
-    output wire [`KL_COL_ENTRY_W-`KL_VDEG_W-3:0] col_data,
-    output wire                                  col_first,
-    output wire                                  col_last,
-    output wire                                  degree_we,
-    output wire [                `KL_CIRC_W-1:0] degree_index,
-    output wire [                 `KL_DEG_W-1:0] row_degree,
-    output wire [                `KL_VDEG_W-1:0] col_degree,
+    output wire                                          row_flags_we,
+    output wire [                        `KL_CIRC_W-1:0] row_flags_index,
+    output wire                                          row_first,
+    output wire                                          row_last,
+    output wire                                          col_we,
+    output wire [                        `KL_CIRC_W-1:0] col_write_index,
+    output wire [        `KL_COL_ENTRY_W-`KL_VDEG_W-3:0] col_data,
+    output wire                                          col_first,
+    output wire                                          col_last,
+    output wire                                          degree_we,
+    output wire [                        `KL_CIRC_W-1:0] degree_index,
+    output wire [                         `KL_DEG_W-1:0] row_degree,
+    output wire [                        `KL_VDEG_W-1:0] col_degree,
+    output wire                                          link_we,
+    output wire [                        `KL_CIRC_W-1:0] link_index,
+    output wire [`KL_ROW_ENTRY_W-`KL_RE_OTHER_A_LSB-1:0] link_data,
 
     output wire bad,
     output wire done
@@ -58,7 +63,8 @@ module kl_profile_tbl_check #(
   `include "kl_gf.vh"
 
   localparam integer CIRC = `KL_CIRC_MAX;
-  localparam integer ROW_FIELD_W = `KL_ROW_ENTRY_W - `KL_DEG_W - 2;
+  localparam integer ROW_FIELD_W = `KL_RE_FIRST_BIT;
+  localparam integer LINK_W = `KL_ROW_ENTRY_W - `KL_RE_OTHER_A_LSB;
   localparam integer CIRC_LAST_I = CIRC - 1;
   localparam [`KL_CIRC_W-1:0] CIRC_LAST = CIRC_LAST_I[`KL_CIRC_W-1:0];
 
@@ -225,6 +231,87 @@ module kl_profile_tbl_check #(
     end
   end
 
+  // Column links. Entry q of the column-order list is linked two cycles after
+  // the column pass stored it, while the window holds entries q - 2 to q + 2.
+  // The circulants of a column are contiguous there, so the entry's place in
+  // its column and the column degree pick its other circulants a and b.
+  reg back1_valid_reg;
+  reg [`KL_CIRC_W-1:0] back1_circ_reg;
+  reg [1:0] back1_place_reg;
+  reg back1_deg3_reg;
+  reg back2_valid_reg;
+  reg [`KL_CIRC_W-1:0] back2_circ_reg;
+  reg [1:0] back2_place_reg;
+  reg back2_deg3_reg;
+  reg [`KL_CIRC_W-1:0] back3_circ_reg;
+  reg [`KL_CIRC_W-1:0] back4_circ_reg;
+  reg link_we_reg;
+  reg [`KL_CIRC_W-1:0] link_index_reg;
+  reg [LINK_W-1:0] link_data_reg;
+
+  wire [1:0] col_place = col_first ? 2'd0 : back1_place_reg + 2'd1;
+  wire col_deg3 = (col_count_reg[order_col] == 6'd3);
+  wire link_shift = col_valid_reg || back1_valid_reg || back2_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      back1_valid_reg <= 1'b0;
+      back2_valid_reg <= 1'b0;
+    end else if (link_shift) begin
+      back1_valid_reg <= col_valid_reg;
+      back2_valid_reg <= back1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (link_shift) begin
+      back1_circ_reg  <= col_circ_reg;
+      back1_place_reg <= col_place;
+      back1_deg3_reg  <= col_deg3;
+      back2_circ_reg  <= back1_circ_reg;
+      back2_place_reg <= back1_place_reg;
+      back2_deg3_reg  <= back1_deg3_reg;
+      back3_circ_reg  <= back2_circ_reg;
+      back4_circ_reg  <= back3_circ_reg;
+    end
+  end
+
+  // others of the entry two back
+  reg [`KL_CIRC_W-1:0] link_other_a;
+  reg [`KL_CIRC_W-1:0] link_other_b;
+  always @(*) begin
+    case (back2_place_reg)
+      2'd0: begin
+        link_other_a = back1_circ_reg;
+        link_other_b = col_circ_reg;
+      end
+      2'd1: begin
+        link_other_a = back3_circ_reg;
+        link_other_b = back1_circ_reg;
+      end
+      default: begin
+        link_other_a = back4_circ_reg;
+        link_other_b = back3_circ_reg;
+      end
+    endcase
+    if (!back2_deg3_reg) link_other_b = {`KL_CIRC_W{1'b0}};
+  end
+
+  wire link_avail_a = (link_other_a < back2_circ_reg);
+  wire link_avail_b = back2_deg3_reg && (link_other_b < back2_circ_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) link_we_reg <= 1'b0;
+    else link_we_reg <= back2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (back2_valid_reg) begin
+      link_index_reg <= back2_circ_reg;
+      link_data_reg  <= {back2_deg3_reg, link_avail_b, link_avail_a, link_other_b, link_other_a};
+    end
+  end
+
   // degree pass, with the label products of the parity cycle alongside
   wire label_step = (check_state_reg == CK_DEG) && ({2'b00, check_index_reg} < image_mb);
 
@@ -299,5 +386,8 @@ module kl_profile_tbl_check #(
   assign degree_index = degree_index_reg;
   assign row_degree = row_count_reg[degree_row_reg][`KL_DEG_W-1:0];
   assign col_degree = col_count_reg[degree_col_reg][`KL_VDEG_W-1:0];
+  assign link_we = link_we_reg;
+  assign link_index = link_index_reg;
+  assign link_data = link_data_reg;
 
 endmodule

@@ -3,10 +3,11 @@
 // Circulant lists of the four profile slots in flops
 //
 // A load writes the slot being loaded: the row-order fields four at a time as
-// header beats arrive, then the row flags, the column-order entries and the
-// degrees one entry a cycle as the checks pass over the lists. Every entry has
-// its own clock gates for the row fields, the column fields and the degrees,
-// under one gate for the slot, and its flags keep plain enables. Three read
+// header beats arrive, then the row flags, the column-order entries, the
+// column links and the degrees one entry a cycle as the checks pass over the
+// lists. Every entry has its own clock gates for the row fields, the column
+// fields, the links and the degrees, under one gate for the slot, and its
+// flags keep plain enables. Three read
 // ports serve the checks, and list ports A and B read any slot
 // combinationally, with the indices past the 48 entries read as 0.
 module kl_profile_tbl_lists #(
@@ -16,33 +17,36 @@ module kl_profile_tbl_lists #(
     input wire test_en,
 
     // writes into the slot being loaded
-    input wire [                     `KL_SLOT_W-1:0] load_slot,
-    input wire                                       fields_we,
-    input wire [                     `KL_CIRC_W-1:0] fields_base,
-    input wire [4*(`KL_ROW_ENTRY_W-`KL_DEG_W-2)-1:0] fields_data,
-    input wire                                       row_flags_we,
-    input wire [                     `KL_CIRC_W-1:0] row_flags_index,
-    input wire                                       row_first,
-    input wire                                       row_last,
-    input wire                                       row_prev_last,
-    input wire                                       col_we,
-    input wire [                     `KL_CIRC_W-1:0] col_index,
-    input wire [     `KL_COL_ENTRY_W-`KL_VDEG_W-3:0] col_data,
-    input wire                                       col_first,
-    input wire                                       col_last,
-    input wire                                       col_prev_last,
-    input wire                                       degree_we,
-    input wire [                     `KL_CIRC_W-1:0] degree_index,
-    input wire [                      `KL_DEG_W-1:0] row_degree,
-    input wire [                     `KL_VDEG_W-1:0] col_degree,
+    input wire [                        `KL_SLOT_W-1:0] load_slot,
+    input wire                                          fields_we,
+    input wire [                        `KL_CIRC_W-1:0] fields_base,
+    input wire [                4*`KL_RE_FIRST_BIT-1:0] fields_data,
+    input wire                                          row_flags_we,
+    input wire [                        `KL_CIRC_W-1:0] row_flags_index,
+    input wire                                          row_first,
+    input wire                                          row_last,
+    input wire                                          row_prev_last,
+    input wire                                          col_we,
+    input wire [                        `KL_CIRC_W-1:0] col_index,
+    input wire [        `KL_COL_ENTRY_W-`KL_VDEG_W-3:0] col_data,
+    input wire                                          col_first,
+    input wire                                          col_last,
+    input wire                                          col_prev_last,
+    input wire                                          degree_we,
+    input wire [                        `KL_CIRC_W-1:0] degree_index,
+    input wire [                         `KL_DEG_W-1:0] row_degree,
+    input wire [                        `KL_VDEG_W-1:0] col_degree,
+    input wire                                          link_we,
+    input wire [                        `KL_CIRC_W-1:0] link_index,
+    input wire [`KL_ROW_ENTRY_W-`KL_RE_OTHER_A_LSB-1:0] link_data,
 
     // reads of the slot being loaded
-    input  wire [               `KL_CIRC_W-1:0] check_row_index,
-    output wire [`KL_ROW_ENTRY_W-`KL_DEG_W-3:0] check_row_fields,
-    input  wire [               `KL_CIRC_W-1:0] check_circ_index,
-    output wire [`KL_ROW_ENTRY_W-`KL_DEG_W-3:0] check_circ_fields,
-    input  wire [               `KL_CIRC_W-1:0] check_col_index,
-    output wire [                `KL_COL_W-1:0] check_col,
+    input  wire [      `KL_CIRC_W-1:0] check_row_index,
+    output wire [`KL_RE_FIRST_BIT-1:0] check_row_fields,
+    input  wire [      `KL_CIRC_W-1:0] check_circ_index,
+    output wire [`KL_RE_FIRST_BIT-1:0] check_circ_fields,
+    input  wire [      `KL_CIRC_W-1:0] check_col_index,
+    output wire [       `KL_COL_W-1:0] check_col,
 
     // list ports
     input  wire [     `KL_SLOT_W-1:0] a_slot,
@@ -59,7 +63,8 @@ module kl_profile_tbl_lists #(
   localparam integer SPAN = 1 << `KL_CIRC_W;
   localparam integer ROW_W = `KL_ROW_ENTRY_W;
   localparam integer COL_W = `KL_COL_ENTRY_W;
-  localparam integer ROW_FIELD_W = ROW_W - `KL_DEG_W - 2;
+  localparam integer ROW_FIELD_W = `KL_RE_FIRST_BIT;
+  localparam integer LINK_W = ROW_W - `KL_RE_OTHER_A_LSB;
   localparam integer COL_FIELD_W = COL_W - `KL_VDEG_W - 2;
 
   // entries by {slot, index}, the unused indices of a slot tied to 0
@@ -78,7 +83,7 @@ module kl_profile_tbl_lists #(
 
       kl_clock_gate u_slot_gate (
           .clk    (clk),
-          .en     (here && (fields_we || col_we || degree_we)),
+          .en     (here && (fields_we || col_we || link_we || degree_we)),
           .test_en(test_en),
           .gclk   (slot_clk)
       );
@@ -92,6 +97,7 @@ module kl_profile_tbl_lists #(
           reg row_first_reg;
           reg row_last_reg;
           reg [`KL_DEG_W-1:0] row_deg_reg;
+          reg [LINK_W-1:0] link_reg;
           reg [COL_FIELD_W-1:0] col_field_reg;
           reg col_first_reg;
           reg col_last_reg;
@@ -102,9 +108,11 @@ module kl_profile_tbl_lists #(
           wire row_next = row_flags_we && here && (row_flags_index == NEXT_ID);
           wire col_here = col_we && here && (col_index == INDEX_ID);
           wire col_next = col_we && here && (col_index == NEXT_ID);
+          wire link_here = link_we && here && (link_index == INDEX_ID);
           wire degree_here = degree_we && here && (degree_index == INDEX_ID);
           wire fields_clk;
           wire col_clk;
+          wire link_clk;
           wire degree_clk;
 
           kl_clock_gate u_fields_gate (
@@ -119,6 +127,13 @@ module kl_profile_tbl_lists #(
               .en     (col_here),
               .test_en(test_en),
               .gclk   (col_clk)
+          );
+
+          kl_clock_gate u_link_gate (
+              .clk    (slot_clk),
+              .en     (link_here),
+              .test_en(test_en),
+              .gclk   (link_clk)
           );
 
           kl_clock_gate u_degree_gate (
@@ -137,6 +152,10 @@ module kl_profile_tbl_lists #(
             col_first_reg <= col_first;
           end
 
+          always @(posedge link_clk) begin
+            link_reg <= link_data;
+          end
+
           always @(posedge degree_clk) begin
             row_deg_reg <= row_degree;
             col_deg_reg <= col_degree;
@@ -152,7 +171,7 @@ module kl_profile_tbl_lists #(
           end
 
           assign row_entry[slot*SPAN+index] = {
-            row_deg_reg, row_last_reg, row_first_reg, row_field_reg
+            link_reg, row_deg_reg, row_last_reg, row_first_reg, row_field_reg
           };
           assign col_entry[slot*SPAN+index] = {
             col_deg_reg, col_last_reg, col_first_reg, col_field_reg
