@@ -13,7 +13,8 @@ module kl_profile_tbl_chk #(
     parameter integer GF_M_MAX = 4,
     parameter integer LOAD_DEPTH = 64,
     parameter integer CREDIT_W = 7,
-    parameter integer DUE_W = 8
+    parameter integer DUE_W = 8,
+    parameter integer HDR_W = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -39,8 +40,14 @@ module kl_profile_tbl_chk #(
     input wire                  m_prof_rdata_last,
     input wire                  m_prof_rdata_err,
 
-    input wire [`KL_SLOTS-1:0] prof_valid,
-    input wire [`KL_SLOTS-1:0] prof_busy,
+    input wire [           `KL_SLOTS-1:0] prof_valid,
+    input wire [           `KL_SLOTS-1:0] prof_busy,
+    input wire [`KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc,
+    input wire [           `KL_SLOTS-1:0] prof_layered,
+
+    input wire [     `KL_SLOT_W-1:0] list_a_slot,
+    input wire [     `KL_CIRC_W-1:0] list_a_index,
+    input wire [`KL_ROW_ENTRY_W-1:0] list_a_row_entry,
 
     input wire                    s_tl_req_valid,
     input wire                    s_tl_req_ready,
@@ -81,6 +88,17 @@ module kl_profile_tbl_chk #(
     input wire [7:0] image_m_reg,
     input wire layout_beat,
     input wire layout_bad,
+    input wire schedule_bad,
+    input wire [`KL_AXI_DW-1:0] header_data_reg,
+    input wire row_beat,
+    input wire [`KL_CIRC_W-1:0] row_beat_base,
+    input wire [4*`KL_RE_FIRST_BIT-1:0] beat_fields,
+    input wire col_beat,
+    input wire [HDR_W-1:0] header_index_reg,
+    input wire [7:0] image_c_reg,
+    input wire link_we,
+    input wire [`KL_CIRC_W-1:0] link_index,
+    input wire [`KL_ROW_ENTRY_W-`KL_RE_OTHER_A_LSB-1:0] link_data,
     input wire fe_write,
     input wire tl_active,
     input wire ft_active
@@ -235,6 +253,147 @@ module kl_profile_tbl_chk #(
   `KL_ST_OK
   |-> image_m_reg >= 8'd2 && int'(image_m_reg) <= GF_M_MAX);
 
+  // A load completes OK only with a known schedule, and a valid slot shows
+  // the schedule of its image.
+  reg [7:0] schedule_reg;
+  reg [`KL_SLOTS-1:0] layered_model_reg;
+
+  always @(posedge clk) begin
+    if (s_job_valid && s_job_ready) schedule_reg <= 8'hFF;
+    else if (layout_beat) schedule_reg <= header_data_reg[23:16];
+    if (m_done_valid && m_done_ready) layered_model_reg[slot_reg] <= (schedule_reg == 8'd1);
+  end
+
+  assert_ok_schedule :
+  assert property (m_done_valid && m_done_status == `KL_ST_OK |-> schedule_reg <= 8'd1);
+  assert_schedule_refused :
+  assert property (layout_beat && header_data_reg[23:16] > 8'd1 |-> schedule_bad);
+
+  generate
+    for (genvar slot = 0; slot < `KL_SLOTS; slot++) begin : g_layered
+      assert_layered_record :
+      assert property (prof_valid[slot] |-> prof_layered[slot] == layered_model_reg[slot]);
+    end
+  endgenerate
+
+  // Column links written by a load, against the lists of its own header: one
+  // write per entry, the others in the entry's column and in column-order
+  // list order, b zero in a degree-2 column, and the availability bits the
+  // index comparisons. The image may still be refused while they are written,
+  // so each rule sets a flag that an OK completion must find clear.
+  localparam integer FIELD_W = `KL_RE_FIRST_BIT;
+  localparam integer COL_FIRST_BEAT = 1 + `KL_CIRC_MAX * 4 / 16;
+
+  reg [`KL_COL_W-1:0] column_of[`KL_CIRC_MAX];
+  int order_place[`KL_CIRC_MAX];
+  reg [`KL_CIRC_MAX-1:0] linked_reg;
+  reg link_twice_reg;
+  reg link_range_reg;
+  reg link_column_reg;
+  reg link_order_reg;
+  reg link_degree_reg;
+  reg link_avail_reg;
+
+  wire [`KL_CIRC_W-1:0] link_a = link_data[0+:`KL_CIRC_W];
+  wire [`KL_CIRC_W-1:0] link_b = link_data[`KL_CIRC_W+:`KL_CIRC_W];
+  wire link_avail_a = link_data[2*`KL_CIRC_W];
+  wire link_avail_b = link_data[2*`KL_CIRC_W+1];
+  wire link_deg3 = link_data[2*`KL_CIRC_W+2];
+
+  function automatic int column_degree(input int column);
+    int count = 0;
+    for (int index = 0; index < int'(image_c_reg) && index < `KL_CIRC_MAX; index++) begin
+      if (int'(column_of[index]) == column) count++;
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (row_beat) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        column_of[int'(row_beat_base)+lane] <= beat_fields[lane*FIELD_W+`KL_RE_COL_LSB+:`KL_COL_W];
+      end
+    end
+    if (col_beat) begin
+      for (int lane = 0; lane < 16; lane++) begin
+        int place;
+        int circ;
+        place = (int'(header_index_reg) - COL_FIRST_BEAT) * 16 + lane;
+        circ  = int'(header_data_reg[8*lane+:8]);
+        if (place < int'(image_c_reg) && circ < `KL_CIRC_MAX) order_place[circ] <= place;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!checked_rst_n || (s_job_valid && s_job_ready)) begin
+      linked_reg <= '0;
+      link_twice_reg <= 1'b0;
+      link_range_reg <= 1'b0;
+      link_column_reg <= 1'b0;
+      link_order_reg <= 1'b0;
+      link_degree_reg <= 1'b0;
+      link_avail_reg <= 1'b0;
+    end else if (link_we) begin
+      int own;
+      int degree;
+      own = int'(link_index);
+      linked_reg[link_index] <= 1'b1;
+      if (own >= int'(image_c_reg) || int'(link_a) >= int'(image_c_reg)) link_range_reg <= 1'b1;
+      else begin
+        if (linked_reg[link_index]) link_twice_reg <= 1'b1;
+        degree = column_degree(int'(column_of[own]));
+        if (link_deg3 != (degree == 3)) link_degree_reg <= 1'b1;
+        if (link_a == link_index || column_of[link_a] != column_of[own]) link_column_reg <= 1'b1;
+        if (link_avail_a != (link_a < link_index)) link_avail_reg <= 1'b1;
+        if (link_deg3) begin
+          if (int'(link_b) >= int'(image_c_reg)) link_range_reg <= 1'b1;
+          else begin
+            if (link_b == link_index || link_b == link_a || column_of[link_b] != column_of[own])
+              link_column_reg <= 1'b1;
+            if (order_place[link_a] >= order_place[link_b]) link_order_reg <= 1'b1;
+            if (link_avail_b != (link_b < link_index)) link_avail_reg <= 1'b1;
+          end
+        end else if (link_b != '0 || link_avail_b) link_degree_reg <= 1'b1;
+      end
+    end
+  end
+
+  wire load_ok_done = m_done_valid && m_done_status == `KL_ST_OK;
+
+  assert_link_every_entry :
+  assert property (load_ok_done |-> linked_reg == `KL_CIRC_MAX'((64'd1 << image_c_reg) - 1));
+  assert_link_once :
+  assert property (load_ok_done |-> !link_twice_reg);
+  assert_link_range :
+  assert property (load_ok_done |-> !link_range_reg);
+  assert_link_same_column :
+  assert property (load_ok_done |-> !link_column_reg);
+  assert_link_column_order :
+  assert property (load_ok_done |-> !link_order_reg);
+  assert_link_degree :
+  assert property (load_ok_done |-> !link_degree_reg);
+  assert_link_avail :
+  assert property (load_ok_done |-> !link_avail_reg);
+
+  // the link fields as list port A shows them for a valid slot
+  wire [`KL_CIRC_W-1:0] port_c = prof_ncirc[list_a_slot*`KL_CIRC_W+:`KL_CIRC_W];
+  wire port_used = prof_valid[list_a_slot] && list_a_index < port_c;
+  wire [`KL_CIRC_W-1:0] port_a = list_a_row_entry[`KL_RE_OTHER_A_LSB+:`KL_CIRC_W];
+  wire [`KL_CIRC_W-1:0] port_b = list_a_row_entry[`KL_RE_OTHER_B_LSB+:`KL_CIRC_W];
+  wire port_avail_a = list_a_row_entry[`KL_RE_AVAIL_A_BIT];
+  wire port_avail_b = list_a_row_entry[`KL_RE_AVAIL_B_BIT];
+  wire port_deg3 = list_a_row_entry[`KL_RE_VDEG3_BIT];
+
+  assert_port_other_a :
+  assert property (port_used |-> port_a < port_c && port_a != list_a_index &&
+                   port_avail_a == (port_a < list_a_index));
+  assert_port_other_b :
+  assert property (port_used && port_deg3 |-> port_b < port_c && port_b != list_a_index &&
+                   port_b != port_a && port_avail_b == (port_b < list_a_index));
+  assert_port_degree_2 :
+  assert property (port_used && !port_deg3 |-> port_b == '0 && !port_avail_b);
+
   // Broadcasts: a set's words in index order from the set's first word, and
   // done right after its last one
   reg [`KL_PH_IDX_W:0] tl_count;
@@ -294,5 +453,6 @@ bind kl_profile_tbl kl_profile_tbl_chk #(
     .GF_M_MAX(GF_M_MAX),
     .LOAD_DEPTH(LOAD_DEPTH),
     .CREDIT_W(CREDIT_W),
-    .DUE_W(DUE_W)
+    .DUE_W(DUE_W),
+    .HDR_W(HDR_W)
 ) u_kl_profile_tbl_chk (.*);

@@ -36,6 +36,11 @@ module kl_profile_tbl_cov #(
     input logic [           7:0] image_m_reg,
     input logic                  layout_beat,
     input logic                  layout_bad,
+    input logic                  schedule_bad,
+    input logic [`KL_SLOT_W-1:0] slot_reg,
+    input logic [ `KL_SLOTS-1:0] prof_layered,
+    input logic                  link_we,
+    input logic [           2:0] link_flags,
     input logic                  m_prof_rreq_valid,
     input logic                  drop,
     input logic [ `KL_LEN_W-1:0] unasked_reg,
@@ -82,6 +87,29 @@ module kl_profile_tbl_cov #(
   `KL_ST_OK
   && image_m_reg == 8'd6);
 
+  // schedules: a layered profile loaded, an unknown schedule refused alone
+  c_loaded_layered :
+  cover property (m_done_valid && m_done_ready && m_done_status ==
+  `KL_ST_OK
+  && prof_layered[slot_reg]);
+  c_refused_schedule :
+  cover property (layout_beat && schedule_bad && !layout_bad);
+
+  // column links of each kind: degree 3 with a and b each before or after
+  // the entry in the row-order list, degree 2 with a before or after it
+  c_link_degree_3_none_before :
+  cover property (link_we && link_flags == 3'b100);
+  c_link_degree_3_a_before :
+  cover property (link_we && link_flags == 3'b101);
+  c_link_degree_3_b_before :
+  cover property (link_we && link_flags == 3'b110);
+  c_link_degree_3_both_before :
+  cover property (link_we && link_flags == 3'b111);
+  c_link_degree_2_after :
+  cover property (link_we && link_flags == 3'b000);
+  c_link_degree_2_before :
+  cover property (link_we && link_flags == 3'b001);
+
   // broadcasts of each set
   c_broadcast_check_node_set :
   cover property (s_tl_req_valid && s_tl_req_ready && !s_tl_req_set);
@@ -113,4 +141,7 @@ bind kl_profile_tbl kl_profile_tbl_cov #(
     .MSG_W   (MSG_W),
     .GF_M_MAX(GF_M_MAX),
     .CREDIT_W(CREDIT_W)
-) u_kl_profile_tbl_cov (.*);
+) u_kl_profile_tbl_cov (
+    .link_flags(link_data[2*`KL_CIRC_W+:3]),
+    .*
+);
