@@ -44,6 +44,7 @@ class kl_profile;
   int erase_index;
   int zero_index;
   int punct;
+  int schedule;
 
   // row-order list and column-order list
   int row[48];
@@ -160,6 +161,7 @@ class kl_profile;
     erase_index = $urandom_range(0, 63);
     zero_index = $urandom_range(0, 63);
     punct = $urandom_range(0, (1 << nb) - 1) & $urandom_range(0, (1 << nb) - 1);
+    schedule = $urandom_range(0, 1);
     build_header();
   endfunction
 
@@ -175,15 +177,40 @@ class kl_profile;
     return lower == diag;
   endfunction
 
-  // list port entries with their precomputed flags and degrees, the label
-  // field field_limit bits wide
+  // The other circulants of entry i's column, in column-order list order,
+  // found by a search of the column-order list
+  function void others_of(int i, output int others[$]);
+    others.delete();
+    for (int k = 0; k < c; k++) begin
+      if (col[order[k]] == col[i] && order[k] != i) others.push_back(order[k]);
+    end
+  endfunction
+
+  // list port entries with their precomputed flags, degrees and column links,
+  // the label field field_limit bits wide
   function longint row_entry(int i);
     longint first = (i == 0) || (row[i] != row[i-1]);
     longint last = (i == c - 1) || (row[i] != row[i+1]);
     int label_end = 14 + field_limit;
+    int others[$];
+    longint other_a;
+    longint other_b = 0;
+    longint avail_a;
+    longint avail_b = 0;
+    longint degree_3 = 0;
+    others_of(i, others);
+    other_a = others[0];
+    avail_a = (others[0] < i);
+    if (others.size() == 2) begin
+      other_b = others[1];
+      avail_b = (others[1] < i);
+      degree_3 = 1;
+    end
     return longint'(row[i]) | (longint'(col[i]) << 3) | (longint'(shift[i]) << 7) |
         (longint'(label[i]) << 14) | (first << label_end) | (last << (label_end + 1)) |
-        (longint'(row_degree(row[i])) << (label_end + 2));
+        (longint'(row_degree(row[i])) << (label_end + 2)) | (other_a << (label_end + 6)) |
+        (other_b << (label_end + 12)) | (avail_a << (label_end + 18)) |
+        (avail_b << (label_end + 19)) | (degree_3 << (label_end + 20));
   endfunction
 
   function longint col_entry(int i);
@@ -234,7 +261,8 @@ class kl_profile;
     for (int i = 0; i < c; i++) header[208+i] = order[i];
     header[256] = msg_w;
     header[257] = field_limit;
-    for (int i = 258; i < 288; i++) header[i] = $urandom_range(0, 255);
+    header[258] = schedule;
+    for (int i = 259; i < 288; i++) header[i] = $urandom_range(0, 255);
   endfunction
 
   // The base code at field m with parity labels d0, d1 on the diagonal and
@@ -274,6 +302,7 @@ class kl_profile;
     erase_index = 10;
     zero_index = 63;
     punct = 0;
+    schedule = 0;
     make_col_order(0);
     build_header();
   endfunction
@@ -296,6 +325,7 @@ class kl_profile;
     erase_index = 0;
     zero_index = 1;
     punct = 0;
+    schedule = 1;
     make_col_order(0);
     build_header();
   endfunction

@@ -53,6 +53,7 @@ module tb;
   wire [      `KL_SLOTS*`KL_CH_W-1:0] prof_erase_idx;
   wire [      `KL_SLOTS*`KL_CH_W-1:0] prof_zero_idx;
   wire [  `KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start;
+  wire [               `KL_SLOTS-1:0] prof_layered;
   reg  [              `KL_SLOT_W-1:0] list_a_slot = '0;
   reg  [              `KL_CIRC_W-1:0] list_a_index = '0;
   wire [         `KL_ROW_ENTRY_W-1:0] list_a_row_entry;
@@ -121,6 +122,7 @@ module tb;
       .prof_erase_idx    (prof_erase_idx),
       .prof_zero_idx     (prof_zero_idx),
       .prof_phase_start  (prof_phase_start),
+      .prof_layered      (prof_layered),
       .list_a_slot       (list_a_slot),
       .list_a_index      (list_a_index),
       .list_a_row_entry  (list_a_row_entry),
@@ -554,6 +556,12 @@ module tb;
   // ---------------------------------------------------------------------------
   // Records and list ports
 
+  int layered_seen[2] = '{0, 0};
+
+  // row-order entries checked, by column degree and by which of a and b come
+  // earlier in the row-order list (bit 0 a, bit 1 b)
+  int links_seen[2][4];
+
   task automatic check_records(input int slot);
     kl_profile p = model_profile[slot];
     expect_value("gf m", prof_gf_m[3*slot+:3], p.m);
@@ -569,6 +577,8 @@ module tb;
     for (int ph = 0; ph < 4; ph++) begin
       expect_value("phase start", prof_phase_start[32*slot+8*ph+:8], p.phase_start[ph]);
     end
+    expect_value("layered", prof_layered[slot], p.schedule);
+    layered_seen[p.schedule]++;
   endtask
 
   task automatic check_lists(input int slot);
@@ -582,6 +592,13 @@ module tb;
       list_b_index <= other_index;
       @(posedge clk);
       expect_value("row entry A", list_a_row_entry, p.row_entry(i));
+      begin
+        int others[$];
+        int earlier = 0;
+        p.others_of(i, others);
+        foreach (others[k]) if (others[k] < i) earlier |= 1 << k;
+        links_seen[others.size()-1][earlier]++;
+      end
       expect_value("col entry A", list_a_col_entry, p.col_entry(i));
       if (model_valid[other] && other_index < model_profile[other].c) begin
         expect_value("row entry B", list_b_row_entry, model_profile[other].row_entry(other_index));
@@ -602,7 +619,7 @@ module tb;
   // ---------------------------------------------------------------------------
   // Refused images, one per rule
 
-  localparam integer RULES = 50;
+  localparam integer RULES = 52;
 
   function automatic string refused_image(input int rule, inout kl_profile p);
     int z = (LANES > 16) ? LANES : 16;
@@ -831,6 +848,14 @@ module tb;
         p.header[19+4*3] = 8'd40;
         return "label 40 at m = 5";
       end
+      50: begin
+        p.header[258] = 8'd2;
+        return "schedule 2";
+      end
+      51: begin
+        p.header[258] = 8'd255;
+        return "schedule 255";
+      end
       default: begin
         p.make_cells(z, 3, 7, '{0, 2, 3, 4, 6, 16, 17, 19, 20, 21, 33, 34, 37, 38});
         p.label[3]  = 2;
@@ -1057,6 +1082,19 @@ module tb;
              broadcasts, checks, errors);
     $display("set broadcasts %0d check-node, %0d variable-node; GF(32) loads %0d, GF(64) loads %0d",
              set_broadcasts[0], set_broadcasts[1], loaded_wide[0], loaded_wide[1]);
+    $display("slots checked: %0d flooding, %0d layered", layered_seen[0], layered_seen[1]);
+    $display("entries of degree-2 columns with a later / earlier: %0d / %0d", links_seen[0][0],
+             links_seen[0][1]);
+    $display("entries of degree-3 columns with none, a, b, both earlier: %0d, %0d, %0d, %0d",
+             links_seen[1][0], links_seen[1][1], links_seen[1][2], links_seen[1][3]);
+    expect_value("flooding slots checked", layered_seen[0] > 0, 1);
+    expect_value("layered slots checked", layered_seen[1] > 0, 1);
+    for (int degree = 0; degree < 2; degree++) begin
+      for (int earlier = 0; earlier < (degree == 0 ? 2 : 4); earlier++) begin
+        expect_value($sformatf("entries of degree %0d with earlier set %0d", degree + 2, earlier),
+                     links_seen[degree][earlier] > 0, 1);
+      end
+    end
     expect_value("check-node set broadcasts seen", set_broadcasts[0] > 0, 1);
     expect_value("variable-node set broadcasts seen", set_broadcasts[1] > 0, 1);
     if (GF_M_MAX >= 5) expect_value("GF(32) loads checked", loaded_wide[0] > 0, 1);
