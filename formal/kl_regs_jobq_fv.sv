@@ -69,7 +69,8 @@ module kl_regs_jobq_fv #(
     input logic [              LANE_CNT_W-1:0] cn_active_count,
     input logic [              LANE_CNT_W-1:0] vn_active_count,
     input logic [              LANE_CNT_W-1:0] syn_active_count,
-    input logic                                table_load_pulse
+    input logic                                table_load_pulse,
+    input logic                                table_wait_pulse
 );
 
   localparam integer JOBS = `KL_JOBS_MAX;
@@ -232,7 +233,8 @@ module kl_regs_jobq_fv #(
       .cn_active_count       (cn_active_count),
       .vn_active_count       (vn_active_count),
       .syn_active_count      (syn_active_count),
-      .table_load_pulse      (table_load_pulse)
+      .table_load_pulse      (table_load_pulse),
+      .table_wait_pulse      (table_wait_pulse)
   );
 
   // Reset in the first cycle. The unit is live in every cycle after an edge

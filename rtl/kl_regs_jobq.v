@@ -125,7 +125,8 @@ module kl_regs_jobq #(
     input wire [LANE_CNT_W-1:0] cn_active_count,
     input wire [LANE_CNT_W-1:0] vn_active_count,
     input wire [LANE_CNT_W-1:0] syn_active_count,
-    input wire                  table_load_pulse
+    input wire                  table_load_pulse,
+    input wire                  table_wait_pulse
 );
 
   `include "kl_params.vh"
@@ -159,6 +160,7 @@ module kl_regs_jobq #(
   localparam [5:0] G_SYN_ACTIVE = 6'h0A;
   localparam [5:0] G_TABLE_LOADS = 6'h0B;
   localparam [5:0] G_COUNTER_CLEAR = 6'h0C;
+  localparam [5:0] G_TABLE_WAIT = 6'h0D;
   localparam [3:0] PAGE_GLOBAL = 4'h0;
   localparam [3:0] PAGE_RINGS = 4'h1;
 
@@ -842,10 +844,12 @@ module kl_regs_jobq #(
   reg [LANE_CNT_W-1:0] vn_count_reg;
   reg [LANE_CNT_W-1:0] syn_count_reg;
   reg table_load_reg;
+  reg table_wait_reg;
   reg [CNT_W-1:0] cn_active_reg;
   reg [CNT_W-1:0] vn_active_reg;
   reg [CNT_W-1:0] syn_active_reg;
   reg [CNT_W-1:0] table_loads_reg;
+  reg [CNT_W-1:0] table_waits_reg;
 
   wire counter_clear = global_write && write_word == G_COUNTER_CLEAR && reg_write_strb[0] &&
       reg_write_data[0];
@@ -869,6 +873,17 @@ module kl_regs_jobq #(
       vn_active_reg   <= vn_active_reg + {{(CNT_W - LANE_CNT_W) {1'b0}}, vn_count_reg};
       syn_active_reg  <= syn_active_reg + {{(CNT_W - LANE_CNT_W) {1'b0}}, syn_count_reg};
       table_loads_reg <= table_loads_reg + {{(CNT_W - 1) {1'b0}}, table_load_reg};
+    end
+  end
+
+  // cycles waiting for a table set
+  always @(posedge clk) begin
+    if (!rst_n || counter_clear) begin
+      table_wait_reg  <= 1'b0;
+      table_waits_reg <= {CNT_W{1'b0}};
+    end else begin
+      table_wait_reg <= table_wait_pulse;
+      if (table_wait_reg) table_waits_reg <= table_waits_reg + 1'b1;
     end
   end
 
@@ -905,6 +920,7 @@ module kl_regs_jobq #(
         G_VN_ACTIVE: reg_read_data = vn_active_reg;
         G_SYN_ACTIVE: reg_read_data = syn_active_reg;
         G_TABLE_LOADS: reg_read_data = table_loads_reg;
+        G_TABLE_WAIT: reg_read_data = table_waits_reg;
         default: reg_read_data = {DW{1'b0}};
       endcase
     end

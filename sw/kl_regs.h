@@ -19,6 +19,7 @@
 #define KL_SYN_ACTIVE           0x028u
 #define KL_TABLE_LOADS          0x02Cu
 #define KL_COUNTER_CLEAR        0x030u
+#define KL_TABLE_WAIT           0x034u
 
 #define KL_ID_VALUE             0x4B4C4450u
 

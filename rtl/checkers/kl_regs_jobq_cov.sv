@@ -133,6 +133,7 @@ module kl_regs_jobq_cov (
       bins syn_active = {8'h28};
       bins table_loads = {8'h2C};
       bins counter_clear = {8'h30};
+      bins table_wait = {8'h34};
     }
     cp_ring: coverpoint s_axil_araddr[5:0] iff (checked_rst_n && read_take && read_ring) {
       bins ring_ctrl = {6'h00};
