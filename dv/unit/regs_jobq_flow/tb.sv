@@ -23,6 +23,7 @@ module tb;
   localparam int R_SYN_ACTIVE = 'h028;
   localparam int R_TABLE_LOADS = 'h02C;
   localparam int R_COUNTER_CLEAR = 'h030;
+  localparam int R_TABLE_WAIT = 'h034;
   localparam int RING_CTRL = 'h00;
   localparam int RING_STATUS = 'h04;
   localparam int DESC_BASE = 'h08;
@@ -109,6 +110,7 @@ module tb;
   logic halt, dma_idle, core_quiet;
   logic [LANE_CNT_W-1:0] cn_count, vn_count, syn_count;
   logic table_pulse;
+  logic wait_pulse;
 
   // the unit's reset is registered as in kl_top, and its port flops take rst_n
   logic unit_rst_n;
@@ -215,7 +217,8 @@ module tb;
       .cn_active_count       (cn_count),
       .vn_active_count       (vn_count),
       .syn_active_count      (syn_count),
-      .table_load_pulse      (table_pulse)
+      .table_load_pulse      (table_pulse),
+      .table_wait_pulse      (wait_pulse)
   );
 
   // Processes below act just after each rising edge and read DUT outputs as
@@ -1407,31 +1410,40 @@ module tb;
 
   // activity counters add their inputs every cycle
   task automatic scenario_counters();
-    longint cn = 0, vn = 0, syn = 0, loads = 0;
+    longint cn = 0, vn = 0, syn = 0, loads = 0, waits = 0;
     reset_block();
     for (int n = 0; n < 500; n++) begin
       cn_count = 5'($urandom_range(0, 16));
       vn_count = 5'($urandom_range(0, 16));
       syn_count = 5'($urandom_range(0, 16));
       table_pulse = ($urandom_range(0, 9) == 0);
+      wait_pulse = (n % 100 < 40) && ($urandom_range(0, 3) != 0);
       tick();
       cn += cn_count;
       vn += vn_count;
       syn += syn_count;
       loads += table_pulse;
+      waits += wait_pulse;
     end
     cn_count = '0;
     vn_count = '0;
     syn_count = '0;
     table_pulse = 1'b0;
+    wait_pulse = 1'b0;
     repeat (4) tick();
     expect_reg(R_CN_ACTIVE, 32'hFFFF_FFFF, 32'(cn), "CN_ACTIVE");
     expect_reg(R_VN_ACTIVE, 32'hFFFF_FFFF, 32'(vn), "VN_ACTIVE");
     expect_reg(R_SYN_ACTIVE, 32'hFFFF_FFFF, 32'(syn), "SYN_ACTIVE");
     expect_reg(R_TABLE_LOADS, 32'hFFFF_FFFF, 32'(loads), "TABLE_LOADS");
+    expect_reg(R_TABLE_WAIT, 32'hFFFF_FFFF, 32'(waits), "TABLE_WAIT");
+    reg_write(R_TABLE_WAIT, 32'hFFFF_FFFF);
+    expect_reg(R_TABLE_WAIT, 32'hFFFF_FFFF, 32'(waits), "TABLE_WAIT read-only");
+    reg_write(R_COUNTER_CLEAR, 32'h0);
+    expect_reg(R_TABLE_WAIT, 32'hFFFF_FFFF, 32'(waits), "TABLE_WAIT kept by COUNTER_CLEAR 0");
     reg_write(R_COUNTER_CLEAR, 32'h1);
     expect_reg(R_CN_ACTIVE, 32'hFFFF_FFFF, 0, "CN_ACTIVE cleared");
     expect_reg(R_TABLE_LOADS, 32'hFFFF_FFFF, 0, "TABLE_LOADS cleared");
+    expect_reg(R_TABLE_WAIT, 32'hFFFF_FFFF, 0, "TABLE_WAIT cleared");
     expect_reg(R_COUNTER_CLEAR, 32'hFFFF_FFFF, 0, "COUNTER_CLEAR reads 0");
   endtask
 
@@ -1443,6 +1455,8 @@ module tb;
     expect_reg(R_STATUS, 32'h7, 32'h5, "STATUS reset");
     expect_reg(R_IRQ_STATUS, 32'hFFFF_FFFF, 0, "IRQ_STATUS reset");
     expect_reg(R_IRQ_ENABLE, 32'hFFFF_FFFF, 0, "IRQ_ENABLE reset");
+    expect_reg(R_TABLE_WAIT, 32'hFFFF_FFFF, 0, "TABLE_WAIT reset");
+    expect_reg('h038, 32'hFFFF_FFFF, 0, "word after TABLE_WAIT unmapped");
     for (int ring = 0; ring < 4; ring++) begin
       for (int offset = RING_CTRL; offset <= DROP_COOKIE; offset += 4) begin
         expect_reg(ring_reg(ring, offset), 32'hFFFF_FFFF, 0, "ring register reset");
@@ -1838,6 +1852,7 @@ module tb;
     vn_count = '0;
     syn_count = '0;
     table_pulse = 1'b0;
+    wait_pulse = 1'b0;
     awaddr = '0;
     wdata = '0;
     wstrb = '0;
