@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS -I rtl -I rtl/common rtl/common/kl_clock_gate.v rtl/common/kl_popcount.v rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl.v kl_iter_ctl_fv.sv --top kl_iter_ctl_fv
+read_slang -U SYNTHESIS -I rtl -I rtl/common rtl/common/kl_clock_gate.v rtl/common/kl_popcount.v rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl_layer.v rtl/kl_iter_ctl.v kl_iter_ctl_fv.sv --top kl_iter_ctl_fv
 prep -top kl_iter_ctl_fv
 flatten
 # the clock gates become enables of their registers on the plain clock, a

@@ -138,6 +138,7 @@ module kl_iter_ctl_fv #(
       .prof_nb             (prof_nb),
       .prof_ncirc          (prof_ncirc),
       .prof_phase_start    (prof_phase_start),
+      .prof_layered        ('0),
       .list_a_slot         (list_a_slot),
       .list_a_index        (list_a_index),
       .list_a_row_entry    (list_a_row_entry),
@@ -177,6 +178,8 @@ module kl_iter_ctl_fv #(
       .gf_m                (gf_m),
       .cn_syn_valid        (cn_syn_valid),
       .cn_syn_nonzero      (cn_syn_nonzero),
+      .cn_out_valid        (1'b0),
+      .cn_out_changed      (1'b0),
       .m_out_job_valid     (out_job_valid),
       .m_out_job_ready     (out_job_ready),
       .m_out_job_tag       (out_job_tag),
@@ -188,7 +191,8 @@ module kl_iter_ctl_fv #(
       .m_out_job_s         (out_job_s),
       .m_out_job_dst       (out_job_dst),
       .dec_release_valid   (dec_release_valid),
-      .busy                (busy)
+      .busy                (busy),
+      .table_wait          ()
   );
 
   // reset in the first cycle

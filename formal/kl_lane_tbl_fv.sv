@@ -153,6 +153,7 @@ module kl_lane_tbl_fv #(
       .prof_nb             (prof_nb),
       .prof_ncirc          (prof_ncirc),
       .prof_phase_start    (prof_phase_start),
+      .prof_layered        ('0),
       .list_a_slot         (list_a_slot),
       .list_a_index        (list_a_index),
       .list_a_row_entry    (list_a_row_entry),
@@ -192,6 +193,8 @@ module kl_lane_tbl_fv #(
       .gf_m                (gf_m),
       .cn_syn_valid        (cn_syn_valid),
       .cn_syn_nonzero      (cn_syn_nonzero),
+      .cn_out_valid        (1'b0),
+      .cn_out_changed      (1'b0),
       .m_out_job_valid     (out_job_valid),
       .m_out_job_ready     (out_job_ready),
       .m_out_job_tag       (out_job_tag),
@@ -203,7 +206,8 @@ module kl_lane_tbl_fv #(
       .m_out_job_s         (out_job_s),
       .m_out_job_dst       (out_job_dst),
       .dec_release_valid   (dec_release_valid),
-      .busy                (busy)
+      .busy                (busy),
+      .table_wait          ()
   );
 
   kl_lane_tbl #(

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS -I rtl -I rtl/common rtl/common/kl_popcount.v rtl/common/kl_clock_gate.v stubs/kl_flop_table.sv rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl.v rtl/kl_lane_tbl_pair.v rtl/kl_lane_tbl.v kl_lane_tbl_fv.sv --top kl_lane_tbl_fv
+read_slang -U SYNTHESIS -I rtl -I rtl/common rtl/common/kl_popcount.v rtl/common/kl_clock_gate.v stubs/kl_flop_table.sv rtl/kl_iter_ctl_steps.v rtl/kl_iter_ctl_layer.v rtl/kl_iter_ctl.v rtl/kl_lane_tbl_pair.v rtl/kl_lane_tbl.v kl_lane_tbl_fv.sv --top kl_lane_tbl_fv
 prep -top kl_lane_tbl_fv
 flatten
 # the clock gates of kl_iter_ctl_steps become enables of their registers on

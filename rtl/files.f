@@ -48,4 +48,5 @@ kl_vnp.v
 kl_vnp_lane.v
 kl_iter_ctl.v
 kl_iter_ctl_steps.v
+kl_iter_ctl_layer.v
 kl_top.v

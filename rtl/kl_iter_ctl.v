@@ -6,7 +6,8 @@
 // lane table bank holding the pass's set of its phase is selected. The idle
 // bank of each set is loaded ahead with the set the job needs next or, once
 // the job needs no other set of that kind, with that set of the first phase of
-// the job waiting at the frontend.
+// the job waiting at the frontend. A layered job runs its rows as layers instead,
+// each with both sets of its phase, and stops on a window of clean layers.
 module kl_iter_ctl #(
     parameter integer LANES   = 16,
     parameter integer EDGES   = 6144,
@@ -43,6 +44,7 @@ module kl_iter_ctl #(
     input  wire [    `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
     input  wire [  `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc,
     input  wire [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
+    input  wire [             `KL_SLOTS-1:0] prof_layered,
     output wire [            `KL_SLOT_W-1:0] list_a_slot,
     output wire [            `KL_CIRC_W-1:0] list_a_index,
     input  wire [       `KL_ROW_ENTRY_W-1:0] list_a_row_entry,
@@ -73,6 +75,10 @@ module kl_iter_ctl #(
     output wire                   m_step_syn,
     output wire                   m_step_half,
     output wire [    EDGE_AW-1:0] m_step_base,
+    output wire                   m_step_read_a,
+    output wire                   m_step_read_b,
+    output wire [    EDGE_AW-1:0] m_step_base_a,
+    output wire [    EDGE_AW-1:0] m_step_base_b,
     output wire [  `KL_COL_W-1:0] m_step_col,
     output wire [`KL_SHIFT_W-1:0] m_step_shift,
     output wire [GF_M_MAX-1:0] m_step_label,
@@ -88,6 +94,8 @@ module kl_iter_ctl #(
     output wire [`KL_GF_M_W-1:0] gf_m,
     input  wire                  cn_syn_valid,
     input  wire [     LANES-1:0] cn_syn_nonzero,
+    input  wire                  cn_out_valid,
+    input  wire                  cn_out_changed,
 
     // decoded job to kl_output
     output wire                    m_out_job_valid,
@@ -102,7 +110,8 @@ module kl_iter_ctl #(
     output wire [  `KL_ADDR_W-1:0] m_out_job_dst,
     input  wire                    dec_release_valid,
 
-    output wire busy
+    output wire busy,
+    output wire table_wait
 );
 
   `include "kl_params.vh"
@@ -111,6 +120,7 @@ module kl_iter_ctl #(
   localparam [1:0] STEP_CN = 2'd0;
   localparam [1:0] STEP_VN = 2'd1;
   localparam [1:0] STEP_CHECK = 2'd2;
+  localparam [1:0] STEP_LAYER = 2'd3;
 
   // job states
   localparam [2:0] ST_IDLE = 3'd0;
@@ -183,6 +193,7 @@ module kl_iter_ctl #(
   wire                    job_take = s_fe_job_valid && s_fe_job_ready;
   wire [   `KL_GEN_W-1:0] fe_gen = slot_gen[s_fe_job_slot];
   wire [`KL_PHASES*8-1:0] fe_starts = slot_starts[s_fe_job_slot];
+  wire                    fe_layered = prof_layered[s_fe_job_slot];
 
   always @(posedge clk) begin
     if (job_take) begin
@@ -290,8 +301,10 @@ module kl_iter_ctl #(
   wire [1:0] need_banks = banks_holding(
       pass_set ? vn_tags : cn_tags, job_slot_reg, job_gen_reg, phase_reg
   );
+  wire [1:0] cn_now_banks = banks_holding(cn_tags, job_slot_reg, job_gen_reg, phase_reg);
   wire [1:0] vn_now_banks = banks_holding(vn_tags, job_slot_reg, job_gen_reg, phase_reg);
   wire [1:0] cn_next_banks = banks_holding(cn_tags, job_slot_reg, job_gen_reg, next_phase_reg);
+  wire [1:0] vn_next_banks = banks_holding(vn_tags, job_slot_reg, job_gen_reg, next_phase_reg);
   wire [`KL_PHASE_W-1:0] fe_first_phase = phase_of(fe_starts[`KL_PHASES*8-1:8], 8'd1);
   wire [1:0] fe_cn_banks = banks_holding(cn_tags, s_fe_job_slot, fe_gen, fe_first_phase);
   wire [1:0] fe_vn_banks = banks_holding(vn_tags, s_fe_job_slot, fe_gen, fe_first_phase);
@@ -304,6 +317,16 @@ module kl_iter_ctl #(
   wire pass_bank = sel_bank_reg[pass_set];
   wire pick_bank = need_ready[pass_bank] ? pass_bank : !pass_bank;
 
+  // A layer needs both sets of its phase. Its pass set is the check-node set,
+  // so pick_bank serves that one.
+  wire layer_pass = (kind_reg == STEP_LAYER);
+  wire [1:0] cn_ready = cn_now_banks & ~bank_busy[1:0];
+  wire [1:0] vn_ready = vn_now_banks & ~bank_busy[3:2];
+  wire pick_vn = vn_ready[sel_bank_reg[SET_VN]] ? sel_bank_reg[SET_VN] : !sel_bank_reg[SET_VN];
+  wire sets_ready = layer_pass ? (cn_ready != 2'b00) && (vn_ready != 2'b00) : (need_ready != 2'b00);
+  wire layer_missing_cn = (cn_now_banks == 2'b00);
+  wire layer_missing = layer_missing_cn || (vn_now_banks == 2'b00);
+
   // ---------------------------------------------------------------------
   // Pass start
 
@@ -312,24 +335,34 @@ module kl_iter_ctl #(
   wire pass_done;
   wire abort_hit = abort_ring[job_ring_reg];
   reg aborting_reg;
+  wire first_iter = (iter_reg == ITER_ONE);
+  wire [`KL_ROW_W-1:0] layer;
+  wire layer_last;
+  wire window_closed;
+  wire setup_wait = (state_reg == ST_SETUP) && !abort_hit && table_pass && !dec_wait;
   wire setup_go = (state_reg == ST_SETUP) && !abort_hit &&
-      (!table_pass || (!dec_wait && (need_ready != 2'b00)));
+      (!table_pass || (!dec_wait && sets_ready && (!layer_pass || mm_idle)));
   wire selecting = setup_go && table_pass;
   wire pass_start = setup_go;
-  wire pass_syn = (kind_reg == STEP_CHECK) || (kind_reg == STEP_CN && iter_reg != ITER_ONE);
-  wire pass_first = (kind_reg == STEP_CN) && (iter_reg == ITER_ONE);
+  wire pass_syn = (kind_reg == STEP_CHECK) || (kind_reg == STEP_CN && !first_iter) || layer_pass;
+  wire pass_first = (kind_reg == STEP_CN || layer_pass) && first_iter;
+
+  assign table_wait = setup_wait && !sets_ready;
 
   // ---------------------------------------------------------------------
   // Load requests
 
   wire job_slot_ok = slot_usable(prof_valid, prof_busy, job_slot_reg);
+  wire job_in_pass = (state_reg == ST_RUN) || (state_reg == ST_SETTLE) || (state_reg == ST_SETUP);
   wire fe_ok = s_fe_job_valid && (s_fe_job_status == STATUS_OK) && !abort_ring[s_fe_job_ring] &&
       slot_usable(
       prof_valid, prof_busy, s_fe_job_slot
   );
 
-  // the pass's own set, missing at its start
-  wire want_need = (state_reg == ST_SETUP) && table_pass && (need_banks == 2'b00) && !abort_hit;
+  // the pass's own set, missing at its start, and for a layer the check-node set first
+  wire want_need = (state_reg == ST_SETUP) && table_pass && !abort_hit &&
+      (layer_pass ? layer_missing : (need_banks == 2'b00));
+  wire need_set = layer_pass ? !layer_missing_cn : pass_set;
 
   // the variable-node set of the phase, during its check-node passes
   wire want_vn = (state_reg == ST_RUN) && (kind_reg == STEP_CN) && !aborting_reg && !pass_done &&
@@ -339,9 +372,20 @@ module kl_iter_ctl #(
   wire want_next = (state_reg == ST_RUN) && (kind_reg == STEP_VN) && !aborting_reg &&
       need_next_reg && (iter_byte + 8'd1 == next_start_reg) && (cn_next_banks == 2'b00);
 
+  // Both sets of a layered job's next phase, once the job is sure to enter it:
+  // from layer 0 of iteration 1, and later after the iteration's first layer
+  // that was not clean. The sets of this phase must be selected first, so that
+  // the idle banks are the ones the job is done with.
+  wire layer_unclean_seen;
+  wire layers_selected = (job_selected_reg == 2'b11) && (sel_phase_reg[SET_CN] == phase_reg) &&
+      (sel_phase_reg[SET_VN] == phase_reg);
+  wire next_missing_cn = (cn_next_banks == 2'b00);
+  wire want_layer_next = job_in_pass && layer_pass && !aborting_reg && layers_selected &&
+      need_next_reg && (iter_byte + 8'd1 == next_start_reg) &&
+      (first_iter || layer_unclean_seen) && (next_missing_cn || (vn_next_banks == 2'b00));
+
   // A kind is done with once the selected bank holds its set of the job's last
   // phase, and the idle bank then belongs to the next job.
-  wire job_in_pass = (state_reg == ST_RUN) || (state_reg == ST_SETTLE) || (state_reg == ST_SETUP);
   wire cn_done = (state_reg == ST_OUT) || (job_in_pass && !need_next_reg &&
       job_selected_reg[SET_CN] && (sel_phase_reg[SET_CN] == phase_reg));
   wire vn_done = (state_reg == ST_OUT) || (job_in_pass && !need_next_reg &&
@@ -353,12 +397,14 @@ module kl_iter_ctl #(
   wire start_need = load_idle && want_need && job_slot_ok;
   wire start_vn = load_idle && !want_need && want_vn && job_slot_ok;
   wire start_next = load_idle && !want_need && want_next && job_slot_ok;
-  wire start_current = start_need || start_vn || start_next;
+  wire start_layer_next = load_idle && !want_need && want_layer_next && job_slot_ok;
+  wire start_current = start_need || start_vn || start_next || start_layer_next;
   wire start_fe_cn = load_idle && !start_current && want_fe_cn;
   wire start_fe_vn = load_idle && !start_current && !want_fe_cn && want_fe_vn;
   wire start_fe = start_fe_cn || start_fe_vn;
   wire load_start = start_current || start_fe;
-  wire start_set = start_need ? pass_set : (start_vn || start_fe_vn);
+  wire start_set = start_need ? need_set : start_layer_next ? !next_missing_cn :
+      (start_vn || start_fe_vn);
 
   // A load is cancelled when its slot starts loading a new profile, and when
   // the job it serves is aborted or ends, unless the next job needs the same
@@ -405,11 +451,16 @@ module kl_iter_ctl #(
         sel_bank_reg[pass_set]     <= pick_bank;
         job_selected_reg[pass_set] <= 1'b1;
       end
+      if (selecting && layer_pass) begin
+        sel_bank_reg[SET_VN]     <= pick_vn;
+        job_selected_reg[SET_VN] <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (selecting) sel_phase_reg[pass_set] <= phase_reg;
+    if (selecting && layer_pass) sel_phase_reg[SET_VN] <= phase_reg;
   end
 
   always @(posedge clk) begin
@@ -417,7 +468,8 @@ module kl_iter_ctl #(
       load_ring_reg  <= start_fe ? s_fe_job_ring : job_ring_reg;
       load_slot_reg  <= start_fe ? s_fe_job_slot : job_slot_reg;
       load_gen_reg   <= start_fe ? fe_gen : job_gen_reg;
-      load_phase_reg <= start_fe ? fe_first_phase : start_next ? next_phase_reg : phase_reg;
+      load_phase_reg <= start_fe ? fe_first_phase :
+          (start_next || start_layer_next) ? next_phase_reg : phase_reg;
     end
   end
 
@@ -456,6 +508,7 @@ module kl_iter_ctl #(
       .build_done       (build_done),
       .pass_start       (pass_start),
       .pass_kind        (kind_reg),
+      .pass_layer       (layer),
       .pass_first       (pass_first),
       .pass_syn         (pass_syn),
       .pass_stop        (aborting_reg),
@@ -471,6 +524,10 @@ module kl_iter_ctl #(
       .m_step_syn       (m_step_syn),
       .m_step_half      (m_step_half),
       .m_step_base      (m_step_base),
+      .m_step_read_a    (m_step_read_a),
+      .m_step_read_b    (m_step_read_b),
+      .m_step_base_a    (m_step_base_a),
+      .m_step_base_b    (m_step_base_b),
       .m_step_col       (m_step_col),
       .m_step_shift     (m_step_shift),
       .m_step_label     (m_step_label),
@@ -492,6 +549,8 @@ module kl_iter_ctl #(
   wire [  LANE_CNT_W-1:0] syn_count;
   wire                    syn_issue = m_step_valid && m_step_ready && m_step_node_end && m_step_syn;
   wire                    syn_idle = (syn_outstanding_reg == {SYN_W{1'b0}}) && !syn_count_valid_reg;
+  // the layers of iteration 1 may read unwritten decisions
+  wire                    syn_counted = !(layer_pass && first_iter);
 
   kl_popcount #(
       .N(LANES)
@@ -511,7 +570,7 @@ module kl_iter_ctl #(
       syn_count_valid_reg <= cn_syn_valid;
       if (pass_start && pass_syn) begin
         weight_reg <= {`KL_WEIGHT_W{1'b0}};
-      end else if (syn_count_valid_reg) begin
+      end else if (syn_count_valid_reg && syn_counted) begin
         weight_reg <= weight_reg + {{(`KL_WEIGHT_W - LANE_CNT_W) {1'b0}}, syn_count_reg};
       end
     end
@@ -540,8 +599,28 @@ module kl_iter_ctl #(
   reg  [   `KL_GEN_W-1:0] list_gen_reg;
 
   assign list_hit = list_valid_reg && (list_slot_reg == s_fe_job_slot) && (list_gen_reg == fe_gen);
-  assign dec_wait = (kind_reg == STEP_VN) && (iter_reg == ITER_ONE) && !dec_owned_reg;
+  assign dec_wait = ((kind_reg == STEP_VN && first_iter) || layer_pass) && !dec_owned_reg;
   assign abort_release = (state_reg == ST_ABORT) && pass_done && !load_valid_reg;
+
+  // layer order and stop window
+  wire layer_done = (state_reg == ST_RUN) && !abort_hit && pass_done && layer_pass;
+
+  kl_iter_ctl_layer u_layer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_start     (job_take),
+      .job_mb        (job_mb_reg),
+      .first_iter    (first_iter),
+      .layer_start   (pass_start && layer_pass),
+      .layer_done    (layer_done),
+      .syn_zero      (converged),
+      .cn_out_valid  (cn_out_valid),
+      .cn_out_changed(cn_out_changed),
+      .layer         (layer),
+      .layer_last    (layer_last),
+      .window_closed (window_closed),
+      .unclean_seen  (layer_unclean_seen)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -588,6 +667,7 @@ module kl_iter_ctl #(
           iter_reg         <= ITER_ONE;
           kind_reg         <= STEP_CN;
           if (job_take) begin
+            if (fe_layered) kind_reg <= STEP_LAYER;
             out_iter_reg   <= {`KL_ITER_W{1'b0}};
             out_weight_reg <= {`KL_WEIGHT_W{1'b0}};
             if (s_fe_job_status != STATUS_OK) begin
@@ -641,6 +721,19 @@ module kl_iter_ctl #(
                   kind_reg <= STEP_CN;
                 end
                 state_reg <= ST_SETTLE;
+              end
+              STEP_LAYER: begin
+                if (window_closed) begin
+                  out_status_reg <= STATUS_OK;
+                  out_iter_reg   <= iter_reg;
+                  out_weight_reg <= {`KL_WEIGHT_W{1'b0}};
+                  ch_release_reg <= 1'b1;
+                  state_reg      <= ST_OUT;
+                end else begin
+                  if (layer_last && last_iter) kind_reg <= STEP_CHECK;
+                  else if (layer_last) iter_reg <= iter_reg + 1'b1;
+                  state_reg <= ST_SETTLE;
+                end
               end
               default: begin
                 out_status_reg <= converged ? STATUS_OK : STATUS_NOT_CONVERGED;

@@ -5,7 +5,8 @@
 // column its first column-order index and degree. A pass then walks these
 // tables node by node and group by group, looks each circulant up through list
 // port A and issues one step a cycle, with d - d' empty cycles before a node
-// whose degree d' is below the previous node's d.
+// whose degree d' is below the previous node's d. A layer is a pass over the
+// one row pass_layer, whose steps also carry the column's other two edges.
 module kl_iter_ctl_steps #(
     parameter integer LANES   = 16,
     parameter integer EDGE_AW = 9,
@@ -28,12 +29,14 @@ module kl_iter_ctl_steps #(
     output wire build_done,
 
     // pass control
-    input  wire       pass_start,
-    input  wire [1:0] pass_kind,
-    input  wire       pass_first,
-    input  wire       pass_syn,
-    input  wire       pass_stop,
-    output wire       pass_issued,
+    input  wire                 pass_start,
+    input  wire [            1:0] pass_kind,
+    input  wire [`KL_ROW_W-1:0] pass_layer,
+    // a layer of iteration 1 reads only the other edges written before it
+    input  wire                 pass_first,
+    input  wire                 pass_syn,
+    input  wire                 pass_stop,
+    output wire                 pass_issued,
 
     // list port A of kl_profile_tbl
     output wire [     `KL_SLOT_W-1:0] list_a_slot,
@@ -54,6 +57,10 @@ module kl_iter_ctl_steps #(
     output wire                   m_step_syn,
     output wire                   m_step_half,
     output wire [    EDGE_AW-1:0] m_step_base,
+    output wire                   m_step_read_a,
+    output wire                   m_step_read_b,
+    output wire [    EDGE_AW-1:0] m_step_base_a,
+    output wire [    EDGE_AW-1:0] m_step_base_b,
     output wire [  `KL_COL_W-1:0] m_step_col,
     output wire [`KL_SHIFT_W-1:0] m_step_shift,
     output wire [GF_M_MAX-1:0] m_step_label,
@@ -67,6 +74,7 @@ module kl_iter_ctl_steps #(
 
   localparam integer LANE_W = $clog2(LANES);
   localparam [1:0] STEP_VN = 2'd1;
+  localparam [1:0] STEP_LAYER = 2'd3;
   localparam integer ROWS = `KL_MB_MAX;
   localparam integer COLS = `KL_NB_MAX;
   localparam [`KL_Z_W-1:0] GROUP_STEP = LANES[`KL_Z_W-1:0];
@@ -206,7 +214,9 @@ module kl_iter_ctl_steps #(
   reg [`KL_DEG_W-1:0] walk_bubbles_reg;
 
   wire walk_vn = (walk_kind_reg == STEP_VN);
+  wire walk_layer = (walk_kind_reg == STEP_LAYER);
   wire pass_vn = (pass_kind == STEP_VN);
+  wire pass_layered = (pass_kind == STEP_LAYER);
   wire [`KL_DEG_W-1:0] walk_edge_last = walk_degree_reg - 1'b1;
   wire walk_edge_zero = (walk_edge_reg == {`KL_DEG_W{1'b0}});
   wire walk_node_start = walk_vn ? walk_edge_zero : (walk_edge_reg == walk_edge_last);
@@ -216,7 +226,8 @@ module kl_iter_ctl_steps #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KL_NB_W-1:0] walk_node_next = walk_node_reg + 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire walk_node_last = walk_vn ? (walk_node_next == job_nb) : (walk_node_next == {1'b0, job_mb});
+  wire walk_node_last = walk_layer || (walk_vn ? (walk_node_next == job_nb) :
+      (walk_node_next == {1'b0, job_mb}));
   wire walk_stopping = pass_stop || walk_stop_reg;
   wire walk_gap = (walk_bubbles_reg != {`KL_DEG_W{1'b0}});
   wire walk_boundary = walk_gap || walk_node_start;
@@ -234,8 +245,10 @@ module kl_iter_ctl_steps #(
   wire [`KL_CIRC_W+`KL_DEG_W-1:0] next_node = walk_vn ?
       {col_first_mem[next_index], 2'b00, col_degree_mem[next_index]} :
       {row_last_mem[next_index[`KL_ROW_W-1:0]], row_degree_mem[next_index[`KL_ROW_W-1:0]]};
+  wire [`KL_ROW_W-1:0] first_row = pass_layered ? pass_layer : {`KL_ROW_W{1'b0}};
   wire [`KL_CIRC_W+`KL_DEG_W-1:0] first_node = pass_vn ?
-      {col_first_mem[0], 2'b00, col_degree_mem[0]} : {row_last_mem[0], row_degree_mem[0]};
+      {col_first_mem[0], 2'b00, col_degree_mem[0]} :
+      {row_last_mem[first_row], row_degree_mem[first_row]};
   wire [`KL_DEG_W-1:0] next_degree = next_node[`KL_DEG_W-1:0];
   wire [`KL_DEG_W-1:0] first_degree = first_node[`KL_DEG_W-1:0];
 
@@ -273,7 +286,7 @@ module kl_iter_ctl_steps #(
       walk_kind_reg   <= pass_kind;
       walk_first_reg  <= pass_first;
       walk_syn_reg    <= pass_syn;
-      walk_node_reg   <= {`KL_NB_W{1'b0}};
+      walk_node_reg   <= {{(`KL_NB_W - `KL_ROW_W) {1'b0}}, first_row};
       walk_z0_reg     <= {`KL_Z_W{1'b0}};
       walk_index_reg  <= first_node[`KL_DEG_W+:`KL_CIRC_W];
       walk_degree_reg <= first_degree;
@@ -350,6 +363,18 @@ module kl_iter_ctl_steps #(
   reg                    s2_node_end_reg;
   reg  [  `KL_DEG_W-1:0] s2_edge_reg;
   reg  [  `KL_DEG_W-1:0] s2_degree_reg;
+  reg                    s2_read_a_reg;
+  reg                    s2_read_b_reg;
+  reg  [ `KL_CIRC_W-1:0] s2_other_a_reg;
+  reg  [ `KL_CIRC_W-1:0] s2_other_b_reg;
+
+  // other edges of a layered step, every one read after iteration 1
+  wire s1_layer = (s1_kind_reg == STEP_LAYER);
+  wire entry_vdeg3 = list_a_row_entry[`KL_RE_VDEG3_BIT];
+  wire entry_read_a = s1_first_reg ? list_a_row_entry[`KL_RE_AVAIL_A_BIT] : 1'b1;
+  wire entry_read_b = s1_first_reg ? list_a_row_entry[`KL_RE_AVAIL_B_BIT] : entry_vdeg3;
+  wire s1_read_a = s1_layer && entry_read_a;
+  wire s1_read_b = s1_layer && entry_read_b;
 
   always @(posedge clk) begin
     if (!rst_n) s2_valid_reg <= 1'b0;
@@ -359,8 +384,14 @@ module kl_iter_ctl_steps #(
   always @(posedge clk) begin
     if (advance && s1_valid_reg) begin
       s2_kind_reg <= s1_kind_reg;
-      s2_first_reg <= s1_first_reg;
+      s2_first_reg <= s1_layer ? !(s1_read_a || s1_read_b) : s1_first_reg;
       s2_syn_reg <= s1_syn_reg;
+      s2_read_a_reg <= s1_read_a;
+      s2_read_b_reg <= s1_read_b;
+      s2_other_a_reg <= s1_layer ? list_a_row_entry[`KL_RE_OTHER_A_LSB+:`KL_CIRC_W] :
+          {`KL_CIRC_W{1'b0}};
+      s2_other_b_reg <= s1_layer ? list_a_row_entry[`KL_RE_OTHER_B_LSB+:`KL_CIRC_W] :
+          {`KL_CIRC_W{1'b0}};
       s2_circ_reg <= s1_vn ? list_a_col_entry[`KL_CE_CIRC_LSB+:`KL_CIRC_W] : s1_index_reg;
       s2_col_reg        <= s1_vn ? list_a_col_entry[`KL_CE_COL_LSB+:`KL_COL_W] :
           list_a_row_entry[`KL_RE_COL_LSB+:`KL_COL_W];
@@ -392,6 +423,10 @@ module kl_iter_ctl_steps #(
   reg s3_node_end_reg;
   reg [`KL_DEG_W-1:0] s3_edge_reg;
   reg [`KL_DEG_W-1:0] s3_degree_reg;
+  reg s3_read_a_reg;
+  reg s3_read_b_reg;
+  reg [EDGE_AW-1:0] s3_base_a_reg;
+  reg [EDGE_AW-1:0] s3_base_b_reg;
 
   wire [BLOCK_W-1:0] block_words = job_z[`KL_Z_W-1:LANE_W];
   // the base fits EDGE_AW because C Z is at most EDGES
@@ -399,6 +434,12 @@ module kl_iter_ctl_steps #(
   wire [BASE_W-1:0] circ_base = {{(BASE_W - `KL_CIRC_W) {1'b0}}, s2_circ_reg} *
   /* verilator lint_on UNUSEDSIGNAL */
   {{(BASE_W - BLOCK_W) {1'b0}}, block_words};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BASE_W-1:0] other_a_base = {{(BASE_W - `KL_CIRC_W) {1'b0}}, s2_other_a_reg} *
+  {{(BASE_W - BLOCK_W) {1'b0}}, block_words};
+  wire [BASE_W-1:0] other_b_base = {{(BASE_W - `KL_CIRC_W) {1'b0}}, s2_other_b_reg} *
+  {{(BASE_W - BLOCK_W) {1'b0}}, block_words};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign advance = !s3_valid_reg || m_step_ready;
 
@@ -421,6 +462,10 @@ module kl_iter_ctl_steps #(
       s3_node_end_reg   <= s2_node_end_reg;
       s3_edge_reg       <= s2_edge_reg;
       s3_degree_reg     <= s2_degree_reg;
+      s3_read_a_reg     <= s2_read_a_reg;
+      s3_read_b_reg     <= s2_read_b_reg;
+      s3_base_a_reg     <= other_a_base[EDGE_AW-1:0];
+      s3_base_b_reg     <= other_b_base[EDGE_AW-1:0];
     end
   end
 
@@ -430,6 +475,10 @@ module kl_iter_ctl_steps #(
   assign m_step_syn = s3_syn_reg;
   assign m_step_half = job_half;
   assign m_step_base = s3_base_reg;
+  assign m_step_read_a = s3_read_a_reg;
+  assign m_step_read_b = s3_read_b_reg;
+  assign m_step_base_a = s3_base_a_reg;
+  assign m_step_base_b = s3_base_b_reg;
   assign m_step_col = s3_col_reg;
   assign m_step_shift = s3_shift_reg;
   assign m_step_label = s3_label_reg;

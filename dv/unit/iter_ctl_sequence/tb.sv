@@ -1,4 +1,4 @@
-// kl_iter_ctl against a model of the pass sequence, with fake memories, lanes and lane tables
+// kl_iter_ctl against a model of the pass and layer sequence, with fake memories, lanes and lane tables
 `include "kl_defs.vh"
 
 module tb;
@@ -13,6 +13,7 @@ module tb;
   localparam [1:0] STEP_CN = 2'd0;
   localparam [1:0] STEP_VN = 2'd1;
   localparam [1:0] STEP_CHECK = 2'd2;
+  localparam [1:0] STEP_LAYER = 2'd3;
   localparam integer ST_OK = `KL_ST_OK;
   localparam integer ST_NOT_CONVERGED = `KL_ST_NOT_CONVERGED;
   localparam integer ST_ABORTED = `KL_ST_ABORTED;
@@ -46,6 +47,7 @@ module tb;
   reg  [    `KL_SLOTS*`KL_NB_W-1:0] prof_nb = 0;
   reg  [  `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc = 0;
   reg  [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start = 0;
+  reg  [             `KL_SLOTS-1:0] prof_layered = 0;
   wire [            `KL_SLOT_W-1:0] list_a_slot;
   wire [            `KL_CIRC_W-1:0] list_a_index;
   reg  [       `KL_ROW_ENTRY_W-1:0] list_a_row_entry;
@@ -72,6 +74,10 @@ module tb;
   wire                              step_syn;
   wire                              step_half;
   wire [               EDGE_AW-1:0] step_base;
+  wire                              step_read_a;
+  wire                              step_read_b;
+  wire [               EDGE_AW-1:0] step_base_a;
+  wire [               EDGE_AW-1:0] step_base_b;
   wire [             `KL_COL_W-1:0] step_col;
   wire [           `KL_SHIFT_W-1:0] step_shift;
   wire [           GF_M_MAX-1:0] step_label;
@@ -85,6 +91,8 @@ module tb;
   wire [            `KL_GF_M_W-1:0] gf_m;
   reg                               cn_syn_valid = 0;
   reg  [                 LANES-1:0] cn_syn_nonzero = 0;
+  reg                               cn_out_valid = 0;
+  reg                               cn_out_changed = 0;
   wire                              out_job_valid;
   reg                               out_job_ready = 0;
   wire [             `KL_TAG_W-1:0] out_job_tag;
@@ -97,6 +105,7 @@ module tb;
   wire [            `KL_ADDR_W-1:0] out_job_dst;
   reg                               dec_release_valid = 0;
   wire                              busy;
+  wire                              table_wait;
 
   kl_iter_ctl #(
       .LANES(LANES),
@@ -129,6 +138,7 @@ module tb;
       .prof_nb             (prof_nb),
       .prof_ncirc          (prof_ncirc),
       .prof_phase_start    (prof_phase_start),
+      .prof_layered        (prof_layered),
       .list_a_slot         (list_a_slot),
       .list_a_index        (list_a_index),
       .list_a_row_entry    (list_a_row_entry),
@@ -155,6 +165,10 @@ module tb;
       .m_step_syn          (step_syn),
       .m_step_half         (step_half),
       .m_step_base         (step_base),
+      .m_step_read_a       (step_read_a),
+      .m_step_read_b       (step_read_b),
+      .m_step_base_a       (step_base_a),
+      .m_step_base_b       (step_base_b),
       .m_step_col          (step_col),
       .m_step_shift        (step_shift),
       .m_step_label        (step_label),
@@ -168,6 +182,8 @@ module tb;
       .gf_m                (gf_m),
       .cn_syn_valid        (cn_syn_valid),
       .cn_syn_nonzero      (cn_syn_nonzero),
+      .cn_out_valid        (cn_out_valid),
+      .cn_out_changed      (cn_out_changed),
       .m_out_job_valid     (out_job_valid),
       .m_out_job_ready     (out_job_ready),
       .m_out_job_tag       (out_job_tag),
@@ -179,7 +195,8 @@ module tb;
       .m_out_job_s         (out_job_s),
       .m_out_job_dst       (out_job_dst),
       .dec_release_valid   (dec_release_valid),
-      .busy                (busy)
+      .busy                (busy),
+      .table_wait          (table_wait)
   );
 
   initial begin
