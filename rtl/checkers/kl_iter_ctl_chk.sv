@@ -28,6 +28,7 @@ module kl_iter_ctl_chk #(
     input wire [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
     input wire [ `KL_SLOTS*`KL_Z_W-1:0] prof_z,
     input wire [`KL_SLOTS*`KL_MB_W-1:0] prof_mb,
+    input wire [         `KL_SLOTS-1:0] prof_layered,
     input wire [                   1:0] tbl_sel_bank,
     input wire                          m_tbl_load_valid,
     input wire                          m_tbl_load_ready,
@@ -53,6 +54,10 @@ module kl_iter_ctl_chk #(
     input wire                   m_step_syn,
     input wire                   m_step_half,
     input wire [    EDGE_AW-1:0] m_step_base,
+    input wire                   m_step_read_a,
+    input wire                   m_step_read_b,
+    input wire [    EDGE_AW-1:0] m_step_base_a,
+    input wire [    EDGE_AW-1:0] m_step_base_b,
     input wire [  `KL_COL_W-1:0] m_step_col,
     input wire [`KL_SHIFT_W-1:0] m_step_shift,
     input wire [GF_M_MAX-1:0] m_step_label,
@@ -63,6 +68,10 @@ module kl_iter_ctl_chk #(
     input wire [  `KL_DEG_W-1:0] m_step_degree,
     input wire                   cn_syn_valid,
     input wire [      LANES-1:0] cn_syn_nonzero,
+    input wire                   cn_out_valid,
+    input wire                   cn_out_changed,
+    input wire                   mm_idle,
+    input wire                   table_wait,
 
     // decoded job
     input wire                    m_out_job_valid,
@@ -75,7 +84,9 @@ module kl_iter_ctl_chk #(
     // internal
     input wire                  pass_start,
     input wire [           2:0] state_reg,
+    input wire [           1:0] kind_reg,
     input wire [`KL_ITER_W-1:0] iter_reg,
+    input wire [ `KL_ROW_W-1:0] layer,
     input wire                  dec_owned_reg,
     input wire                  load_busy_reg,
     input wire                  load_next_reg,
@@ -85,6 +96,7 @@ module kl_iter_ctl_chk #(
     input wire                  selecting,
     input wire                  pass_set,
     input wire                  pick_bank,
+    input wire                  pick_vn,
     input wire [`KL_SLOT_W-1:0] job_slot_reg,
     input wire [ `KL_GEN_W-1:0] job_gen_reg,
     input wire [`KL_PHASE_W-1:0] phase_reg,
@@ -98,6 +110,7 @@ module kl_iter_ctl_chk #(
 
   localparam [1:0] STEP_VN = 2'd1;
   localparam [1:0] STEP_CHECK = 2'd2;
+  localparam [1:0] STEP_LAYER = 2'd3;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_ABORT = 3'd5;
   localparam [`KL_STATUS_W-1:0] STATUS_OK = `KL_ST_OK;
@@ -138,6 +151,10 @@ module kl_iter_ctl_chk #(
     m_step_syn,
     m_step_half,
     m_step_base,
+    m_step_read_a,
+    m_step_read_b,
+    m_step_base_a,
+    m_step_base_b,
     m_step_col,
     m_step_shift,
     m_step_label,
@@ -153,7 +170,18 @@ module kl_iter_ctl_chk #(
   // lane tables, both sets
   wire step_table = m_step_valid && m_step_kind != STEP_CHECK;
   wire step_set = (m_step_kind == STEP_VN);
+  wire step_layer = m_step_valid && m_step_kind == STEP_LAYER;
   wire [1:0] pick_entry = {pass_set, pick_bank};
+  wire [1:0] pick_vn_entry = {1'b1, pick_vn};
+
+  function automatic logic bank_holds(input logic [1:0] entry, input logic [`KL_SLOT_W-1:0] slot,
+                                      input logic [`KL_GEN_W-1:0] gen,
+                                      input logic [`KL_PHASE_W-1:0] phase);
+    bank_holds = tbl_tag_valid[entry] && !tbl_loading[entry] &&
+        tbl_tag_slot[entry*`KL_SLOT_W+:`KL_SLOT_W] == slot &&
+        tbl_tag_gen[entry*`KL_GEN_W+:`KL_GEN_W] == gen &&
+        tbl_tag_phase[entry*`KL_PHASE_W+:`KL_PHASE_W] == phase;
+  endfunction
 
   a_load_not_selected :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
@@ -173,6 +201,20 @@ module kl_iter_ctl_chk #(
       tbl_tag_gen[pick_entry*`KL_GEN_W+:`KL_GEN_W] == job_gen_reg &&
       tbl_tag_phase[pick_entry*`KL_PHASE_W+:`KL_PHASE_W] == phase_reg)
   else $error("kl_iter_ctl: pass of set %0d started on a bank without its tables", pass_set);
+
+  // a layer selects the banks of both sets, which stay valid through its steps
+  a_layer_selects_both :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      selecting && kind_reg == STEP_LAYER |->
+      bank_holds(pick_entry, job_slot_reg, job_gen_reg, phase_reg) &&
+      bank_holds(pick_vn_entry, job_slot_reg, job_gen_reg, phase_reg))
+  else $error("kl_iter_ctl: layer started without both sets of phase %0d", phase_reg);
+
+  a_layer_sets_valid :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      step_layer |-> bank_holds({1'b0, tbl_sel_bank[0]}, job_slot_reg, job_gen_reg, phase_reg) &&
+      bank_holds({1'b1, tbl_sel_bank[1]}, job_slot_reg, job_gen_reg, phase_reg))
+  else $error("kl_iter_ctl: layered step without both selected sets of phase %0d", phase_reg);
 
   a_load_slot_usable :
   assert property (@(posedge clk) disable iff (!checked_rst_n) $rose(
@@ -334,6 +376,34 @@ module kl_iter_ctl_chk #(
   cover property (@(posedge clk) disable iff (!checked_rst_n)
       unneeded_first && waiting_match && abort_ring[s_fe_job_ring]);
 
+  // A layer that waits for a set has that set's load running or queued. With
+  // the broadcast free and the slot usable, the load must be asked for within
+  // a cycle of the wait.
+  wire job_slot_usable = prof_valid[job_slot_reg] && !prof_busy[job_slot_reg];
+  wire broadcast_busy = m_tbl_load_valid || load_open_reg;
+  wire layer_set_wait = table_wait && kind_reg == STEP_LAYER;
+  wire [1:0] sets_missing;
+
+  genvar set_index;
+  generate
+    for (set_index = 0; set_index < 2; set_index++) begin : g_set_wait
+      localparam logic SET = 1'(set_index);
+      wire set_in_bank = bank_holds({SET, 1'b0}, job_slot_reg, job_gen_reg, phase_reg) ||
+          bank_holds({SET, 1'b1}, job_slot_reg, job_gen_reg, phase_reg);
+      assign sets_missing[set_index] = layer_set_wait && !set_in_bank;
+      wire load_of_set = broadcast_busy && m_tbl_load_set == SET &&
+          m_tbl_load_slot == job_slot_reg && m_tbl_load_gen == job_gen_reg &&
+          m_tbl_load_phase == phase_reg;
+
+      a_layer_wait_loads :
+      assert property (@(posedge clk) disable iff (!checked_rst_n)
+          sets_missing[set_index] && $past(sets_missing[set_index]) |->
+          load_of_set || broadcast_busy || !job_slot_usable)
+      else $error("kl_iter_ctl: layer waits for set %0d of phase %0d with no load of it",
+                  set_index, phase_reg);
+    end
+  endgenerate
+
   // the list copy does not outlive a load of its slot
   a_list_copy_dropped :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
@@ -355,6 +425,40 @@ module kl_iter_ctl_chk #(
   assert property (@(posedge clk) disable iff (!checked_rst_n)
       (m_step_valid && m_step_kind == STEP_VN && iter_reg == ITER_ONE) |-> dec_owned_reg)
   else $error("kl_iter_ctl: first variable-node pass before dec_release");
+
+  a_layer_decisions_owned :
+  assert property (@(posedge clk) disable iff (!checked_rst_n) step_layer |-> dec_owned_reg)
+  else $error("kl_iter_ctl: layered step before dec_release");
+
+  // other edges of a layered step, all of them read after iteration 1
+  a_layer_reads :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      step_layer |-> m_step_syn && m_step_first_pass == !(m_step_read_a || m_step_read_b) &&
+      (iter_reg == ITER_ONE || m_step_read_a))
+  else $error("kl_iter_ctl: layered step reads a %0d b %0d first_pass %0d in iteration %0d",
+              m_step_read_a, m_step_read_b, m_step_first_pass, iter_reg);
+
+  a_flooding_reads_none :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      m_step_valid && m_step_kind != STEP_LAYER |-> !m_step_read_a && !m_step_read_b)
+  else $error("kl_iter_ctl: flooding step reads an other edge");
+
+  // Plain rule: the memory must have been idle between the last step of a
+  // layer and the first step of the next.
+  wire step_take = m_step_valid && m_step_ready;
+  wire layer_first_step = step_layer && m_step_node_start && m_step_z0 == '0;
+  logic idle_since_step_reg;
+
+  always @(posedge clk) begin
+    if (!checked_rst_n) idle_since_step_reg <= 1'b1;
+    else if (step_take) idle_since_step_reg <= 1'b0;
+    else if (mm_idle) idle_since_step_reg <= 1'b1;
+  end
+
+  a_layer_after_drain :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      layer_first_step |-> idle_since_step_reg)
+  else $error("kl_iter_ctl: layer started before the writes of the layer before were done");
 
   a_syn_expected :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
@@ -415,12 +519,82 @@ module kl_iter_ctl_chk #(
   wire decoded = m_out_job_valid && job_decoding_reg &&
       (m_out_job_status == STATUS_OK || m_out_job_status == STATUS_NOT_CONVERGED);
 
+  // Clean layers in a row, counted here from the lanes' results. The count
+  // stays 0 through iteration 1 and a layer is closed by the next pass or by
+  // the job's output.
+  logic job_layered_reg;
+  logic [`KL_MB_W-1:0] job_mb_reg;
+  logic [GROUPS_W-1:0] layer_groups_reg;
+  logic check_ran_reg;
+  logic layer_open_reg;
+  logic layer_iter1_reg;
+  logic layer_syn_dirty_reg;
+  logic layer_changed_reg;
+  logic [`KL_MB_W-1:0] window_reg;
+  logic out_seen_reg;
+
+  wire out_first = m_out_job_valid && !out_seen_reg;
+  wire syn_dirty_now = cn_syn_valid && cn_syn_nonzero != '0;
+  wire changed_now = cn_out_valid && cn_out_changed;
+  wire layer_syn_dirty = layer_syn_dirty_reg || (!layer_iter1_reg && syn_dirty_now);
+  wire layer_changed = layer_changed_reg || (!layer_iter1_reg && changed_now);
+  wire layer_close = layer_open_reg && (pass_start || out_first);
+  wire [`KL_MB_W-1:0] window_now = (layer_iter1_reg || layer_syn_dirty || layer_changed) ? '0 :
+      window_reg + 1'b1;
+
+  always @(posedge clk) begin
+    if (!checked_rst_n) begin
+      check_ran_reg  <= 1'b0;
+      layer_open_reg <= 1'b0;
+      window_reg     <= '0;
+      out_seen_reg   <= 1'b0;
+    end else begin
+      out_seen_reg <= m_out_job_valid;
+      if (fe_take) begin
+        check_ran_reg  <= 1'b0;
+        layer_open_reg <= 1'b0;
+        window_reg     <= '0;
+      end else begin
+        if (pass_start && kind_reg == STEP_CHECK) check_ran_reg <= 1'b1;
+        if (layer_close) window_reg <= window_now;
+        if (pass_start) layer_open_reg <= (kind_reg == STEP_LAYER);
+        else if (out_first) layer_open_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fe_take) begin
+      job_layered_reg  <= prof_layered[s_fe_job_slot];
+      job_mb_reg       <= fe_mb;
+      layer_groups_reg <= GROUPS_W'(fe_z >> LANE_W);
+    end
+    if (pass_start) begin
+      layer_iter1_reg     <= (iter_reg == ITER_ONE);
+      layer_syn_dirty_reg <= 1'b0;
+      layer_changed_reg   <= 1'b0;
+    end else begin
+      if (syn_dirty_now && !layer_iter1_reg) layer_syn_dirty_reg <= 1'b1;
+      if (changed_now && !layer_iter1_reg) layer_changed_reg <= 1'b1;
+    end
+  end
+
+  wire layered_stop = out_first && m_out_job_status == STATUS_OK && job_decoding_reg &&
+      job_layered_reg && !check_ran_reg;
+
+  a_layered_ok_window :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      layered_stop |-> layer_close && window_now == job_mb_reg)
+  else $error("kl_iter_ctl: layered OK after %0d clean layers in a row, Mb %0d", window_now,
+              job_mb_reg);
+
+  // success ends at a layer or after a whole pass with a zero syndrome
   a_ok_whole_pass :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
       (m_out_job_valid && m_out_job_status == STATUS_OK) |->
       job_decoding_reg && pass_weight_reg == '0 && syn_pending_reg == '0 &&
-      pass_results_reg == job_groups_reg)
-  else $error("kl_iter_ctl: OK before a whole pass with a zero syndrome");
+      pass_results_reg == ((job_layered_reg && !check_ran_reg) ? layer_groups_reg : job_groups_reg))
+  else $error("kl_iter_ctl: OK before a whole pass or layer with a zero syndrome");
 
   a_weight_of_pass :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
@@ -454,6 +628,34 @@ module kl_iter_ctl_chk #(
     end
   end
 
+  // layered cases
+  wire layer_take_iter1 = step_layer && m_step_ready && iter_reg == ITER_ONE;
+
+  c_layer_reads_neither :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      layer_take_iter1 && !m_step_read_a && !m_step_read_b);
+  c_layer_reads_a :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      layer_take_iter1 && m_step_read_a && !m_step_read_b);
+  c_layer_reads_b :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      layer_take_iter1 && !m_step_read_a && m_step_read_b);
+  c_layer_reads_both :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      layer_take_iter1 && m_step_read_a && m_step_read_b);
+  c_window_across_iterations :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      layered_stop && {1'b0, layer} + 1'b1 != job_mb_reg);
+  c_window_reset_by_change :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      layer_close && !layer_iter1_reg && window_reg != '0 && !layer_syn_dirty && layer_changed);
+  c_layer_set_wait :
+  cover property (@(posedge clk) disable iff (!checked_rst_n) layer_set_wait);
+  c_layer_next_phase_at_layer_0 :
+  cover property (@(posedge clk) disable iff (!checked_rst_n)
+      $rose(m_tbl_load_valid) && kind_reg == STEP_LAYER && iter_reg == ITER_ONE && layer == '0 &&
+      m_tbl_load_slot == job_slot_reg && m_tbl_load_phase != phase_reg);
+
 endmodule
 
 bind kl_iter_ctl kl_iter_ctl_chk #(
@@ -479,6 +681,7 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .prof_phase_start    (prof_phase_start),
     .prof_z              (prof_z),
     .prof_mb             (prof_mb),
+    .prof_layered        (prof_layered),
     .tbl_sel_bank        (tbl_sel_bank),
     .m_tbl_load_valid    (m_tbl_load_valid),
     .m_tbl_load_ready    (m_tbl_load_ready),
@@ -502,6 +705,10 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .m_step_syn          (m_step_syn),
     .m_step_half         (m_step_half),
     .m_step_base         (m_step_base),
+    .m_step_read_a       (m_step_read_a),
+    .m_step_read_b       (m_step_read_b),
+    .m_step_base_a       (m_step_base_a),
+    .m_step_base_b       (m_step_base_b),
     .m_step_col          (m_step_col),
     .m_step_shift        (m_step_shift),
     .m_step_label        (m_step_label),
@@ -512,6 +719,10 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .m_step_degree       (m_step_degree),
     .cn_syn_valid        (cn_syn_valid),
     .cn_syn_nonzero      (cn_syn_nonzero),
+    .cn_out_valid        (cn_out_valid),
+    .cn_out_changed      (cn_out_changed),
+    .mm_idle             (mm_idle),
+    .table_wait          (table_wait),
     .m_out_job_valid     (m_out_job_valid),
     .m_out_job_ready     (m_out_job_ready),
     .m_out_job_tag       (m_out_job_tag),
@@ -520,7 +731,9 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .m_out_job_weight    (m_out_job_weight),
     .pass_start          (pass_start),
     .state_reg           (state_reg),
+    .kind_reg            (kind_reg),
     .iter_reg            (iter_reg),
+    .layer               (layer),
     .dec_owned_reg       (dec_owned_reg),
     .load_busy_reg       (load_busy_reg),
     .load_next_reg       (load_next_reg),
@@ -530,6 +743,7 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .selecting           (selecting),
     .pass_set            (pass_set),
     .pick_bank           (pick_bank),
+    .pick_vn             (pick_vn),
     .job_slot_reg        (job_slot_reg),
     .job_gen_reg         (job_gen_reg),
     .phase_reg           (phase_reg),
