@@ -340,8 +340,10 @@ module kl_iter_ctl #(
   wire layer_last;
   wire window_closed;
   wire setup_wait = (state_reg == ST_SETUP) && !abort_hit && table_pass && !dec_wait;
+  // Every pass ends on mm_idle, so a layer starts only after the last write of
+  // the layer before (plain rule).
   wire setup_go = (state_reg == ST_SETUP) && !abort_hit &&
-      (!table_pass || (!dec_wait && sets_ready && (!layer_pass || mm_idle)));
+      (!table_pass || (!dec_wait && sets_ready));
   wire selecting = setup_go && table_pass;
   wire pass_start = setup_go;
   wire pass_syn = (kind_reg == STEP_CHECK) || (kind_reg == STEP_CN && !first_iter) || layer_pass;
