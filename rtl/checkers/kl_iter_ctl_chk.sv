@@ -377,32 +377,25 @@ module kl_iter_ctl_chk #(
       unneeded_first && waiting_match && abort_ring[s_fe_job_ring]);
 
   // A layer that waits for a set has that set's load running or queued. With
-  // the broadcast free and the slot usable, the load must be asked for within
-  // a cycle of the wait.
+  // the broadcast free and the slot usable, a load of a missing set, the
+  // check-node set first, must be asked for in the next cycle.
   wire job_slot_usable = prof_valid[job_slot_reg] && !prof_busy[job_slot_reg];
   wire broadcast_busy = m_tbl_load_valid || load_open_reg;
   wire layer_set_wait = table_wait && kind_reg == STEP_LAYER;
-  wire [1:0] sets_missing;
+  wire cn_missing = !bank_holds(2'b00, job_slot_reg, job_gen_reg, phase_reg) &&
+      !bank_holds(2'b01, job_slot_reg, job_gen_reg, phase_reg);
+  wire vn_missing = !bank_holds(2'b10, job_slot_reg, job_gen_reg, phase_reg) &&
+      !bank_holds(2'b11, job_slot_reg, job_gen_reg, phase_reg);
+  wire layer_load_due = layer_set_wait && (cn_missing || vn_missing) && !broadcast_busy &&
+      job_slot_usable;
+  wire load_for_layer = m_tbl_load_valid && m_tbl_load_slot == job_slot_reg &&
+      m_tbl_load_gen == job_gen_reg && m_tbl_load_phase == phase_reg;
 
-  genvar set_index;
-  generate
-    for (set_index = 0; set_index < 2; set_index++) begin : g_set_wait
-      localparam logic SET = 1'(set_index);
-      wire set_in_bank = bank_holds({SET, 1'b0}, job_slot_reg, job_gen_reg, phase_reg) ||
-          bank_holds({SET, 1'b1}, job_slot_reg, job_gen_reg, phase_reg);
-      assign sets_missing[set_index] = layer_set_wait && !set_in_bank;
-      wire load_of_set = broadcast_busy && m_tbl_load_set == SET &&
-          m_tbl_load_slot == job_slot_reg && m_tbl_load_gen == job_gen_reg &&
-          m_tbl_load_phase == phase_reg;
-
-      a_layer_wait_loads :
-      assert property (@(posedge clk) disable iff (!checked_rst_n)
-          sets_missing[set_index] && $past(sets_missing[set_index]) |->
-          load_of_set || broadcast_busy || !job_slot_usable)
-      else $error("kl_iter_ctl: layer waits for set %0d of phase %0d with no load of it",
-                  set_index, phase_reg);
-    end
-  endgenerate
+  a_layer_wait_loads :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      layer_load_due |=> !layer_set_wait || !job_slot_usable ||
+      (load_for_layer && m_tbl_load_set == !$past(cn_missing)))
+  else $error("kl_iter_ctl: layer waits for a set of phase %0d with no load of it", phase_reg);
 
   // the list copy does not outlive a load of its slot
   a_list_copy_dropped :
