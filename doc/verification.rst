@@ -101,6 +101,19 @@ Test plan
        ring, and in the unit a cancel or a busy slot in each cycle from the
        store's done to just after a set load ends, with the done apart from
        the last word and with it
+   * - layer sequence
+     - unit ``iter_ctl_*``
+     - layers in row-order list order with the memory drained between them,
+       the other-edge reads of iteration 1 in each case (neither, a only, b
+       only, both), stop windows that close at the end of iteration 2 or
+       across an iteration boundary, a window set back by a changed decision
+       alone, layers whose syndrome alone is zero, limits 1, 2 and 32 with
+       the final check, unknown lane results in iteration 1, next-phase
+       loads from layer 0 of iteration 1 and after the first layer that is
+       not clean, layers waiting for their sets, back-to-back layered jobs
+       without loads, aborts within a layer, during a set wait and during
+       the wait for the decision release, and layered and flooding jobs
+       mixed with a slot changing schedule
    * - rate matching and HARQ
      - top ``rate_match``; unit ``frontend_*``, ``encoder_*``
      - S and P at the last three residues modulo ``LANES``, K0 near the end, E much larger than

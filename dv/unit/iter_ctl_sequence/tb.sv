@@ -221,6 +221,11 @@ module tb;
   bit re_first[4][48], re_last[4][48];
   int ce_index[4][48], ce_deg[4][48];
   bit ce_first[4][48], ce_last[4][48];
+  // other circulants a and b of each entry's column, in column-order list order
+  int re_other_a[4][48], re_other_b[4][48];
+  bit re_avail_a[4][48], re_avail_b[4][48], re_vdeg3[4][48];
+  int row_start[4][8], row_degree[4][8];
+  bit p_layered[4];
 
   // row_cols[r] lists the columns of row r in edge order; rows and columns
   // appear in the lists in the order given
@@ -270,8 +275,31 @@ module tb;
           ce_last[slot][position]  = (e == members.size() - 1);
           position++;
         end
+        foreach (members[e]) begin
+          int others[$];
+          int c;
+          c = members[e];
+          others.delete();
+          foreach (members[o]) if (o != e) others.push_back(members[o]);
+          re_other_a[slot][c] = others[0];
+          re_other_b[slot][c] = (others.size() > 1) ? others[1] : 0;
+          re_avail_a[slot][c] = (others[0] < c);
+          re_avail_b[slot][c] = (others.size() > 1) && (others[1] < c);
+          re_vdeg3[slot][c]   = (members.size() == 3);
+        end
       end
     end
+    begin
+      int c;
+      c = 0;
+      foreach (rows[k]) begin
+        row_start[slot][k] = c;
+        row_degree[slot][k] = row_cols[rows[k]].size();
+        c += row_degree[slot][k];
+      end
+    end
+    p_layered[slot] = 0;
+    prof_layered[slot] = 1'b0;
     prof_valid[slot] = 1'b1;
     prof_gf_m[slot*`KL_GF_M_W+:`KL_GF_M_W] = `KL_GF_M_W'(p_m[slot]);
     prof_z[slot*`KL_Z_W+:`KL_Z_W] = `KL_Z_W'(z);
@@ -300,6 +328,11 @@ module tb;
     list_a_row_entry[`KL_RE_FIRST_BIT] = re_first[s][i];
     list_a_row_entry[`KL_RE_LAST_BIT] = re_last[s][i];
     list_a_row_entry[`KL_RE_DEG_LSB+:`KL_DEG_W] = `KL_DEG_W'(re_deg[s][i]);
+    list_a_row_entry[`KL_RE_OTHER_A_LSB+:`KL_CIRC_W] = `KL_CIRC_W'(re_other_a[s][i]);
+    list_a_row_entry[`KL_RE_OTHER_B_LSB+:`KL_CIRC_W] = `KL_CIRC_W'(re_other_b[s][i]);
+    list_a_row_entry[`KL_RE_AVAIL_A_BIT] = re_avail_a[s][i];
+    list_a_row_entry[`KL_RE_AVAIL_B_BIT] = re_avail_b[s][i];
+    list_a_row_entry[`KL_RE_VDEG3_BIT] = re_vdeg3[s][i];
     c = ce_index[s][i];
     list_a_col_entry[`KL_CE_ROW_LSB+:`KL_ROW_W] = `KL_ROW_W'(re_row[s][c]);
     list_a_col_entry[`KL_CE_COL_LSB+:`KL_COL_W] = `KL_COL_W'(re_col[s][c]);
@@ -338,6 +371,11 @@ module tb;
   longint job_end_time = 0;
   int load_log_slot[$], load_log_phase[$], load_log_set[$], load_log_job[$], load_log_kind[$],
       load_log_iter[$];
+  int model_layer = 0;
+  int model_window = 0;
+  bit model_unclean_seen = 0;
+  int load_log_layer[$];
+  bit load_log_unclean[$];
 
   always @(posedge clk) begin
     tbl_load_done <= 1'b0;
@@ -388,6 +426,8 @@ module tb;
         load_log_job.push_back(current_job);
         load_log_kind.push_back(model_kind);
         load_log_iter.push_back(model_iter);
+        load_log_layer.push_back(model_layer);
+        load_log_unclean.push_back(model_unclean_seen);
       end
     end
   end
@@ -419,6 +459,10 @@ module tb;
     int converge_at;  // first check-node pass with zero syndrome, 0 for never
     bit final_zero;
     int abort_after;  // steps of the job before the abort, -1 for none
+    // layered jobs: layer g of the job (iteration g / Mb + 1) is not clean when
+    // dirty[g] is set, by its syndrome (reason bit 0) or a changed decision (bit 1)
+    bit dirty[256];
+    bit [1:0] reason[256];
   } job_t;
 
   job_t job_queue[$];
@@ -464,6 +508,10 @@ module tb;
     bit node_start;
     bit node_end;
     int gap;  // empty cycles expected before this step
+    bit read_a;
+    bit read_b;
+    bit layer_first;
+    bit layer_last;
   } step_t;
 
   step_t expected[$];
@@ -477,6 +525,7 @@ module tb;
   bit aborting = 0;
   int status_count[16];
   int bubbles_seen[16];
+  int reads_seen[4];
 
   task automatic build_pass(input int slot, input bit [1:0] kind);
     step_t s;
@@ -533,6 +582,39 @@ module tb;
     end
   endtask
 
+  // one layer: the row groups of row-order position r, as in a check-node pass
+  task automatic build_layer(input int slot, input int r, input int iteration);
+    step_t s;
+    int d, z;
+    z = p_z[slot];
+    d = row_degree[slot][r];
+    expected.delete();
+    s.kind = STEP_LAYER;
+    s.gap  = 0;
+    for (int z0 = 0; z0 < z; z0 += LANES) begin
+      for (int e = d - 1; e >= 0; e--) begin
+        s.c = row_start[slot][r] + e;
+        s.col = re_col[slot][s.c];
+        s.z0 = z0;
+        s.edge_number = e;
+        s.degree = d;
+        s.node_start = (e == d - 1);
+        s.node_end = (e == 0);
+        s.read_a = (iteration == 1) ? re_avail_a[slot][s.c] : 1'b1;
+        s.read_b = (iteration == 1) ? re_avail_b[slot][s.c] : re_vdeg3[slot][s.c];
+        s.layer_first = (z0 == 0 && e == d - 1);
+        s.layer_last = (z0 + LANES == z && e == 0);
+        expected.push_back(s);
+      end
+    end
+  endtask
+
+  function automatic bit layer_clean(input job_t j, input int iteration, input int r);
+    int g;
+    g = (iteration - 1) * p_rows[j.slot] + r;
+    return iteration >= 2 && !j.dirty[g];
+  endfunction
+
   function automatic job_t model_job();
     return active_jobs[model_job_index];
   endfunction
@@ -550,6 +632,9 @@ module tb;
     longint due;
     bit syn;
     bit zero;
+    bit out;      // a layered step's output
+    bit changed;
+    bit unknown;  // lane results of iteration 1, read from unwritten decisions
   } flight_t;
 
   flight_t flight[$];
@@ -561,6 +646,8 @@ module tb;
   // mm_idle and syndrome results as the issued steps drain
   always @(posedge clk) begin
     cn_syn_valid <= 1'b0;
+    cn_out_valid <= 1'b0;
+    cn_out_changed <= 1'b0;
     if (flight.size() != 0 && flight[0].due <= now) begin
       flight_t f;
       f = flight.pop_front();
@@ -568,9 +655,14 @@ module tb;
         logic [LANES-1:0] flags;
         flags = f.zero ? '0 : LANES'($urandom);
         if (!f.zero && flags == '0) flags[0] = 1'b1;
+        if (f.unknown) flags = 'x;
         cn_syn_valid   <= 1'b1;
         cn_syn_nonzero <= flags;
         model_weight += $countones(flags);
+      end
+      if (f.out) begin
+        cn_out_valid   <= 1'b1;
+        cn_out_changed <= f.unknown ? 1'bx : f.changed;
       end
     end
     // a step taken at this edge is in flight from the next cycle on, as in
@@ -594,9 +686,27 @@ module tb;
       model_steps_of_job++;
 
       check(step_kind == s.kind, $sformatf("kind %0d, model %0d", step_kind, s.kind));
-      check(step_first_pass == (model_kind == STEP_CN && model_iter == 1), "first_pass");
-      check(step_syn == (model_kind == STEP_CHECK || (model_kind == STEP_CN && model_iter >= 2)),
-            "syn");
+      if (s.kind == STEP_LAYER) begin
+        int block;
+        block = p_z[j.slot] / LANES;
+        check(step_first_pass == !(s.read_a || s.read_b) && step_syn, "layer first_pass or syn");
+        check(step_read_a == s.read_a && step_read_b == s.read_b, $sformatf(
+              "layer reads a %0d b %0d, model %0d %0d in iteration %0d", step_read_a, step_read_b,
+              s.read_a, s.read_b, model_iter));
+        check(step_base_a == EDGE_AW'(re_other_a[j.slot][s.c] * block) &&
+                  step_base_b == EDGE_AW'(re_other_b[j.slot][s.c] * block), $sformatf(
+              "other edge bases %0d %0d, model %0d %0d", step_base_a, step_base_b,
+              re_other_a[j.slot][s.c] * block, re_other_b[j.slot][s.c] * block));
+        if (model_iter == 1) reads_seen[{s.read_a, s.read_b}]++;
+        // plain rule: the layer before has drained
+        if (s.layer_first) check(flight.size() == 0, "layer started before the last one drained");
+        check(dec_owned, "layered step while kl_output owns the decisions");
+      end else begin
+        check(step_first_pass == (model_kind == STEP_CN && model_iter == 1), "first_pass");
+        check(step_syn == (model_kind == STEP_CHECK || (model_kind == STEP_CN && model_iter >= 2)),
+              "syn");
+        check(!step_read_a && !step_read_b, "flooding step reads an other edge");
+      end
       check(step_half == j.half, "half");
       check(step_base == EDGE_AW'(s.c * (p_z[j.slot] / LANES)), $sformatf(
             "base %0d, model %0d", step_base, s.c * (p_z[j.slot] / LANES)));
@@ -615,8 +725,21 @@ module tb;
       gap_count = 0;
       last_node_end = step_node_end;
 
-      // tables of the pass
-      if (s.kind != STEP_CHECK) begin
+      // tables of the pass, both sets for a layer
+      if (s.kind == STEP_LAYER) begin
+        for (int set = 0; set < 2; set++) begin
+          int b;
+          b = set * 2 + tbl_sel_bank[set];
+          check(
+              tbl_tag_valid[b] && !tbl_loading[b] &&
+                    tbl_tag_slot[b*`KL_SLOT_W+:`KL_SLOT_W] == j.slot &&
+                    tbl_tag_gen[b*`KL_GEN_W+:`KL_GEN_W] == p_gen[j.slot] &&
+                    tbl_tag_phase[b*`KL_PHASE_W+:`KL_PHASE_W] == phase_of(
+              j.slot, model_iter), $sformatf(
+              "layer: selected bank of set %0d does not hold slot %0d phase %0d", set, j.slot,
+              phase_of(j.slot, model_iter)));
+        end
+      end else if (s.kind != STEP_CHECK) begin
         int b;
         b = (s.kind == STEP_VN) * 2 + tbl_sel_bank[s.kind == STEP_VN];
         check(
@@ -631,7 +754,7 @@ module tb;
       end
       if (s.kind == STEP_VN && model_iter == 1)
         check(dec_owned, "decisions still owned by kl_output");
-      if (s.kind == STEP_VN || (s.kind == STEP_CN && model_iter == 1))
+      if (s.kind == STEP_VN || s.kind == STEP_LAYER || (s.kind == STEP_CN && model_iter == 1))
         check(!ch_released, "channel read after ch_release");
 
       // the memory drains in order with a random latency
@@ -640,6 +763,18 @@ module tb;
       f.due  = due;
       f.syn  = step_node_end && step_syn;
       f.zero = pass_zero(j, model_iter, s.kind);
+      f.out = 0;
+      f.changed = 0;
+      f.unknown = 0;
+      if (s.kind == STEP_LAYER) begin
+        int g;
+        g = (model_iter - 1) * p_rows[j.slot] + model_layer;
+        // a dirty layer shows in the first group's syndrome and in its last output
+        f.zero = !(j.dirty[g] && j.reason[g][0] && s.z0 == 0);
+        f.out = 1;
+        f.changed = j.dirty[g] && j.reason[g][1] && s.layer_last;
+        f.unknown = (model_iter == 1);
+      end
       flight.push_back(f);
 
       // abort of the running job
@@ -654,7 +789,29 @@ module tb;
     if (rst_n && model_active && expected.size() == 0 && flight.size() == 0 && !aborting) begin
       job_t j;
       j = model_job();
-      if (model_kind == STEP_CN) begin
+      if (model_kind == STEP_LAYER) begin
+        bit clean;
+        clean = layer_clean(j, model_iter, model_layer);
+        if (model_iter >= 2 && !clean) model_unclean_seen = 1;
+        model_window = clean ? model_window + 1 : 0;
+        if (model_window == p_rows[j.slot]) begin
+          finish_model(ST_OK, model_iter, 0);
+        end else if (model_layer == p_rows[j.slot] - 1 && model_iter == j.max_iter) begin
+          model_kind   = STEP_CHECK;
+          model_weight = 0;
+          build_pass(j.slot, STEP_CN);
+          foreach (expected[i]) expected[i].kind = STEP_CHECK;
+        end else begin
+          if (model_layer == p_rows[j.slot] - 1) begin
+            model_iter++;
+            model_layer = 0;
+            model_unclean_seen = 0;
+          end else begin
+            model_layer++;
+          end
+          build_layer(j.slot, model_layer, model_iter);
+        end
+      end else if (model_kind == STEP_CN) begin
         if (model_iter >= 2 && j.converge_at == model_iter) begin
           finish_model(ST_OK, model_iter, 0);
         end else begin
@@ -677,6 +834,43 @@ module tb;
         finish_model(j.final_zero ? ST_OK : ST_NOT_CONVERGED, j.max_iter, model_weight);
       end
       gap_counting = 0;
+    end
+  end
+
+  // A table wait is only seen while the model's pass or layer lacks a set of
+  // its phase in a bank that is valid and not loading.
+  int layer_wait_cycles = 0;
+  int table_wait_cycles = 0;
+
+  function automatic bit set_ready(input int set, input int slot, input int phase);
+    for (int b = 0; b < 2; b++) begin
+      int e;
+      e = set * 2 + b;
+      if (tbl_tag_valid[e] && !tbl_loading[e] && tbl_tag_slot[e*`KL_SLOT_W+:`KL_SLOT_W] == slot &&
+          tbl_tag_gen[e*`KL_GEN_W+:`KL_GEN_W] == p_gen[slot] &&
+          tbl_tag_phase[e*`KL_PHASE_W+:`KL_PHASE_W] == phase)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && table_wait) begin
+      int slot, phase;
+      bit ready;
+      table_wait_cycles++;
+      check(model_active && model_kind != STEP_CHECK, "table wait outside a pass that uses tables");
+      slot  = active_jobs[model_job_index].slot;
+      phase = phase_of(slot, model_iter);
+      if (model_kind == STEP_LAYER) begin
+        layer_wait_cycles++;
+        ready = set_ready(SET_CN, slot, phase) && set_ready(SET_VN, slot, phase);
+      end else begin
+        ready = set_ready(model_kind == STEP_VN, slot, phase);
+      end
+      // the unit sees a load's done a cycle after the bank shows its tag
+      check(!ready || tbl_load_done, $sformatf("table wait with the sets of phase %0d in banks",
+                                               phase));
     end
   end
 
@@ -715,7 +909,15 @@ module tb;
       model_kind   = STEP_CN;
       model_weight = 0;
       gap_counting = 0;
-      build_pass(j.slot, STEP_CN);
+      model_layer  = 0;
+      model_window = 0;
+      model_unclean_seen = 0;
+      if (p_layered[j.slot]) begin
+        model_kind = STEP_LAYER;
+        build_layer(j.slot, 0, 1);
+      end else begin
+        build_pass(j.slot, STEP_CN);
+      end
     end
   endtask
 
@@ -734,6 +936,7 @@ module tb;
 
   int out_rate = 100;
   int release_delay = 0;
+  int release_extra = 0;
   int channel_releases = 0;
 
   always @(posedge clk) begin
@@ -779,7 +982,7 @@ module tb;
       check(ch_released, "job left without ch_release");
       if (out_job_status == ST_OK || out_job_status == ST_NOT_CONVERGED) begin
         dec_owned = 0;
-        release_delay = $urandom_range(200, 5);
+        release_delay = $urandom_range(200, 5) + release_extra;
       end
       if (aborting) begin
         check(last_node_end, "aborted job left a node unfinished");
@@ -867,6 +1070,55 @@ module tb;
     col_order.shuffle();
     make_profile(slot, z, starts, rows, row_cols, col_order);
   endtask
+
+  // a layered profile of mb rows, every row with two columns or more
+  task automatic layered_profile(input int slot, input int z, input int mb, input int starts[4]);
+    int rows[$];
+    int row_cols[8][$];
+    int col_order[$];
+    int nb;
+    nb = $urandom_range(16, mb + 2);
+    for (int j = 0; j < nb; j++) begin
+      int picks[$];
+      int degree;
+      for (int r = 0; r < mb; r++) if (r != j % mb) picks.push_back(r);
+      picks.shuffle();
+      picks.push_front(j % mb);
+      degree = $urandom_range(3, 2);
+      for (int e = 0; e < degree; e++) row_cols[picks[e]].push_back(j);
+    end
+    for (int r = 0; r < mb; r++) begin
+      rows.push_back(r);
+      row_cols[r].shuffle();
+    end
+    rows.shuffle();
+    for (int j = 0; j < nb; j++) col_order.push_back(j);
+    col_order.shuffle();
+    make_profile(slot, z, starts, rows, row_cols, col_order);
+    p_layered[slot] = 1;
+    prof_layered[slot] = 1'b1;
+  endtask
+
+  // layers from clean_from on are clean, the ones before it are not
+  function automatic job_t layered_job(input int slot, input int max_iter, input int clean_from);
+    job_t j;
+    j = make_job(slot, max_iter, 0);
+    for (int g = 0; g < 256; g++) begin
+      j.dirty[g]  = (g < clean_from);
+      j.reason[g] = 2'(g % 3 + 1);
+    end
+    return j;
+  endfunction
+
+  // the phase loads logged since first for a slot and phase, as {set, iteration, layer, unclean}
+  function automatic int phase_loads(input int first, input int slot, input int phase,
+                                     input int set);
+    int count;
+    count = 0;
+    for (int i = first; i < load_log_slot.size(); i++)
+      if (load_log_slot[i] == slot && load_log_phase[i] == phase && load_log_set[i] == set) count++;
+    return count;
+  endfunction
 
   initial begin
     int seed;
@@ -1218,12 +1470,254 @@ module tb;
       end
     end
 
+    // Layered jobs: the window of clean layers, the final check at the limits
+    // of 1, 2 and 32, and the reads of iteration 1.
+    $display("layered stop window");
+    begin
+      job_t l;
+      int mb;
+      int starts[4];
+      starts = '{1, 2, 255, 255};
+      fe_rate = 100;
+      ready_rate = 100;
+      out_rate = 100;
+      layered_profile(1, 32, 4, starts);
+      new_generation(1);
+      layered_profile(3, 16, 8, '{1, 255, 255, 255});
+      new_generation(3);
+      mb = p_rows[1];
+      jobs.delete();
+      // all of iteration 2 clean: success after its last layer
+      jobs.push_back(layered_job(1, 5, mb));
+      // a window from layer 2 of iteration 3 closes in iteration 4
+      jobs.push_back(layered_job(1, 6, 2 * mb + 2));
+      // a changed decision alone sets the window back
+      l = layered_job(1, 6, mb + 1);
+      l.dirty[mb+3]  = 1;
+      l.reason[mb+3] = 2'b10;
+      jobs.push_back(l);
+      // a zero syndrome alone does not make a layer clean, and no window closes
+      l = layered_job(1, 3, 1000);
+      for (int g = 0; g < 256; g++) l.reason[g] = 2'b10;
+      jobs.push_back(l);
+      // limits 1, 2 and 32
+      jobs.push_back(layered_job(1, 1, 0));
+      jobs.push_back(layered_job(1, 2, mb));
+      jobs.push_back(layered_job(1, 2, 1000));
+      l = layered_job(3, 32, 1000);
+      l.final_zero = 1;
+      jobs.push_back(l);
+      // eight layers, a window across the iteration boundary
+      jobs.push_back(layered_job(3, 4, p_rows[3] + 5));
+      run_jobs(jobs);
+      check(reads_seen[0] != 0 && reads_seen[1] != 0 && reads_seen[2] != 0 && reads_seen[3] != 0,
+            $sformatf("iteration 1 read cases seen: neither %0d, b %0d, a %0d, both %0d",
+                      reads_seen[0], reads_seen[1], reads_seen[2], reads_seen[3]));
+    end
+
+    // Loads of the next phase: from layer 0 of iteration 1, and later only
+    // after the first layer of the iteration that is not clean.
+    $display("layered loads");
+    begin
+      job_t l;
+      int first;
+      int mb;
+      jobs.delete();
+      new_generation(1);
+      layered_profile(1, 32, 4, '{1, 2, 255, 255});
+      mb = p_rows[1];
+      first = load_log_slot.size();
+      jobs.push_back(layered_job(1, 4, mb));
+      run_jobs(jobs);
+      for (int i = first; i < load_log_slot.size(); i++) begin
+        $display("  load slot %0d phase %0d set %0d kind %0d iteration %0d layer %0d",
+                 load_log_slot[i], load_log_phase[i], load_log_set[i], load_log_kind[i],
+                 load_log_iter[i], load_log_layer[i]);
+        if (load_log_phase[i] == 1 && load_log_set[i] == SET_CN)
+          check(load_log_kind[i] == STEP_LAYER && load_log_iter[i] == 1,
+                "next phase of a layered job not loaded in iteration 1");
+      end
+      check(phase_loads(first, 1, 0, SET_CN) == 1 && phase_loads(first, 1, 0, SET_VN) == 1 &&
+                phase_loads(first, 1, 1, SET_CN) == 1 && phase_loads(first, 1, 1, SET_VN) == 1,
+            "each set of phases 0 and 1 not loaded exactly once");
+      // the variable-node set queues behind the check-node set
+      check(load_log_set[first] == SET_CN && load_log_phase[first] == 0 &&
+                load_log_set[first+2] == SET_CN && load_log_phase[first+2] == 1 &&
+                load_log_set[first+3] == SET_VN && load_log_phase[first+3] == 1,
+            "check-node set not loaded first");
+
+      // phase 1 from iteration 3: iteration 2 clean throughout loads nothing
+      new_generation(1);
+      layered_profile(1, 32, 4, '{1, 3, 255, 255});
+      mb = p_rows[1];
+      first = load_log_slot.size();
+      jobs.delete();
+      jobs.push_back(layered_job(1, 5, mb));
+      run_jobs(jobs);
+      check(phase_loads(first, 1, 1, SET_CN) == 0 && phase_loads(first, 1, 1, SET_VN) == 0,
+            "phase 1 loaded for a job that ends in iteration 2");
+
+      // layer 1 of iteration 2 is the first that is not clean
+      new_generation(1);
+      first = load_log_slot.size();
+      l = layered_job(1, 5, 2 * mb);
+      l.dirty[mb] = 0;
+      jobs.delete();
+      jobs.push_back(l);
+      run_jobs(jobs);
+      check(phase_loads(first, 1, 1, SET_CN) == 1 && phase_loads(first, 1, 1, SET_VN) == 1,
+            "phase 1 not loaded once per set");
+      for (int i = first; i < load_log_slot.size(); i++)
+        if (load_log_phase[i] == 1 && load_log_set[i] == SET_CN)
+          check(load_log_iter[i] == 2 && load_log_unclean[i] && load_log_layer[i] >= 2 &&
+                    load_log_phase[i+1] == 1 && load_log_set[i+1] == SET_VN,
+                $sformatf("phase 1 loaded in iteration %0d layer %0d, before an unclean layer",
+                          load_log_iter[i], load_log_layer[i]));
+
+      // only the last layer of iteration 2 is not clean: the load waits for iteration 3
+      new_generation(1);
+      first = load_log_slot.size();
+      l = layered_job(1, 5, mb);
+      l.dirty[2*mb-1] = 1;
+      jobs.delete();
+      jobs.push_back(l);
+      run_jobs(jobs);
+      for (int i = first; i < load_log_slot.size(); i++)
+        if (load_log_phase[i] == 1)
+          check(load_log_iter[i] == 3 && load_log_layer[i] == 0,
+                "phase 1 not loaded at layer 0 of iteration 3");
+      check(phase_loads(first, 1, 1, SET_CN) == 1, "phase 1 check-node set not loaded");
+    end
+
+    // Slow loads: layers wait for their sets and the wait shows on table_wait.
+    $display("layered set waits");
+    begin
+      int waits_before;
+      waits_before = layer_wait_cycles;
+      new_generation(1);
+      load_time = 1500;
+      jobs.delete();
+      jobs.push_back(layered_job(1, 6, 1000));
+      run_jobs(jobs);
+      load_time = 0;
+      check(layer_wait_cycles > waits_before, "no layer waited for its sets");
+    end
+
+    // back-to-back layered jobs of one phase load nothing and never wait
+    $display("layered steady state");
+    begin
+      int first;
+      int waits_before;
+      jobs.delete();
+      for (int n = 0; n < 3; n++) jobs.push_back(layered_job(3, 3, p_rows[3] + n));
+      run_jobs(jobs);
+      first = load_log_slot.size();
+      waits_before = table_wait_cycles;
+      jobs.delete();
+      for (int n = 0; n < 4; n++) jobs.push_back(layered_job(3, 3, p_rows[3] + n));
+      run_jobs(jobs);
+      check(loads_since(first) == 0 && table_wait_cycles == waits_before, $sformatf(
+            "%0d loads and %0d wait cycles in steady state", loads_since(first),
+            table_wait_cycles - waits_before));
+    end
+
+    // aborts in the middle of a layer, while a layer waits for a set, and
+    // while the first layer waits for the decision release
+    $display("layered aborts");
+    begin
+      job_t l;
+      int aborted_before;
+      longint abort_time;
+      aborted_before = status_count[ST_ABORTED];
+      jobs.delete();
+      l = layered_job(1, 4, 1000);
+      l.abort_after = p_z[1] / LANES * row_degree[1][0] + 3;
+      jobs.push_back(l);
+      run_jobs(jobs);
+
+      new_generation(1);
+      load_time = 1500;
+      jobs.delete();
+      l = layered_job(1, 4, 1000);
+      jobs.push_back(l);
+      fork
+        run_jobs(jobs);
+        begin
+          wait (table_wait && model_kind == STEP_LAYER);
+          repeat (10) @(posedge clk);
+          abort_ring[l.ring] <= 1'b1;
+          abort_time = now;
+          wait (out_job_valid);
+          check(now - abort_time <= 8, $sformatf("set wait aborted after %0d cycles",
+                                                 now - abort_time));
+        end
+      join
+      load_time = 0;
+
+      jobs.delete();
+      jobs.push_back(layered_job(3, 2, 0));
+      l = layered_job(3, 3, 0);
+      jobs.push_back(l);
+      release_extra = 400;
+      fork
+        run_jobs(jobs);
+        begin
+          wait (model_active && current_job == l.tag && !dec_owned);
+          repeat (20) @(posedge clk);
+          check(model_steps_of_job == 0, "layered job started before the decision release");
+          abort_ring[l.ring] <= 1'b1;
+          abort_time = now;
+          wait (out_job_valid);
+          check(now - abort_time <= 8, $sformatf("release wait aborted after %0d cycles",
+                                                 now - abort_time));
+        end
+      join
+      release_extra = 0;
+      check(status_count[ST_ABORTED] == aborted_before + 3, "layered aborts not all seen");
+    end
+
+    // layered and flooding jobs mixed, one slot changing schedule between rounds
+    $display("mixed schedules");
+    for (int round = 0; round < 2; round++) begin
+      ready_rate = (round == 1) ? 70 : 100;
+      out_rate = (round == 1) ? 40 : 100;
+      fe_rate = 60;
+      jobs.delete();
+      for (int n = 0; n < 16; n++) begin
+        job_t j;
+        int slot, max_iter;
+        slot = $urandom_range(3);
+        max_iter = $urandom_range(6, 1);
+        if (p_layered[slot]) begin
+          j = layered_job(slot, max_iter, $urandom_range((max_iter + 1) * p_rows[slot], 0));
+          for (int g = 0; g < 256; g++) begin
+            if ($urandom_range(9) == 0) j.dirty[g] = 1;
+            j.reason[g] = 2'($urandom_range(3, 1));
+          end
+        end else begin
+          j = make_job(slot, max_iter, 0);
+          if ($urandom_range(2) == 0) j.converge_at = $urandom_range(j.max_iter + 1, 2);
+        end
+        if ($urandom_range(9) == 0) j.status = `KL_ST_DMA_READ_ERR;
+        if ($urandom_range(7) == 0) j.abort_after = $urandom_range(200, 1);
+        jobs.push_back(j);
+      end
+      run_jobs(jobs);
+      prof_busy[3] = 1'b1;
+      repeat (3) @(posedge clk);
+      if (round == 0) random_profile(3, 32, '{1, 2, 4, 255});
+      else layered_profile(3, 32, 5, '{1, 2, 3, 255});
+      new_generation(3);
+      prof_busy[3] = 1'b0;
+    end
+
     repeat (20) @(posedge clk);
     $display("%0d jobs, %0d steps, %0d loads, %0d cancels, %0d errors", jobs_done, steps_total,
              loads_accepted, cancels, errors);
     $display("status counts: ok %0d, not converged %0d, read error %0d, aborted %0d",
              status_count[ST_OK], status_count[ST_NOT_CONVERGED],
              status_count[`KL_ST_DMA_READ_ERR], status_count[ST_ABORTED]);
+    $display("%0d layer wait cycles, %0d table wait cycles", layer_wait_cycles, table_wait_cycles);
     check(
         status_count[ST_OK] != 0 && status_count[ST_NOT_CONVERGED] != 0 &&
               status_count[`KL_ST_DMA_READ_ERR] != 0 && status_count[ST_ABORTED] > 1,
