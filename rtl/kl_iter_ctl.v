@@ -340,6 +340,7 @@ module kl_iter_ctl #(
   wire layer_last;
   wire window_closed;
   wire setup_wait = (state_reg == ST_SETUP) && !abort_hit && table_pass && !dec_wait;
+  wire set_wait = setup_wait && !sets_ready;
   // Every pass ends on mm_idle, so a layer starts only after the last write of
   // the layer before (plain rule).
   wire setup_go = (state_reg == ST_SETUP) && !abort_hit &&
@@ -349,7 +350,15 @@ module kl_iter_ctl #(
   wire pass_syn = (kind_reg == STEP_CHECK) || (kind_reg == STEP_CN && !first_iter) || layer_pass;
   wire pass_first = (kind_reg == STEP_CN || layer_pass) && first_iter;
 
-  assign table_wait = setup_wait && !sets_ready;
+  // registered, since it only feeds the wait counter
+  reg table_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) table_wait_reg <= 1'b0;
+    else table_wait_reg <= set_wait;
+  end
+
+  assign table_wait = table_wait_reg;
 
   // ---------------------------------------------------------------------
   // Load requests
