@@ -71,7 +71,6 @@ module kl_iter_ctl_chk #(
     input wire                   cn_out_valid,
     input wire                   cn_out_changed,
     input wire                   mm_idle,
-    input wire                   table_wait,
 
     // decoded job
     input wire                    m_out_job_valid,
@@ -97,6 +96,7 @@ module kl_iter_ctl_chk #(
     input wire                  pass_set,
     input wire                  pick_bank,
     input wire                  pick_vn,
+    input wire                  set_wait,
     input wire [`KL_SLOT_W-1:0] job_slot_reg,
     input wire [ `KL_GEN_W-1:0] job_gen_reg,
     input wire [`KL_PHASE_W-1:0] phase_reg,
@@ -381,7 +381,7 @@ module kl_iter_ctl_chk #(
   // check-node set first, must be asked for in the next cycle.
   wire job_slot_usable = prof_valid[job_slot_reg] && !prof_busy[job_slot_reg];
   wire broadcast_busy = m_tbl_load_valid || load_open_reg;
-  wire layer_set_wait = table_wait && kind_reg == STEP_LAYER;
+  wire layer_set_wait = set_wait && kind_reg == STEP_LAYER;
   wire cn_missing = !bank_holds(2'b00, job_slot_reg, job_gen_reg, phase_reg) &&
       !bank_holds(2'b01, job_slot_reg, job_gen_reg, phase_reg);
   wire vn_missing = !bank_holds(2'b10, job_slot_reg, job_gen_reg, phase_reg) &&
@@ -715,7 +715,6 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .cn_out_valid        (cn_out_valid),
     .cn_out_changed      (cn_out_changed),
     .mm_idle             (mm_idle),
-    .table_wait          (table_wait),
     .m_out_job_valid     (m_out_job_valid),
     .m_out_job_ready     (m_out_job_ready),
     .m_out_job_tag       (m_out_job_tag),
@@ -737,6 +736,7 @@ bind kl_iter_ctl kl_iter_ctl_chk #(
     .pass_set            (pass_set),
     .pick_bank           (pick_bank),
     .pick_vn             (pick_vn),
+    .set_wait            (set_wait),
     .job_slot_reg        (job_slot_reg),
     .job_gen_reg         (job_gen_reg),
     .phase_reg           (phase_reg),
