@@ -838,9 +838,13 @@ module tb;
   end
 
   // A table wait is only seen while the model's pass or layer lacks a set of
-  // its phase in a bank that is valid and not loading.
+  // its phase in a bank that is valid and not loading. The unit registers
+  // table_wait, so it is held against the state of the cycle before.
   int layer_wait_cycles = 0;
   int table_wait_cycles = 0;
+  bit wait_allowed = 0;
+  bit wait_in_layer = 0;
+  string wait_problem = "";
 
   function automatic bit set_ready(input int set, input int slot, input int phase);
     for (int b = 0; b < 2; b++) begin
@@ -856,21 +860,28 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && table_wait) begin
+      table_wait_cycles++;
+      if (wait_in_layer) layer_wait_cycles++;
+      check(wait_allowed, wait_problem);
+    end
+    wait_in_layer = 0;
+    if (!model_active || model_kind == STEP_CHECK) begin
+      wait_allowed = 0;
+      wait_problem = "table wait outside a pass that uses tables";
+    end else begin
       int slot, phase;
       bit ready;
-      table_wait_cycles++;
-      check(model_active && model_kind != STEP_CHECK, "table wait outside a pass that uses tables");
       slot  = active_jobs[model_job_index].slot;
       phase = phase_of(slot, model_iter);
       if (model_kind == STEP_LAYER) begin
-        layer_wait_cycles++;
+        wait_in_layer = 1;
         ready = set_ready(SET_CN, slot, phase) && set_ready(SET_VN, slot, phase);
       end else begin
         ready = set_ready(model_kind == STEP_VN, slot, phase);
       end
       // the unit sees a load's done a cycle after the bank shows its tag
-      check(!ready || tbl_load_done, $sformatf("table wait with the sets of phase %0d in banks",
-                                               phase));
+      wait_allowed = !ready || tbl_load_done;
+      wait_problem = $sformatf("table wait with the sets of phase %0d in banks", phase);
     end
   end
 
