@@ -409,7 +409,8 @@ module kl_iter_ctl #(
   wire start_vn = load_idle && !want_need && want_vn && job_slot_ok;
   wire start_next = load_idle && !want_need && want_next && job_slot_ok;
   wire start_layer_next = load_idle && !want_need && want_layer_next && job_slot_ok;
-  wire start_current = start_need || start_vn || start_next || start_layer_next;
+  wire start_next_phase = start_next || start_layer_next;
+  wire start_current = start_need || start_vn || start_next_phase;
   wire start_fe_cn = load_idle && !start_current && want_fe_cn;
   wire start_fe_vn = load_idle && !start_current && !want_fe_cn && want_fe_vn;
   wire start_fe = start_fe_cn || start_fe_vn;
@@ -479,8 +480,7 @@ module kl_iter_ctl #(
       load_ring_reg  <= start_fe ? s_fe_job_ring : job_ring_reg;
       load_slot_reg  <= start_fe ? s_fe_job_slot : job_slot_reg;
       load_gen_reg   <= start_fe ? fe_gen : job_gen_reg;
-      load_phase_reg <= start_fe ? fe_first_phase :
-          (start_next || start_layer_next) ? next_phase_reg : phase_reg;
+      load_phase_reg <= start_fe ? fe_first_phase : start_next_phase ? next_phase_reg : phase_reg;
     end
   end
 

@@ -27,17 +27,17 @@ module kl_iter_ctl_layer (
     output wire                 unclean_seen
 );
 
-  reg [`KL_ROW_W-1:0] layer_reg;
-  reg [ `KL_MB_W-1:0] clean_count_reg;
-  reg                 changed_reg;
-  reg                 unclean_reg;
+  reg  [`KL_ROW_W-1:0] layer_reg;
+  reg  [ `KL_MB_W-1:0] clean_count_reg;
+  reg                  changed_reg;
+  reg                  unclean_reg;
 
   // Decisions read in iteration 1 can still be unwritten memory, so every
   // result of the lanes is masked there before it reaches a register.
-  wire                counted = !first_iter;
-  wire                changed_now = counted && cn_out_valid && cn_out_changed;
-  wire                layer_changed = changed_reg || changed_now;
-  wire                layer_clean = counted && syn_zero && !layer_changed;
+  wire                 counted = !first_iter;
+  wire                 changed_now = counted && cn_out_valid && cn_out_changed;
+  wire                 layer_changed = changed_reg || changed_now;
+  wire                 layer_clean = counted && syn_zero && !layer_changed;
   wire [ `KL_MB_W-1:0] clean_count_next = clean_count_reg + 1'b1;
   wire [ `KL_MB_W-1:0] layer_next = {1'b0, layer_reg} + 1'b1;
 

@@ -6,7 +6,7 @@
 // tables node by node and group by group, looks each circulant up through list
 // port A and issues one step a cycle, with d - d' empty cycles before a node
 // whose degree d' is below the previous node's d. A layer is a pass over the
-// one row pass_layer, whose steps also carry the column's other two edges.
+// one row pass_layer, whose steps also name the other edges of their column.
 module kl_iter_ctl_steps #(
     parameter integer LANES   = 16,
     parameter integer EDGE_AW = 9,
@@ -30,7 +30,7 @@ module kl_iter_ctl_steps #(
 
     // pass control
     input  wire                 pass_start,
-    input  wire [            1:0] pass_kind,
+    input  wire [          1:0] pass_kind,
     input  wire [`KL_ROW_W-1:0] pass_layer,
     // a layer of iteration 1 reads only the other edges written before it
     input  wire                 pass_first,
@@ -347,6 +347,14 @@ module kl_iter_ctl_steps #(
 
   wire                   s1_vn = (s1_kind_reg == STEP_VN);
 
+  // other edges of a layered step, every one read after iteration 1
+  wire s1_layer = (s1_kind_reg == STEP_LAYER);
+  wire entry_vdeg3 = list_a_row_entry[`KL_RE_VDEG3_BIT];
+  wire entry_read_a = s1_first_reg ? list_a_row_entry[`KL_RE_AVAIL_A_BIT] : 1'b1;
+  wire entry_read_b = s1_first_reg ? list_a_row_entry[`KL_RE_AVAIL_B_BIT] : entry_vdeg3;
+  wire s1_read_a = s1_layer && entry_read_a;
+  wire s1_read_b = s1_layer && entry_read_b;
+
   // ---------------------------------------------------------------------
   // Stage 2: circulant fields
 
@@ -367,14 +375,6 @@ module kl_iter_ctl_steps #(
   reg                    s2_read_b_reg;
   reg  [ `KL_CIRC_W-1:0] s2_other_a_reg;
   reg  [ `KL_CIRC_W-1:0] s2_other_b_reg;
-
-  // other edges of a layered step, every one read after iteration 1
-  wire s1_layer = (s1_kind_reg == STEP_LAYER);
-  wire entry_vdeg3 = list_a_row_entry[`KL_RE_VDEG3_BIT];
-  wire entry_read_a = s1_first_reg ? list_a_row_entry[`KL_RE_AVAIL_A_BIT] : 1'b1;
-  wire entry_read_b = s1_first_reg ? list_a_row_entry[`KL_RE_AVAIL_B_BIT] : entry_vdeg3;
-  wire s1_read_a = s1_layer && entry_read_a;
-  wire s1_read_b = s1_layer && entry_read_b;
 
   always @(posedge clk) begin
     if (!rst_n) s2_valid_reg <= 1'b0;
