@@ -154,16 +154,11 @@ module kl_msgmem_perm #(
   wire step_writes = (s_step_kind != STEP_CHECK);
   wire step_is_vn = (s_step_kind == STEP_VN);
   wire step_is_layer = (s_step_kind == STEP_LAYER);
-  wire layer_ahead;
 
   // A new node needs a free record slot, and a variable node also a decision slot.
   wire ring_stall = s_step_node_start && step_writes && (node_full || (step_is_vn && dec_full));
 
-  // A layered step reaches the check-node lanes two cycles later than a
-  // flooding step, so a step of another kind waits until it has left stage 2.
-  wire schedule_stall = layer_ahead && !step_is_layer;
-
-  assign s_step_ready = ready_reg && !ring_stall && !schedule_stall;
+  assign s_step_ready = ready_reg && !ring_stall;
 
   wire step_take = s_step_valid && s_step_ready;
   wire new_node = step_take && s_step_node_start && step_writes;
@@ -355,8 +350,6 @@ module kl_msgmem_perm #(
   wire p2_edge_b_read = p2_layer && p2_read_b_reg;
   wire p2_ch_read = p2_valid_reg && (p2_is_vn || (p2_is_cn && p2_first_pass_reg) || p2_is_layer);
   wire p2_dec_read = p2_valid_reg && (p2_is_check || (p2_is_cn && p2_syn_reg) || p2_is_layer);
-
-  assign layer_ahead = (p1_valid_reg && p1_is_layer) || p2_layer;
 
   // Node records. The edge records are written almost every cycle, so they
   // sit in a gated word store.
@@ -714,8 +707,10 @@ module kl_msgmem_perm #(
   end
 
   // ---------------------------------------------------------------------
-  // Check-node lane inputs, from stage 3 or from the layered delay. The
-  // schedule stall keeps the two from arriving in one cycle.
+  // Check-node lane inputs, from stage 3 or from the layered delay. A layered
+  // step arrives two cycles later than a flooding one, so no other step may be
+  // taken within two cycles after it. kl_iter_ctl drains the unit (mm_idle)
+  // after every layer, which covers that.
 
   reg                       cn_valid_reg;
   reg                       cn_layered_reg;
