@@ -1,4 +1,4 @@
-// kl_msgmem_perm with random codes, fake lanes and a model of the memory banking
+// kl_msgmem_perm with random codes, flooding and layered jobs, fake lanes and a model of the memory banking
 `include "kl_defs.vh"
 
 module tb;
@@ -8,6 +8,8 @@ module tb;
   parameter integer EDGES = 6144;
   parameter integer MSG_W = 5;
   parameter integer CODES = 6;
+  // then codes at Z = 128 with two rows, so every row holds every column
+  parameter integer RING_CODES = 2;
   parameter integer CYCLES = 2000000;
 
   localparam integer LANE_W = $clog2(LANES);
@@ -22,6 +24,7 @@ module tb;
   localparam [1:0] STEP_CN = 2'd0;
   localparam [1:0] STEP_VN = 2'd1;
   localparam [1:0] STEP_CHECK = 2'd2;
+  localparam [1:0] STEP_LAYER = 2'd3;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -35,6 +38,10 @@ module tb;
   reg                     step_syn = 0;
   reg                     step_half = 0;
   reg  [     EDGE_AW-1:0] step_base = 0;
+  reg                     step_read_a = 0;
+  reg                     step_read_b = 0;
+  reg  [     EDGE_AW-1:0] step_base_a = 0;
+  reg  [     EDGE_AW-1:0] step_base_b = 0;
   reg  [   `KL_COL_W-1:0] step_col = 0;
   reg  [ `KL_SHIFT_W-1:0] step_shift = 0;
   reg  [ GF_M_MAX-1:0] step_label = 0;
@@ -54,6 +61,7 @@ module tb;
 
   // lanes
   wire                    cn_in_valid;
+  wire                    cn_in_layered;
   wire                    cn_in_first_pass;
   wire                    cn_in_table_en;
   wire                    cn_in_syn_en;
@@ -69,13 +77,19 @@ module tb;
   reg  [   `KL_DEG_W-1:0] cn_out_edge = 0;
   reg                     cn_out_group = 0;
   reg  [ LANES*MSG_W-1:0] cn_out_msg = 0;
+  reg                     cn_out_layered = 0;
+  reg  [ LANES*SYM_W-1:0] cn_out_dec = 0;
   wire                    vn_in_valid;
+  wire                    vn_in_layered;
+  wire                    vn_in_read_a;
+  wire                    vn_in_read_b;
   wire                    vn_in_node_start;
   wire                    vn_in_node_end;
   wire [  `KL_VDEG_W-1:0] vn_in_edge;
   wire [  `KL_VDEG_W-1:0] vn_in_degree;
   wire                    vn_in_group;
   wire [ LANES*MSG_W-1:0] vn_in_msg;
+  wire [ LANES*MSG_W-1:0] vn_in_msg_b;
   wire [  LANES*CH_W-1:0] vn_in_ch;
   reg                     vn_out_valid = 0;
   reg  [  `KL_VDEG_W-1:0] vn_out_edge = 0;
@@ -106,10 +120,10 @@ module tb;
       .s_step_syn       (step_syn),
       .s_step_half      (step_half),
       .s_step_base      (step_base),
-      .s_step_read_a    (1'b0),
-      .s_step_read_b    (1'b0),
-      .s_step_base_a    ('0),
-      .s_step_base_b    ('0),
+      .s_step_read_a    (step_read_a),
+      .s_step_read_b    (step_read_b),
+      .s_step_base_a    (step_base_a),
+      .s_step_base_b    (step_base_b),
       .s_step_col       (step_col),
       .s_step_shift     (step_shift),
       .s_step_label     (step_label),
@@ -125,6 +139,7 @@ module tb;
       .ch_rd_addr       (ch_rd_addr),
       .ch_rd_data       (ch_rd_data),
       .cn_in_valid      (cn_in_valid),
+      .cn_in_layered    (cn_in_layered),
       .cn_in_first_pass (cn_in_first_pass),
       .cn_in_table_en   (cn_in_table_en),
       .cn_in_syn_en     (cn_in_syn_en),
@@ -140,15 +155,19 @@ module tb;
       .cn_out_edge      (cn_out_edge),
       .cn_out_group     (cn_out_group),
       .cn_out_msg       (cn_out_msg),
-      .cn_out_layered   (1'b0),
-      .cn_out_dec       ('0),
+      .cn_out_layered   (cn_out_layered),
+      .cn_out_dec       (cn_out_dec),
       .vn_in_valid      (vn_in_valid),
+      .vn_in_layered    (vn_in_layered),
+      .vn_in_read_a     (vn_in_read_a),
+      .vn_in_read_b     (vn_in_read_b),
       .vn_in_node_start (vn_in_node_start),
       .vn_in_node_end   (vn_in_node_end),
       .vn_in_edge       (vn_in_edge),
       .vn_in_degree     (vn_in_degree),
       .vn_in_group      (vn_in_group),
       .vn_in_msg        (vn_in_msg),
+      .vn_in_msg_b      (vn_in_msg_b),
       .vn_in_ch         (vn_in_ch),
       .vn_out_valid     (vn_out_valid),
       .vn_out_edge      (vn_out_edge),
@@ -192,12 +211,17 @@ module tb;
   int row_list[8][$];  // circulant indices of each row, in edge order
   int col_order[$];
   int col_list[16][$];
+  int min_row_degree;
 
   // ---------------------------------------------------------------------
-  // Memory model, by bank and word
+  // Memory model, by bank and word, with both edge copies
 
   int edge_model[LANES][EDGE_DEPTH];
+  int edge_b_model[LANES][EDGE_DEPTH];
+  // Decisions start unknown (-1) after reset, and a layered job reads the
+  // previous job's decisions in its first layers, so unknown words are not compared.
   int dec_model[LANES][SYM_DEPTH];
+  initial foreach (dec_model[b, w]) dec_model[b][w] = -1;
   int ch_model[2][LANES][SYM_DEPTH];
 
   function automatic void edge_loc(input int c, input int lift, output int bank, output int word);
@@ -222,6 +246,9 @@ module tb;
     end
   end
 
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
   // ---------------------------------------------------------------------
   // Steps
 
@@ -240,6 +267,11 @@ module tb;
     int edge_number;
     int degree;
     int pass_id;
+    // layered steps: other circulants of the column, -1 when absent
+    int other_a;
+    int other_b;
+    bit read_a;
+    bit read_b;
   } step_t;
 
   step_t step_queue[$];  // to be driven
@@ -255,6 +287,10 @@ module tb;
     s.syn = syn;
     s.half = half;
     s.pass_id = pass_id;
+    s.other_a = -1;
+    s.other_b = -1;
+    s.read_a = 1'b0;
+    s.read_b = 1'b0;
     if (kind == STEP_VN) begin
       foreach (col_order[k]) begin
         int column = col_order[k];
@@ -296,6 +332,43 @@ module tb;
     end
   endtask
 
+  // One layer, a row's groups as in a check-node pass. Circulant numbers are
+  // row-order indices, so in iteration 1 an other edge is read only when its
+  // number is below the step's own.
+  task automatic build_layer(input int row, input int iteration, input bit half);
+    step_t s;
+    int d = row_list[row].size();
+    s.kind = STEP_LAYER;
+    s.syn = 1'b1;
+    s.half = half;
+    s.pass_id = pass_id;
+    for (int z0 = 0; z0 < z_size; z0 += LANES) begin
+      for (int e = d - 1; e >= 0; e--) begin
+        s.c = row_list[row][e];
+        s.col = circ_col[s.c];
+        s.shift = circ_shift[s.c];
+        s.label = circ_label[s.c];
+        s.z0 = z0;
+        s.node_start = (e == d - 1);
+        s.node_end = (e == 0);
+        s.edge_number = e;
+        s.degree = d;
+        s.other_a = -1;
+        s.other_b = -1;
+        foreach (col_list[s.col][k]) begin
+          int other = col_list[s.col][k];
+          if (other == s.c) continue;
+          if (s.other_a < 0) s.other_a = other;
+          else s.other_b = other;
+        end
+        s.read_a = (s.other_a >= 0) && (iteration > 1 || s.other_a < s.c);
+        s.read_b = (s.other_b >= 0) && (iteration > 1 || s.other_b < s.c);
+        s.first = !s.read_a && !s.read_b;
+        step_queue.push_back(s);
+      end
+    end
+  endtask
+
   // driver, valid held and payload stable until ready
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -317,6 +390,11 @@ module tb;
         step_syn        <= s.syn;
         step_half       <= s.half;
         step_base       <= EDGE_AW'(s.c * block_words);
+        step_read_a     <= s.read_a;
+        step_read_b     <= s.read_b;
+        // absent other circulants get a random base, which must not be read
+        step_base_a     <= EDGE_AW'((s.other_a >= 0) ? s.other_a * block_words : $urandom_range(EDGE_DEPTH - 1));
+        step_base_b     <= EDGE_AW'((s.other_b >= 0) ? s.other_b * block_words : $urandom_range(EDGE_DEPTH - 1));
         step_col        <= `KL_COL_W'(s.col);
         step_shift      <= `KL_SHIFT_W'(s.shift);
         step_label      <= GF_M_MAX'(s.label);
@@ -349,19 +427,41 @@ module tb;
     return (channel * 7 + lane + id * 3) & ((1 << SYM_W) - 1);
   endfunction
 
+  // stand-in for the layered check node, from the channel and the other edges read
+  function automatic int c2v_function(input int channel, input int y_a, input int y_b,
+                                      input int edge_number, input int lane, input int id);
+    return (channel * 3 + y_a * 5 + y_b * 9 + edge_number * 7 + lane + id * 11 + 2) & MSG_MASK;
+  endfunction
+
+  function automatic int layer_dec_function(input int channel, input int y_a, input int y_b,
+                                            input int edge_number, input int lane, input int id);
+    return (channel * 5 + y_a * 3 + y_b * 7 + edge_number + lane * 3 + id) & ((1 << SYM_W) - 1);
+  endfunction
+
   typedef struct {
     step_t steps[12];
     int msg[12][LANES];
+    int msg_b[12][LANES];
     int ch[12][LANES];
     int degree;
     bit group;
+    bit layered;
+    int ready_cycle;
   } node_t;
+
+  typedef struct {
+    step_t step;
+    bit group;
+    int vn_cycle;
+    int ch[LANES];
+  } layer_entry_t;
 
   node_t cn_nodes[$];
   node_t vn_nodes[$];
   node_t vn_dec_nodes[$];
   node_t cn_current;
   node_t vn_current;
+  layer_entry_t layer_queue[$];  // layered steps between the two lane buses
   // each lane bus toggles its own group bit from node to node
   bit cn_expected_group = 1'b0;
   bit vn_expected_group = 1'b0;
@@ -369,13 +469,69 @@ module tb;
   int cn_out_next = 0;
   int vn_out_next = 0;
   int lane_inputs = 0;
+  int layer_inputs = 0;
+  int layer_reads[4];
   int stalls = 0;
+  int layer_stalls = 0;
 
-  // lane inputs against the model
+  // Layered steps on the check-node bus, exactly two cycles after the
+  // variable-node bus. A check-node output leaves five cycles after the
+  // group's last edge, as in kl_cnp.
   always @(posedge clk) begin
-    if (rst_n && (cn_in_valid || vn_in_valid)) begin
+    if (rst_n && cn_in_valid && cn_in_layered) begin
+      layer_entry_t entry;
       step_t s;
-      check(!(cn_in_valid && vn_in_valid), "both lane kinds valid");
+      check(layer_queue.size() != 0, "layered check-node input without a layered step");
+      if (layer_queue.size() != 0) begin
+        entry = layer_queue.pop_front();
+        s = entry.step;
+        check(cycle == entry.vn_cycle + 2, $sformatf(
+              "layered step on the check-node bus %0d cycles after the variable-node bus",
+              cycle - entry.vn_cycle
+              ));
+        check(cn_in_node_start == s.node_start && cn_in_node_end == s.node_end,
+              "layered cn node flags");
+        check(cn_in_edge == s.edge_number && cn_in_degree == s.degree, "layered cn edge or degree");
+        check(cn_in_group == entry.group, "layered cn group");
+        check(cn_in_label == s.label, "layered cn label");
+        check(cn_in_first_pass == s.first, "layered cn first_pass");
+        check(cn_in_table_en && cn_in_syn_en, "layered cn table_en or syn_en low");
+        for (int i = 0; i < LANES; i++) begin
+          int lift, sym_bank, sym_word;
+          lift = (s.z0 + i + s.shift) % z_size;
+          sym_loc(s.col, lift, sym_bank, sym_word);
+          check(cn_in_msg[i*CH_W+:CH_W] == entry.ch[i], $sformatf(
+                "layered cn channel lane %0d: %0d, model %0d", i, cn_in_msg[i*CH_W+:CH_W],
+                entry.ch[i]));
+          check(dec_model[sym_bank][sym_word] < 0 ||
+                    cn_in_dec[i*SYM_W+:SYM_W] == dec_model[sym_bank][sym_word], $sformatf(
+                "layered cn dec lane %0d circ %0d shift %0d z0 %0d: %0d, model %0d",
+                i,
+                s.c,
+                s.shift,
+                s.z0,
+                cn_in_dec[i*SYM_W+:SYM_W],
+                dec_model[sym_bank][sym_word]
+                ));
+        end
+        cn_current.steps[s.edge_number] = s;
+        if (s.node_end) begin
+          cn_current.degree = s.degree;
+          cn_current.group = entry.group;
+          cn_current.layered = 1'b1;
+          cn_current.ready_cycle = cycle + 5;
+          cn_nodes.push_back(cn_current);
+        end
+      end
+    end
+  end
+
+  // lane inputs in step order against the model
+  always @(posedge clk) begin
+    if (rst_n && (vn_in_valid || (cn_in_valid && !cn_in_layered))) begin
+      step_t s;
+      check(!(cn_in_valid && vn_in_valid) || (cn_in_layered && vn_in_layered),
+            "both lane kinds valid");
       check(sent_queue.size() != 0, "lane input without a step");
       if (sent_queue.size() != 0) begin
         s = sent_queue.pop_front();
@@ -383,8 +539,59 @@ module tb;
         if (s.node_start && s.kind == STEP_VN) vn_expected_group = !vn_expected_group;
         else if (s.node_start) cn_expected_group = !cn_expected_group;
         expected_group = (s.kind == STEP_VN) ? vn_expected_group : cn_expected_group;
-        if (s.kind == STEP_VN) begin
-          check(vn_in_valid, "variable-node step not on the variable-node bus");
+        if (s.kind == STEP_LAYER) begin
+          layer_entry_t entry;
+          check(vn_in_valid && vn_in_layered, "layered step not on the variable-node bus");
+          check(vn_in_read_a == s.read_a && vn_in_read_b == s.read_b, "layered read flags");
+          check(!vn_in_node_start && !vn_in_node_end, "layered step with variable-node flags");
+          layer_inputs++;
+          layer_reads[{s.read_b, s.read_a}]++;
+          for (int i = 0; i < LANES; i++) begin
+            int lift, bank, word, sym_bank, sym_word, y_a, y_b;
+            lift = (s.z0 + i + s.shift) % z_size;
+            sym_loc(s.col, lift, sym_bank, sym_word);
+            entry.ch[i] = ch_model[s.half][sym_bank][sym_word];
+            check(vn_in_ch[i*CH_W+:CH_W] == entry.ch[i], $sformatf(
+                  "layered vn channel lane %0d: %0d, model %0d", i, vn_in_ch[i*CH_W+:CH_W],
+                  entry.ch[i]));
+            y_a = 0;
+            y_b = 0;
+            if (s.read_a) begin
+              edge_loc(s.other_a, lift, bank, word);
+              y_a = edge_model[bank][word];
+              check(vn_in_msg[i*MSG_W+:MSG_W] == y_a, $sformatf(
+                    "layered copy A lane %0d circ %0d of %0d z0 %0d: %0d, model %0d",
+                    i,
+                    s.other_a,
+                    s.c,
+                    s.z0,
+                    vn_in_msg[i*MSG_W+:MSG_W],
+                    y_a
+                    ));
+            end
+            if (s.read_b) begin
+              edge_loc(s.other_b, lift, bank, word);
+              y_b = edge_b_model[bank][word];
+              check(vn_in_msg_b[i*MSG_W+:MSG_W] == y_b, $sformatf(
+                    "layered copy B lane %0d circ %0d of %0d z0 %0d: %0d, model %0d",
+                    i,
+                    s.other_b,
+                    s.c,
+                    s.z0,
+                    vn_in_msg_b[i*MSG_W+:MSG_W],
+                    y_b
+                    ));
+            end
+            cn_current.msg[s.edge_number][i] = y_a;
+            cn_current.msg_b[s.edge_number][i] = y_b;
+            cn_current.ch[s.edge_number][i] = entry.ch[i];
+          end
+          entry.step = s;
+          entry.group = expected_group;
+          entry.vn_cycle = cycle;
+          layer_queue.push_back(entry);
+        end else if (s.kind == STEP_VN) begin
+          check(vn_in_valid && !vn_in_layered, "variable-node step not on the variable-node bus");
           check(vn_in_node_start == s.node_start && vn_in_node_end == s.node_end, "vn node flags");
           check(vn_in_edge == s.edge_number && vn_in_degree == s.degree, "vn edge or degree");
           check(vn_in_group == expected_group, "vn group");
@@ -413,7 +620,7 @@ module tb;
             vn_dec_nodes.push_back(vn_current);
           end
         end else begin
-          check(cn_in_valid, "check-node step not on the check-node bus");
+          check(cn_in_valid && !cn_in_layered, "check-node step not on the check-node bus");
           check(cn_in_node_start == s.node_start && cn_in_node_end == s.node_end, "cn node flags");
           check(cn_in_edge == s.edge_number && cn_in_degree == s.degree, "cn edge or degree");
           check(cn_in_group == expected_group, "cn group");
@@ -454,7 +661,9 @@ module tb;
           cn_current.steps[s.edge_number] = s;
           if (s.node_end && s.kind == STEP_CN) begin
             cn_current.degree = s.degree;
-            cn_current.group  = expected_group;
+            cn_current.group = expected_group;
+            cn_current.layered = 1'b0;
+            cn_current.ready_cycle = 0;
             cn_nodes.push_back(cn_current);
           end
         end
@@ -467,20 +676,36 @@ module tb;
     cn_out_valid <= 1'b0;
     vn_out_valid <= 1'b0;
     vn_dec_valid <= 1'b0;
-    if (rst_n && cn_nodes.size() != 0 && $urandom_range(99) < out_rate) begin
+    if (rst_n && cn_nodes.size() != 0 && cycle >= cn_nodes[0].ready_cycle &&
+        $urandom_range(99) < out_rate) begin
       int k;
       k = cn_out_next;
-      cn_out_valid <= 1'b1;
-      cn_out_edge  <= `KL_DEG_W'(k);
-      cn_out_group <= cn_nodes[0].group;
+      cn_out_valid   <= 1'b1;
+      cn_out_edge    <= `KL_DEG_W'(k);
+      cn_out_group   <= cn_nodes[0].group;
+      cn_out_layered <= cn_nodes[0].layered;
       for (int i = 0; i < LANES; i++) begin
-        int value, lift, bank, word;
+        int value, decision, lift, bank, word;
         step_t s;
         s = cn_nodes[0].steps[k];
-        value = cn_function(cn_nodes[0].msg[k][i], k, i, s.pass_id);
-        cn_out_msg[i*MSG_W+:MSG_W] <= MSG_W'(value);
         lift = (s.z0 + i + s.shift) % z_size;
         edge_loc(s.c, lift, bank, word);
+        if (cn_nodes[0].layered) begin
+          int sym_bank, sym_word;
+          value = c2v_function(cn_nodes[0].ch[k][i], cn_nodes[0].msg[k][i],
+                               cn_nodes[0].msg_b[k][i], k, i, s.pass_id);
+          decision = layer_dec_function(cn_nodes[0].ch[k][i], cn_nodes[0].msg[k][i],
+                                        cn_nodes[0].msg_b[k][i], k, i, s.pass_id);
+          cn_out_dec[i*SYM_W+:SYM_W] <= SYM_W'(decision);
+          sym_loc(s.col, lift, sym_bank, sym_word);
+          edge_b_model[bank][word] = value;
+          dec_model[sym_bank][sym_word] = decision;
+        end else begin
+          value = cn_function(cn_nodes[0].msg[k][i], k, i, s.pass_id);
+          // no decision comes with a flooding output
+          cn_out_dec[i*SYM_W+:SYM_W] <= SYM_W'($urandom);
+        end
+        cn_out_msg[i*MSG_W+:MSG_W] <= MSG_W'(value);
         edge_model[bank][word] = value;
       end
       if (k == cn_nodes[0].degree - 1) begin
@@ -533,12 +758,35 @@ module tb;
     if (rst_n && mm_idle) begin
       check(cn_nodes.size() == 0 && vn_nodes.size() == 0 && vn_dec_nodes.size() == 0,
             "mm_idle with lane outputs still to write");
-      check(sent_queue.size() == 0, "mm_idle with steps on their way to the lanes");
+      check(sent_queue.size() == 0 && layer_queue.size() == 0,
+            "mm_idle with steps on their way to the lanes");
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n && step_valid && !step_ready) stalls++;
+    if (rst_n && step_valid && !step_ready) begin
+      stalls++;
+      if (step_kind == STEP_LAYER) layer_stalls++;
+    end
+  end
+
+  bit in_layered_job = 1'b0;
+
+  // deepest use of the node ring by layered steps
+  int layer_ring_max = 0;
+  always @(posedge clk) begin
+    if (rst_n && in_layered_job && int'(dut.node_count) > layer_ring_max)
+      layer_ring_max = int'(dut.node_count);
+  end
+
+  // Copy B stays unselected outside layered jobs. All banks share the enables,
+  // so the first and last bank stand for all.
+  always @(posedge clk) begin
+    if (rst_n && !in_layered_job) begin
+      check(!dut.g_bank[0].u_edge_b_ram.rd_en && !dut.g_bank[0].u_edge_b_ram.wr_en &&
+                !dut.g_bank[LANES-1].u_edge_b_ram.rd_en && !dut.g_bank[LANES-1].u_edge_b_ram.wr_en,
+            "copy B selected outside a layered job");
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -584,14 +832,15 @@ module tb;
       1: z_size = 128;
       default: z_size = z_choices[$urandom_range(z_choices.size()-1)];
     endcase
+    if (index >= CODES) z_size = 128;
     block_words = z_size / LANES;
     max_circ = EDGES / z_size;
     if (max_circ > 48) max_circ = 48;
 
     // columns of degree 2 or 3 over distinct rows
     do begin
-      rows = $urandom_range(4, 2);
-      columns = $urandom_range(12, rows + 1);
+      rows = (index >= CODES) ? 2 : $urandom_range(4, 2);
+      columns = (index >= CODES) ? $urandom_range(8, 4) : $urandom_range(12, rows + 1);
       circulants = 0;
       foreach (row_list[r]) row_list[r].delete();
       foreach (col_list[j]) col_list[j].delete();
@@ -648,8 +897,11 @@ module tb;
     for (int h = 0; h < 2; h++)
       for (int b = 0; b < LANES; b++)
         for (int w = 0; w < SYM_DEPTH; w++) ch_model[h][b][w] = $urandom_range(63);
-    $display("code %0d: Z %0d, %0d x %0d, %0d circulants", index, z_size, rows, columns,
-             circulants);
+    min_row_degree = 12;
+    for (int r = 0; r < rows; r++)
+      if (row_list[r].size() < min_row_degree) min_row_degree = row_list[r].size();
+    $display("code %0d: Z %0d, %0d x %0d, %0d circulants, row degree %0d and up", index, z_size,
+             rows, columns, circulants, min_row_degree);
   endtask
 
   task automatic run_pass(input bit [1:0] kind, input bit first, input bit syn, input bit half);
@@ -658,6 +910,72 @@ module tb;
     wait (step_queue.size() == 0);
     @(posedge clk);
     while (!mm_idle || step_valid) @(posedge clk);
+  endtask
+
+  // a layer waits for every write of the layer before it, as kl_iter_ctl does
+  task automatic run_layer(input int row, input int iteration, input bit half);
+    pass_id++;
+    build_layer(row, iteration, half);
+    wait (step_queue.size() == 0);
+    @(posedge clk);
+    while (!mm_idle || step_valid) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Jobs
+
+  localparam integer LAYER_ITERATIONS = 3;
+  int jobs = 0;
+  int layered_jobs = 0;
+
+  task automatic flooding_job(input bit half);
+    // first pass, with the previous decisions read out beside it
+    if (jobs > 0) begin
+      fork
+        run_pass(STEP_CN, 1'b1, 1'b0, half);
+        read_decisions(40, 1'b1);
+      join
+    end else begin
+      run_pass(STEP_CN, 1'b1, 1'b0, half);
+    end
+    run_pass(STEP_VN, 1'b0, 1'b0, half);
+    run_pass(STEP_CN, 1'b0, 1'b1, half);
+    run_pass(STEP_VN, 1'b0, 1'b0, half);
+    run_pass(STEP_CN, 1'b0, 1'b1, half);
+    run_pass(STEP_VN, 1'b0, 1'b0, half);
+    run_pass(STEP_CHECK, 1'b0, 1'b1, half);
+    dec_words = columns * block_words;
+    read_decisions(dec_words, 1'b0);
+    // a last read pass covers the final write-back
+    run_pass(STEP_VN, 1'b0, 1'b0, half);
+    jobs++;
+  endtask
+
+  // The decisions are read out only between layered jobs, because every layer
+  // reads and writes them.
+  task automatic layered_job(input bit half);
+    int stalls_before;
+    in_layered_job = 1'b1;
+    stalls_before = layer_stalls;
+    for (int iteration = 1; iteration <= LAYER_ITERATIONS; iteration++) begin
+      foreach (row_order[k]) run_layer(row_order[k], iteration, half);
+    end
+    $display("layered job: out rate %0d, %0d stalled cycles", out_rate, layer_stalls - stalls_before);
+    // Lanes with their own timing never fill the node ring at row degree 4
+    // and up, so layered steps are not throttled then.
+    if (out_rate == 100 && min_row_degree >= 4) begin
+      check(layer_stalls == stalls_before, $sformatf(
+            "%0d stalled layered cycles at row degree %0d and up", layer_stalls - stalls_before,
+            min_row_degree));
+    end
+    run_pass(STEP_CHECK, 1'b0, 1'b1, half);
+    dec_words = columns * block_words;
+    read_decisions(dec_words, 1'b0);
+    // a last iteration reads back the final write-back of both copies
+    foreach (row_order[k]) run_layer(row_order[k], LAYER_ITERATIONS + 1, half);
+    in_layered_job = 1'b0;
+    jobs++;
+    layered_jobs++;
   endtask
 
   // ---------------------------------------------------------------------
@@ -671,38 +989,33 @@ module tb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    for (int code = 0; code < CODES; code++) begin
+    // flooding and layered jobs of one code alternate, each kind going first in turn
+    for (int code = 0; code < CODES + RING_CODES; code++) begin
       bit half;
       half = code[0];
       new_code(code);
-      step_rate = (code % 2) ? 100 : 70;
-      out_rate  = (code % 3 == 2) ? 15 : 100;
-
-      // first pass, with the previous decisions read out beside it
-      if (code > 0) begin
-        fork
-          run_pass(STEP_CN, 1'b1, 1'b0, half);
-          read_decisions(40, 1'b1);
-        join
+      step_rate = (code % 2 || code >= CODES) ? 100 : 70;
+      out_rate  = (code % 3 == 2 && code < CODES) ? 15 : 100;
+      if (code % 2 == 0) begin
+        flooding_job(half);
+        layered_job(half);
       end else begin
-        run_pass(STEP_CN, 1'b1, 1'b0, half);
+        layered_job(half);
+        flooding_job(half);
       end
-      run_pass(STEP_VN, 1'b0, 1'b0, half);
-      run_pass(STEP_CN, 1'b0, 1'b1, half);
-      run_pass(STEP_VN, 1'b0, 1'b0, half);
-      run_pass(STEP_CN, 1'b0, 1'b1, half);
-      run_pass(STEP_VN, 1'b0, 1'b0, half);
-      run_pass(STEP_CHECK, 1'b0, 1'b1, half);
-      dec_words = columns * block_words;
-      read_decisions(dec_words, 1'b0);
-      // a last read pass covers the final write-back
-      run_pass(STEP_VN, 1'b0, 1'b0, half);
     end
 
     repeat (10) @(posedge clk);
-    $display("%0d lane inputs, %0d decision reads, %0d stalled cycles, %0d errors", lane_inputs,
-             dec_reads, stalls, errors);
-    if (errors == 0 && lane_inputs > 0 && dec_reads > 0) $display("TEST PASSED");
+    $display("%0d lane inputs, %0d layered, %0d decision reads, %0d stalled cycles, %0d errors",
+             lane_inputs, layer_inputs, dec_reads, stalls, errors);
+    $display("layered steps reading neither, a, b, both: %0d %0d %0d %0d", layer_reads[0],
+             layer_reads[1], layer_reads[2], layer_reads[3]);
+    $display("layered: %0d stalled cycles, at most %0d of 8 node records in use", layer_stalls,
+             layer_ring_max);
+    check(layer_reads[0] > 0 && layer_reads[1] > 0 && layer_reads[2] > 0 && layer_reads[3] > 0,
+          "a combination of layered reads never ran");
+    if (errors == 0 && lane_inputs > 0 && layered_jobs > 0 && dec_reads > 0)
+      $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
     $finish;
   end
