@@ -4,7 +4,8 @@
 // datapaths. Edges of a column group arrive in column order with the channel
 // index, and the node's outputs leave in edge order, one a cycle, starting in the
 // cycle its last edge passes VN_A, while the next node arrives. The decision of
-// each node follows one cycle after its output 0.
+// each node follows one cycle after its output 0. A layered edge holds no node and
+// leaves as v2c two cycles after it arrives.
 module kl_vnp #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -25,6 +26,12 @@ module kl_vnp #(
     input wire [   LANES*MSG_W-1:0] vn_in_msg,
     input wire [LANES*`KL_CH_W-1:0] vn_in_ch,
 
+    // layered edges
+    input wire                   vn_in_layered,
+    input wire                   vn_in_read_a,
+    input wire                   vn_in_read_b,
+    input wire [LANES*MSG_W-1:0] vn_in_msg_b,
+
     // variable-to-check messages and decisions out
     output wire                       vn_out_valid,
     output wire [     `KL_VDEG_W-1:0] vn_out_edge,
@@ -34,6 +41,10 @@ module kl_vnp #(
     output wire                       vn_dec_group,
     output wire [LANES*GF_M_MAX-1:0] vn_dec,
 
+    // layered variable-to-check messages
+    output wire                   vn_v2c_valid,
+    output wire [LANES*MSG_W-1:0] vn_v2c,
+
     // table lookups
     output wire [LANES*(`KL_CH_W+MSG_W)-1:0] vn_a_addr,
     input  wire [           LANES*MSG_W-1:0] vn_a_data,
@@ -41,6 +52,10 @@ module kl_vnp #(
     input  wire [           LANES*MSG_W-1:0] vn_b_data,
     output wire [         LANES*2*MSG_W-1:0] vn_dec_addr,
     input  wire [       LANES*GF_M_MAX-1:0] vn_dec_data,
+
+    // VN_DEC lookups of the check-node lanes in a layered job
+    input wire                     cn_vdec_en,
+    input wire [LANES*2*MSG_W-1:0] cn_vdec_addr,
 
     // activity
     output wire [LANE_CNT_W-1:0] vn_active_count,
@@ -52,6 +67,9 @@ module kl_vnp #(
   localparam integer CH_MSG_W = `KL_CH_W + MSG_W;
   localparam [LANE_CNT_W-1:0] ALL_LANES = LANES[LANE_CNT_W-1:0];
   localparam [`KL_VDEG_W-1:0] DEGREE_3 = 2'd3;
+
+  wire flood_valid = vn_in_valid && !vn_in_layered;
+  wire layer_valid = vn_in_valid && vn_in_layered;
 
   // Input stage
   reg in_valid_reg;
@@ -66,14 +84,14 @@ module kl_vnp #(
       in_valid_reg   <= 1'b0;
       group_open_reg <= 1'b0;
     end else begin
-      in_valid_reg <= vn_in_valid;
-      if (vn_in_valid && vn_in_node_end) group_open_reg <= 1'b0;
-      else if (vn_in_valid && vn_in_node_start) group_open_reg <= 1'b1;
+      in_valid_reg <= flood_valid;
+      if (flood_valid && vn_in_node_end) group_open_reg <= 1'b0;
+      else if (flood_valid && vn_in_node_start) group_open_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (vn_in_valid) begin
+    if (flood_valid) begin
       in_end_reg <= vn_in_node_end;
       in_edge_reg <= vn_in_edge;
       in_degree3_reg <= (vn_in_degree == DEGREE_3);
@@ -111,15 +129,36 @@ module kl_vnp #(
     end
   end
 
+  // Layered stages, VN_A then VN_B or a register. The flooding nodes have
+  // drained before a layered edge arrives, so the two never share a stage.
+  reg layer_b_valid_reg;
+  reg layer_both_reg;
+  reg v2c_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      layer_b_valid_reg <= 1'b0;
+      v2c_valid_reg <= 1'b0;
+    end else begin
+      layer_b_valid_reg <= layer_valid;
+      v2c_valid_reg <= layer_b_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (layer_valid) layer_both_reg <= vn_in_read_a && vn_in_read_b;
+  end
+
   wire out_en = step_zero || depart_active_reg;
   wire read_group = step_zero ? in_group_reg : depart_group_reg;
-  wire out_from_b = step_zero ? in_degree3_reg : depart_degree3_reg;
+  wire out_from_b = layer_b_valid_reg ? layer_both_reg :
+      step_zero ? in_degree3_reg : depart_degree3_reg;
   wire [`KL_VDEG_W-1:0] step_edge = step_zero ? 2'd0 : depart_step2_reg ? 2'd2 : 2'd1;
 
   // Selects of the next cycle, from which the lanes register their VN_B and
   // VN_DEC addresses a cycle ahead, only before a departure step. They differ
   // from the registered selects only after a reset, when no output is enabled.
-  wire next_first = vn_in_valid && vn_in_node_end;
+  wire next_first = flood_valid && vn_in_node_end;
   wire next_out_en = next_first || step_zero || depart_more;
   wire next_second = step_zero || !depart_more;
   wire next_group = next_first ? vn_in_group : read_group;
@@ -155,6 +194,12 @@ module kl_vnp #(
     if (dec_en) dec_group_reg <= out_group_reg;
   end
 
+  // The check-node lanes take the VN_DEC ports only in a layered job, when this
+  // unit looks up no decision.
+  wire [LANES*2*MSG_W-1:0] own_dec_addr;
+
+  assign vn_dec_addr = cn_vdec_en ? cn_vdec_addr : own_dec_addr;
+
   // Lanes
   genvar lane;
   generate
@@ -166,7 +211,11 @@ module kl_vnp #(
           .clk           (clk),
           .in_msg        (vn_in_msg[lane*MSG_W+:MSG_W]),
           .in_ch         (vn_in_ch[lane*`KL_CH_W+:`KL_CH_W]),
-          .in_en         (vn_in_valid),
+          .in_en         (flood_valid),
+          .in_msg_b      (vn_in_msg_b[lane*MSG_W+:MSG_W]),
+          .layer_en      (layer_valid),
+          .layer_read_a  (vn_in_read_a),
+          .layer_b_en    (layer_b_valid_reg),
           .store_en      (in_valid_reg),
           .store_group   (in_group_reg),
           .store_edge    (in_edge_reg),
@@ -185,17 +234,19 @@ module kl_vnp #(
           .a_data        (vn_a_data[lane*MSG_W+:MSG_W]),
           .b_addr        (vn_b_addr[lane*2*MSG_W+:2*MSG_W]),
           .b_data        (vn_b_data[lane*MSG_W+:MSG_W]),
-          .dec_addr      (vn_dec_addr[lane*2*MSG_W+:2*MSG_W]),
+          .dec_addr      (own_dec_addr[lane*2*MSG_W+:2*MSG_W]),
           .dec_data      (vn_dec_data[lane*GF_M_MAX+:GF_M_MAX])
       );
     end
   endgenerate
 
   // Activity. The lanes share one control, so every lane has the same enable.
-  wire datapath_enable = vn_in_valid || in_valid_reg || depart_active_reg || dec_en;
+  wire datapath_enable = vn_in_valid || in_valid_reg || depart_active_reg || dec_en
+      || layer_b_valid_reg;
 
   assign vn_active_count = datapath_enable ? ALL_LANES : {LANE_CNT_W{1'b0}};
-  wire held = in_valid_reg || depart_active_reg || group_open_reg || out_valid_reg || dec_valid_reg;
+  wire held = in_valid_reg || depart_active_reg || group_open_reg || out_valid_reg || dec_valid_reg
+      || layer_b_valid_reg || v2c_valid_reg;
 
   assign busy = vn_in_valid || held;
 
@@ -204,5 +255,7 @@ module kl_vnp #(
   assign vn_out_group = out_group_reg;
   assign vn_dec_valid = dec_valid_reg;
   assign vn_dec_group = dec_group_reg;
+  assign vn_v2c_valid = v2c_valid_reg;
+  assign vn_v2c = vn_out_msg;
 
 endmodule

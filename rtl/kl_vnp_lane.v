@@ -1,11 +1,11 @@
 `include "kl_defs.vh"
 
-// Datapath of one variable-node lane, driven by the shared control in kl_vnp.
-// Every arriving edge is looked up in VN_A with the channel index, and the messages
-// and VN_A results of two column groups are kept. The outputs are read back in edge
-// order over the node's cycles, one VN_B lookup a cycle for degree 3, and the
-// decision follows from output 0 through VN_DEC. The VN_B and VN_DEC addresses are
-// registered, built a cycle ahead from what the stores will hold then.
+// Datapath of one variable-node lane, driven by the shared control in kl_vnp, which
+// looks up every arriving edge in VN_A with the channel index and keeps the messages
+// and VN_A results of two column groups. The outputs are read back in edge order
+// over the node's cycles, one VN_B lookup a cycle for degree 3, and the decision
+// follows from output 0 through VN_DEC, both addresses registered a cycle ahead. A
+// layered edge streams through the same two lookups into the output register.
 module kl_vnp_lane #(
     parameter integer MSG_W = 5,
     parameter integer GF_M_MAX = 4
@@ -16,6 +16,12 @@ module kl_vnp_lane #(
     input wire [   MSG_W-1:0] in_msg,
     input wire [`KL_CH_W-1:0] in_ch,
     input wire                in_en,
+
+    // layered edges
+    input wire [MSG_W-1:0] in_msg_b,
+    input wire             layer_en,
+    input wire             layer_read_a,
+    input wire             layer_b_en,
 
     // arrival stores
     input wire                  store_en,
@@ -117,19 +123,24 @@ module kl_vnp_lane #(
   wire [MSG_W-1:0] b_second_next = next_first ? in_msg_next :
       next_second ? y2_next[next_group] : y1_next[next_group];
 
+  // A layered edge keeps its VN_A result and y_b in the VN_B address register,
+  // so the second lookup needs no register of its own.
+  wire [2*MSG_W-1:0] b_addr_next = layer_en ? {a_data, in_msg_b} : {b_first_next, b_second_next};
+
   always @(posedge clk) begin
-    if (next_out_en) b_addr_reg <= {b_first_next, b_second_next};
+    if (next_out_en || layer_en) b_addr_reg <= b_addr_next;
   end
 
   reg [MSG_W-1:0] out_next;
   always @(*) begin
     if (out_from_b) out_next = b_data;
+    else if (layer_b_en) out_next = b_addr_reg[MSG_W+:MSG_W];
     else if (step_first) out_next = a_data;
     else out_next = a0_store[read_group];
   end
 
   always @(posedge clk) begin
-    if (out_en) out_reg <= out_next;
+    if (out_en || layer_b_en) out_reg <= out_next;
   end
 
   // Decision from output 0 and y_0. The whole VN_DEC entry is kept. The
@@ -143,7 +154,11 @@ module kl_vnp_lane #(
     if (dec_en) dec_reg <= dec_data;
   end
 
-  assign a_addr = {in_ch_reg, in_msg_reg};
+  // A layered edge is looked up straight from the lane bus, one cycle ahead of
+  // a flooding edge, so that v2c meets its row group at the check-node lanes.
+  wire [MSG_W-1:0] layer_msg = layer_read_a ? in_msg : in_msg_b;
+
+  assign a_addr = layer_en ? {in_ch, layer_msg} : {in_ch_reg, in_msg_reg};
   assign b_addr = b_addr_reg;
   assign dec_addr = {out_reg, dec_y0_reg};
 

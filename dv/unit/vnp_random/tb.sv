@@ -1,5 +1,5 @@
-// Variable-node lanes against a model of the variable-node equations, with the
-// tables loaded through the broadcast port
+// Variable-node lanes against a model of the variable-node equations, flooding
+// and layered, with the tables loaded through the broadcast port
 `timescale 1ns / 1ps
 
 module tb;
@@ -49,6 +49,14 @@ module tb;
   logic vn_in_group;
   logic [LANES*MSG_W-1:0] vn_in_msg;
   logic [LANES*6-1:0] vn_in_ch;
+  logic vn_in_layered;
+  logic vn_in_read_a;
+  logic vn_in_read_b;
+  logic [LANES*MSG_W-1:0] vn_in_msg_b;
+  logic vn_v2c_valid;
+  logic [LANES*MSG_W-1:0] vn_v2c;
+  logic cn_vdec_en;
+  logic [LANES*2*MSG_W-1:0] cn_vdec_addr;
   logic vn_out_valid;
   logic [1:0] vn_out_edge;
   logic vn_out_group;
@@ -137,6 +145,10 @@ module tb;
       .vn_in_group     (vn_in_group),
       .vn_in_msg       (vn_in_msg),
       .vn_in_ch        (vn_in_ch),
+      .vn_in_layered   (vn_in_layered),
+      .vn_in_read_a    (vn_in_read_a),
+      .vn_in_read_b    (vn_in_read_b),
+      .vn_in_msg_b     (vn_in_msg_b),
       .vn_out_valid    (vn_out_valid),
       .vn_out_edge     (vn_out_edge),
       .vn_out_group    (vn_out_group),
@@ -144,12 +156,16 @@ module tb;
       .vn_dec_valid    (vn_dec_valid),
       .vn_dec_group    (vn_dec_group),
       .vn_dec          (vn_dec),
+      .vn_v2c_valid    (vn_v2c_valid),
+      .vn_v2c          (vn_v2c),
       .vn_a_addr       (vn_a_addr),
       .vn_a_data       (vn_a_data),
       .vn_b_addr       (vn_b_addr),
       .vn_b_data       (vn_b_data),
       .vn_dec_addr     (vn_dec_addr),
       .vn_dec_data     (vn_dec_data),
+      .cn_vdec_en      (cn_vdec_en),
+      .cn_vdec_addr    (cn_vdec_addr),
       .vn_active_count (vn_active_count),
       .busy            (busy)
   );
@@ -184,13 +200,24 @@ module tb;
     int symbol[LANES];
   } dec_t;
 
+  typedef struct {
+    int cycle;
+    bit check;
+    int msg[LANES];
+  } v2c_t;
+
   out_t out_queue[$];
   dec_t dec_queue[$];
+  v2c_t v2c_queue[$];
 
   int errors = 0;
   int cycle = 0;
   int outputs_checked = 0;
   int decisions_checked = 0;
+  int layered_checked = 0;
+  int forwards_checked = 0;
+  bit layered_phase = 0;
+  bit layer_prev_reg = 0;
   int edges_driven = 0;
   int active_cycles = 0;
   int group_bit = 0;
@@ -218,7 +245,13 @@ module tb;
       if (vn_active_count != 0 && vn_active_count != LANES)
         fail($sformatf("vn_active_count %0d", vn_active_count));
       active_cycles <= active_cycles + (vn_active_count != 0);
+
+      // A layered edge enables the lanes in its own cycle and the next one only.
+      if (layered_phase
+          && (vn_active_count != 0) != ((vn_in_valid && vn_in_layered) || layer_prev_reg))
+        fail($sformatf("vn_active_count %0d in a layered pass", vn_active_count));
     end
+    layer_prev_reg <= rst_n && vn_in_valid && vn_in_layered;
   end
 
   // scoreboard
@@ -248,6 +281,31 @@ module tb;
         end
         outputs_checked++;
       end
+    end
+    if (rst_n && vn_v2c_valid) begin
+      if (v2c_queue.size() == 0) begin
+        fail("v2c with none expected");
+      end else begin
+        automatic v2c_t expected = v2c_queue.pop_front();
+        if (cycle != expected.cycle)
+          fail($sformatf("v2c in cycle %0d, expected %0d", cycle, expected.cycle));
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (expected.check && vn_v2c[lane*MSG_W+:MSG_W] !== expected.msg[lane][MSG_W-1:0])
+            fail($sformatf(
+                 "lane %0d v2c %0d, expected %0d", lane, vn_v2c[lane*MSG_W+:MSG_W],
+                 expected.msg[lane]
+                 ));
+        end
+        layered_checked += expected.check;
+      end
+    end
+    if (rst_n && layered_phase && (vn_out_valid || vn_dec_valid))
+      fail("flooding output in a layered pass");
+
+    // The check-node lanes' VN_DEC addresses pass through while enabled.
+    if (rst_n && cn_vdec_en) begin
+      if (vn_dec_addr !== cn_vdec_addr) fail("VN_DEC address not forwarded");
+      forwards_checked++;
     end
     if (rst_n && vn_dec_valid) begin
       if (dec_queue.size() == 0) begin
@@ -315,6 +373,7 @@ module tb;
     for (int k = 0; k < degree; k++) begin
       if (inner_gaps && k != 0 && $urandom_range(0, 2) == 0) repeat ($urandom_range(1, 2)) step();
       vn_in_valid = 1;
+      vn_in_layered = 0;
       vn_in_node_start = (k == 0);
       vn_in_node_end = (k == degree - 1);
       vn_in_edge = k[1:0];
@@ -333,6 +392,10 @@ module tb;
 
   task automatic idle_inputs();
     vn_in_valid = 0;
+    vn_in_layered = $urandom;
+    vn_in_read_a = $urandom;
+    vn_in_read_b = $urandom;
+    cn_vdec_en = layered_phase && $urandom_range(0, 1);
     vn_in_node_start = $urandom;
     vn_in_node_end = $urandom;
     vn_in_edge = $urandom;
@@ -341,6 +404,8 @@ module tb;
     for (int lane = 0; lane < LANES; lane++) begin
       vn_in_msg[lane*MSG_W+:MSG_W] = $urandom;
       vn_in_ch[lane*6+:6] = $urandom;
+      vn_in_msg_b[lane*MSG_W+:MSG_W] = $urandom;
+      cn_vdec_addr[lane*2*MSG_W+:2*MSG_W] = $urandom;
     end
   endtask
 
@@ -356,6 +421,49 @@ module tb;
     end
     if (vn_active_count != 0) fail("activity while not busy");
     previous_degree = 0;
+  endtask
+
+  // One layered edge, each lane with its own channel index and the column's
+  // other messages y_a (copy A) and y_b (copy B). The v2c of an edge that reads
+  // neither is not used and not checked.
+  task automatic drive_layered_edge(input bit read_a, input bit read_b);
+    v2c_t expected;
+    expected.check = read_a || read_b;
+    vn_in_valid = 1;
+    vn_in_layered = 1;
+    vn_in_read_a = read_a;
+    vn_in_read_b = read_b;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int x = $urandom_range(0, 63);
+      int y_a = $urandom_range(0, MSG_N - 1);
+      int y_b = $urandom_range(0, MSG_N - 1);
+      if (read_a && read_b) expected.msg[lane] = lookup(VNB, lookup(VNA, x, y_a), y_b);
+      else if (read_a) expected.msg[lane] = lookup(VNA, x, y_a);
+      else expected.msg[lane] = lookup(VNA, x, y_b);
+      vn_in_ch[lane*6+:6] = x[5:0];
+      vn_in_msg[lane*MSG_W+:MSG_W] = y_a[MSG_W-1:0];
+      vn_in_msg_b[lane*MSG_W+:MSG_W] = y_b[MSG_W-1:0];
+    end
+    expected.cycle = cycle + 2;
+    v2c_queue.push_back(expected);
+    edges_driven++;
+  endtask
+
+  // A layered pass: edges back to back or with gaps, every mix of read flags,
+  // and the check-node lanes' VN_DEC lookups in random cycles beside them.
+  task automatic run_layers(input int edges);
+    layered_phase = 1;
+    for (int index = 0; index < edges; index++) begin
+      if ($urandom_range(0, 5) == 0) repeat ($urandom_range(1, 3)) step();
+      drive_layered_edge($urandom_range(0, 1), $urandom_range(0, 1));
+      cn_vdec_en = $urandom_range(0, 1);
+      for (int lane = 0; lane < LANES; lane++) cn_vdec_addr[lane*2*MSG_W+:2*MSG_W] = $urandom;
+      step();
+      idle_inputs();
+    end
+    wait_idle();
+    layered_phase = 0;
+    cn_vdec_en = 0;
   endtask
 
   // A pass of column groups, degree 3 and 2 mixed with drops, or the designer's
@@ -401,11 +509,12 @@ module tb;
     sel_bank = 0;
     step();
 
-    // bank 0 while bank 1 loads, then bank 1
+    // bank 0 while bank 1 loads, then bank 1, with layered passes between
     fork
       begin
         run_pass(NODES / 4, 0);
         wait_idle();
+        run_layers(NODES);
         run_pass(NODES / 4, 1);
         wait_idle();
       end
@@ -413,9 +522,11 @@ module tb;
     join
     sel_bank = 1;
     step();
+    run_layers(NODES);
     run_pass(NODES / 4, 0);
     run_pass(NODES / 8, 1);
     wait_idle();
+    run_layers(NODES);
 
     // reset in the middle of a pass, then a pass in the first cycle after it
     fork
@@ -434,14 +545,35 @@ module tb;
     previous_degree = 0;
     run_pass(NODES / 4, 0);
     wait_idle();
+
+    // reset in the middle of a layered pass, then layered edges at once
+    fork
+      run_layers(NODES / 4);
+      begin
+        repeat (37) step();
+        rst_n = 0;
+      end
+    join_any
+    disable fork;
+    idle_inputs();
+    step();
+    rst_n = 1;
+    v2c_queue.delete();
+    if (busy || vn_v2c_valid) fail("lane busy or v2c after reset");
+    run_layers(NODES / 4);
+    run_pass(NODES / 8, 0);
+    wait_idle();
     repeat (5) step();
 
-    if (out_queue.size() != 0 || dec_queue.size() != 0)
-      fail($sformatf("%0d outputs and %0d decisions never came", out_queue.size(), dec_queue.size()
-           ));
-    $display("%0d edges, %0d outputs, %0d decisions checked, %0d active cycles, %0d errors",
-             edges_driven, outputs_checked, decisions_checked, active_cycles, errors);
-    if (errors == 0 && outputs_checked > 0 && decisions_checked > 0) $display("TEST PASSED");
+    if (out_queue.size() != 0 || dec_queue.size() != 0 || v2c_queue.size() != 0)
+      fail($sformatf("%0d outputs, %0d decisions and %0d v2c never came", out_queue.size(),
+                     dec_queue.size(), v2c_queue.size()));
+    $display("%0d edges, %0d outputs, %0d decisions, %0d v2c, %0d forwarded lookups checked",
+             edges_driven, outputs_checked, decisions_checked, layered_checked, forwards_checked);
+    $display("%0d active cycles, %0d errors", active_cycles, errors);
+    if (errors == 0 && outputs_checked > 0 && decisions_checked > 0 && layered_checked > 0
+        && forwards_checked > 0)
+      $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
