@@ -6,6 +6,8 @@
 // combine and CN_INV, starting as its edge 0 reaches CN_MUL.
 // Two groups overlap in a lane, one arriving and one leaving, and the GF syndrome
 // of the decisions is accumulated on the arriving side.
+// A layered group takes v2c from kl_vnp in place of the message and leaves a cycle
+// later, each c2v with the new decision that VN_DEC gives for v2c and c2v.
 module kl_cnp #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,
@@ -31,12 +33,17 @@ module kl_cnp #(
     input wire [    GF_M_MAX-1:0] cn_in_label,
     input wire [ LANES*`KL_CH_W-1:0] cn_in_msg,
     input wire [LANES*GF_M_MAX-1:0] cn_in_dec,
+    input wire                       cn_in_layered,
+    input wire [    LANES*MSG_W-1:0] cn_in_v2c,
 
     // check-to-variable messages out, forward edge order
-    output wire                   cn_out_valid,
-    output wire [  `KL_DEG_W-1:0] cn_out_edge,
-    output wire                   cn_out_group,
-    output wire [LANES*MSG_W-1:0] cn_out_msg,
+    output wire                      cn_out_valid,
+    output wire [     `KL_DEG_W-1:0] cn_out_edge,
+    output wire                      cn_out_group,
+    output wire [   LANES*MSG_W-1:0] cn_out_msg,
+    output wire                      cn_out_layered,
+    output wire [LANES*GF_M_MAX-1:0] cn_out_dec,
+    output wire                      cn_out_changed,
 
     // syndrome of each row group, at its end
     output wire             cn_syn_valid,
@@ -51,6 +58,9 @@ module kl_cnp #(
     input  wire [              LANES*MSG_W-1:0] cn_inv_data,
     output wire [           LANES*`KL_CH_W-1:0] cn_ch2msg_addr,
     input  wire [              LANES*MSG_W-1:0] cn_ch2msg_data,
+    output wire                                 cn_vdec_en,
+    output wire [            LANES*2*MSG_W-1:0] cn_vdec_addr,
+    input  wire [           LANES*GF_M_MAX-1:0] vn_dec_data,
 
     // activity
     output wire [LANE_CNT_W-1:0] cn_active_count,
@@ -69,6 +79,7 @@ module kl_cnp #(
   wire in_table = cn_in_valid && cn_in_table_en;
   wire in_syn = cn_in_valid && cn_in_syn_en;
   wire in_any = in_table || in_syn;
+  wire in_layer = cn_in_valid && cn_in_layered;
 
   reg in_valid_reg;
   reg in_syn_valid_reg;
@@ -80,6 +91,9 @@ module kl_cnp #(
   reg in_group_reg;
   reg [GF_M_MAX-1:0] in_label_reg;
   reg [GF_M_MAX*GF_M_MAX-1:0] in_syn_matrix_reg;
+  reg [GF_M_MAX-1:0] field_mask_reg;
+  reg in_layered_reg;
+  reg [`KL_DEG_MAX-1:0] in_edge_onehot_reg;
   reg group_open_reg;
 
   always @(posedge clk) begin
@@ -104,13 +118,25 @@ module kl_cnp #(
       in_degree_reg <= cn_in_degree;
       in_group_reg <= cn_in_group;
       in_label_reg <= cn_in_label;
+      in_layered_reg <= cn_in_layered;
     end
+  end
+
+  // store entry of a layered edge, decoded here so that its gate enables come
+  // straight from flops
+  always @(posedge clk) begin
+    if (in_layer) in_edge_onehot_reg <= {{(`KL_DEG_MAX - 1) {1'b0}}, 1'b1} << cn_in_edge;
   end
 
   // The label goes to the syndrome lanes as its multiplication matrix in the
   // field of the job, so that no lane decodes the field degree.
   always @(posedge clk) begin
     if (in_syn) in_syn_matrix_reg <= kl_gf_mul_matrix(gf_m, cn_in_label);
+  end
+
+  // the decision bits of the field, for the layered change flag
+  always @(posedge clk) begin
+    if (in_layer) field_mask_reg <= ~({GF_M_MAX{1'b1}} << gf_m);
   end
 
   // Message stage (CH2MSG)
@@ -234,6 +260,36 @@ module kl_cnp #(
     end
   endgenerate
 
+  // Layered store gates, one per entry of both slots and shared by all lanes.
+  // An edge writes its entry in the input stage. The entry is read at the
+  // edge's combine stage, at the latest in the cycle before the group two
+  // behind it, which shares the slot, writes there.
+  wire used_store_en = in_valid_reg && in_layered_reg;
+  wire [1:0] used_slot_en = used_store_en ? (in_group_reg ? 2'b10 : 2'b01) : 2'b00;
+  wire used_clk;
+  wire [STORE_DEPTH-1:0] used_store_clk;
+
+  kl_clock_gate u_used_gate (
+      .clk    (clk),
+      .en     (used_store_en),
+      .test_en(test_en),
+      .gclk   (used_clk)
+  );
+
+  generate
+    for (entry = 0; entry < STORE_DEPTH; entry = entry + 1) begin : g_used_gate
+      localparam integer SLOT = entry / `KL_DEG_MAX;
+      localparam integer EDGE = entry % `KL_DEG_MAX;
+
+      kl_clock_gate u_used_entry_gate (
+          .clk    (used_clk),
+          .en     (used_slot_en[SLOT] && in_edge_onehot_reg[EDGE]),
+          .test_en(test_en),
+          .gclk   (used_store_clk[entry])
+      );
+    end
+  endgenerate
+
   // Departure scheduling. A group leaves one edge a cycle, and step 0 runs in
   // the cycle its edge 0 is in CN_MUL. Step 0 needs only t_0, t_1 and b_1,
   // which the lanes take from the arrival stages, and every later step finds
@@ -242,6 +298,7 @@ module kl_cnp #(
   reg depart_active_reg;
   reg depart_first_reg;
   reg depart_slot_reg;
+  reg depart_layered_reg;
   reg [`KL_DEG_W-1:0] depart_edge_reg;
   reg [`KL_DEG_W-1:0] depart_read_edge_reg;
   reg [`KL_DEG_W-1:0] depart_degree_reg;
@@ -272,6 +329,7 @@ module kl_cnp #(
     if (depart_start) begin
       depart_read_edge_reg <= {{(`KL_DEG_W - 1) {1'b0}}, 1'b1};
       depart_degree_reg <= in_degree_reg;
+      depart_layered_reg <= in_layered_reg;
     end else if (depart_active_reg) begin
       depart_read_edge_reg <= depart_read_edge_reg + 1'b1;
     end
@@ -286,6 +344,7 @@ module kl_cnp #(
   reg combine_valid_reg;
   reg [`KL_DEG_W-1:0] combine_edge_reg;
   reg combine_group_reg;
+  reg combine_layered_reg;
   reg [GF_M_MAX-1:0] combine_row_reg;
   wire [4:0] row_read_index = (depart_slot_reg ? `KL_DEG_MAX : 0) + {1'b0, depart_edge_reg};
 
@@ -299,7 +358,8 @@ module kl_cnp #(
     if (depart_active_reg) begin
       combine_edge_reg  <= depart_edge_reg;
       combine_group_reg <= depart_slot_reg;
-      combine_row_reg   <= depart_first_reg ? y_row_reg : row_view[row_read_index];
+      combine_layered_reg <= depart_layered_reg;
+      combine_row_reg <= depart_first_reg ? y_row_reg : row_view[row_read_index];
     end
   end
 
@@ -307,6 +367,7 @@ module kl_cnp #(
   reg out_valid_reg;
   reg [`KL_DEG_W-1:0] out_edge_reg;
   reg out_group_reg;
+  reg out_layered_reg;
 
   always @(posedge clk) begin
     if (!rst_n) out_valid_reg <= 1'b0;
@@ -317,6 +378,26 @@ module kl_cnp #(
     if (combine_valid_reg) begin
       out_edge_reg  <= combine_edge_reg;
       out_group_reg <= combine_group_reg;
+      out_layered_reg <= combine_layered_reg;
+    end
+  end
+
+  // Decision stage of a layered edge (VN_DEC), whose output leaves from here
+  wire used_read_en = combine_valid_reg && combine_layered_reg;
+  wire late_en = out_valid_reg && out_layered_reg;
+  reg late_valid_reg;
+  reg [`KL_DEG_W-1:0] late_edge_reg;
+  reg late_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) late_valid_reg <= 1'b0;
+    else late_valid_reg <= late_en;
+  end
+
+  always @(posedge clk) begin
+    if (late_en) begin
+      late_edge_reg  <= out_edge_reg;
+      late_group_reg <= out_group_reg;
     end
   end
 
@@ -330,6 +411,7 @@ module kl_cnp #(
   end
 
   // Lanes
+  wire [LANES-1:0] lane_changed;
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -343,6 +425,8 @@ module kl_cnp #(
           .in_dec      (cn_in_dec[lane*GF_M_MAX+:GF_M_MAX]),
           .in_msg_en   (in_table),
           .in_dec_en   (in_syn),
+          .in_v2c      (cn_in_v2c[lane*MSG_W+:MSG_W]),
+          .in_take_v2c (in_layer && !cn_in_first_pass),
           .first_pass  (in_first_pass_reg),
           .y_en        (in_valid_reg),
           .mul_row     (y_row_reg),
@@ -361,12 +445,21 @@ module kl_cnp #(
           .first_bypass(t_valid_reg),
           .out_en      (combine_valid_reg),
           .inv_row     (combine_row_reg),
+          .used_store_clk(used_store_clk),
+          .used_read_en  (used_read_en),
+          .used_read_slot(combine_group_reg),
+          .used_read_edge(combine_edge_reg),
+          .late_en       (late_en),
+          .late_out      (late_valid_reg),
+          .field_mask    (field_mask_reg),
           .syn_matrix  (in_syn_matrix_reg),
           .syn_en      (in_syn_valid_reg),
           .syn_start   (in_start_reg),
           .syn_report  (syn_report),
           .syn_nonzero (cn_syn_nonzero[lane]),
           .out_msg     (cn_out_msg[lane*MSG_W+:MSG_W]),
+          .out_dec     (cn_out_dec[lane*GF_M_MAX+:GF_M_MAX]),
+          .dec_changed (lane_changed[lane]),
           .mul_addr    (cn_mul_addr[lane*LABEL_MSG_W+:LABEL_MSG_W]),
           .mul_data    (cn_mul_data[lane*MSG_W+:MSG_W]),
           .conv_addr   (cn_conv_addr[lane*6*MSG_W+:6*MSG_W]),
@@ -374,18 +467,20 @@ module kl_cnp #(
           .inv_addr    (cn_inv_addr[lane*LABEL_MSG_W+:LABEL_MSG_W]),
           .inv_data    (cn_inv_data[lane*MSG_W+:MSG_W]),
           .ch2msg_addr (cn_ch2msg_addr[lane*`KL_CH_W+:`KL_CH_W]),
-          .ch2msg_data (cn_ch2msg_data[lane*MSG_W+:MSG_W])
+          .ch2msg_data (cn_ch2msg_data[lane*MSG_W+:MSG_W]),
+          .vdec_addr   (cn_vdec_addr[lane*2*MSG_W+:2*MSG_W]),
+          .vdec_data   (vn_dec_data[lane*GF_M_MAX+:GF_M_MAX])
       );
     end
   endgenerate
 
   // Activity. The lanes share one control, so every lane has the same enable.
   wire datapath_enable = in_table || in_valid_reg || y_valid_reg || t_valid_reg
-      || depart_active_reg || combine_valid_reg;
+      || depart_active_reg || combine_valid_reg || late_en;
   wire syn_enable = in_syn || in_syn_valid_reg;
 
   wire table_held = in_valid_reg || y_valid_reg || t_valid_reg || depart_active_reg
-      || combine_valid_reg || out_valid_reg;
+      || combine_valid_reg || out_valid_reg || late_valid_reg;
 
   assign cn_active_count  = datapath_enable ? ALL_LANES : {LANE_CNT_W{1'b0}};
   assign syn_active_count = syn_enable ? ALL_LANES : {LANE_CNT_W{1'b0}};
@@ -393,9 +488,14 @@ module kl_cnp #(
 
   assign busy = in_table || table_held || syn_enable || group_open_reg || syn_valid_reg;
 
-  assign cn_out_valid = out_valid_reg;
-  assign cn_out_edge = out_edge_reg;
-  assign cn_out_group = out_group_reg;
+  // A flooding output leaves from the CN_INV stage and a layered one from the
+  // decision stage. The lanes drain between jobs, so the two never meet.
+  assign cn_out_valid = (out_valid_reg && !out_layered_reg) || late_valid_reg;
+  assign cn_out_edge = late_valid_reg ? late_edge_reg : out_edge_reg;
+  assign cn_out_group = late_valid_reg ? late_group_reg : out_group_reg;
+  assign cn_out_layered = late_valid_reg;
+  assign cn_out_changed = late_valid_reg && (|lane_changed);
+  assign cn_vdec_en = late_en;
   assign cn_syn_valid = syn_valid_reg;
 
 endmodule

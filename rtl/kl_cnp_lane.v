@@ -4,7 +4,8 @@
 // Arriving edges go through CH2MSG and CN_MUL into the backward chain, and t and b
 // are kept per edge for two row groups. The departing group runs the forward
 // chain and the combine, starting as edge 0 reaches CN_MUL, then CN_INV. The GF
-// syndrome of the decisions is accumulated beside it with its own enable.
+// syndrome of the decisions is accumulated beside it, and a layered edge also keeps
+// its v2c and decision for a VN_DEC lookup after CN_INV.
 module kl_cnp_lane #(
     parameter integer MSG_W = 5,
     parameter integer GF_M_MAX = 4
@@ -18,6 +19,8 @@ module kl_cnp_lane #(
     input wire [GF_M_MAX-1:0] in_dec,
     input wire                 in_msg_en,
     input wire                 in_dec_en,
+    input wire [    MSG_W-1:0] in_v2c,
+    input wire                 in_take_v2c,
 
     // arrival
     input wire                     first_pass,
@@ -41,6 +44,15 @@ module kl_cnp_lane #(
     input wire                   out_en,
     input wire [GF_M_MAX-1:0] inv_row,
 
+    // layered edges
+    input wire [2*`KL_DEG_MAX-1:0] used_store_clk,
+    input wire                     used_read_en,
+    input wire                     used_read_slot,
+    input wire [    `KL_DEG_W-1:0] used_read_edge,
+    input wire                     late_en,
+    input wire                     late_out,
+    input wire [     GF_M_MAX-1:0] field_mask,
+
     // syndrome
     // column j the row label times x^j
     input  wire [GF_M_MAX*GF_M_MAX-1:0] syn_matrix,
@@ -49,7 +61,9 @@ module kl_cnp_lane #(
     input  wire                   syn_report,
     output wire                   syn_nonzero,
 
-    output wire [MSG_W-1:0] out_msg,
+    output wire [   MSG_W-1:0] out_msg,
+    output wire [GF_M_MAX-1:0] out_dec,
+    output wire                dec_changed,
 
     // table ports
     output wire [GF_M_MAX+MSG_W-1:0] mul_addr,
@@ -59,7 +73,9 @@ module kl_cnp_lane #(
     output wire [GF_M_MAX+MSG_W-1:0] inv_addr,
     input  wire [            MSG_W-1:0] inv_data,
     output wire [         `KL_CH_W-1:0] ch2msg_addr,
-    input  wire [            MSG_W-1:0] ch2msg_data
+    input  wire [            MSG_W-1:0] ch2msg_data,
+    output wire [          2*MSG_W-1:0] vdec_addr,
+    input  wire [         GF_M_MAX-1:0] vdec_data
 );
 
   `include "kl_gf.vh"
@@ -79,14 +95,21 @@ module kl_cnp_lane #(
   reg [MSG_W-1:0] out_reg;
   reg [GF_M_MAX-1:0] syn_reg;
   reg syn_nonzero_reg;
+  reg [MSG_W-1:0] used_msg_reg;
+  reg [GF_M_MAX-1:0] used_dec_reg;
+  reg [MSG_W-1:0] late_msg_reg;
+  reg [GF_M_MAX-1:0] new_dec_reg;
+  reg [GF_M_MAX-1:0] old_dec_reg;
 
   wire [MSG_W-1:0] backward_data = conv_data[0*MSG_W+:MSG_W];
   wire [MSG_W-1:0] forward_data = conv_data[1*MSG_W+:MSG_W];
   wire [MSG_W-1:0] combine_data = conv_data[2*MSG_W+:MSG_W];
 
-  // input registers
+  // input registers, v2c in place of the message in a layered edge
+  wire [`KL_CH_W-1:0] in_v2c_wide = {{(`KL_CH_W - MSG_W) {1'b0}}, in_v2c};
+
   always @(posedge clk) begin
-    if (in_msg_en) in_msg_reg <= in_msg;
+    if (in_msg_en) in_msg_reg <= in_take_v2c ? in_v2c_wide : in_msg;
   end
 
   always @(posedge clk) begin
@@ -94,8 +117,10 @@ module kl_cnp_lane #(
   end
 
   // channel index to message
+  wire [MSG_W-1:0] y_next = first_pass ? ch2msg_data : in_msg_reg[MSG_W-1:0];
+
   always @(posedge clk) begin
-    if (y_en) y_reg <= first_pass ? ch2msg_data : in_msg_reg[MSG_W-1:0];
+    if (y_en) y_reg <= y_next;
   end
 
   // label product
@@ -192,6 +217,49 @@ module kl_cnp_lane #(
     if (out_en) out_reg <= inv_data;
   end
 
+  // Layered store of the message used and the decision read, written as the
+  // edge leaves the input stage and read for the VN_DEC stage of its departure.
+  wire [MSG_W-1:0] used_msg_view[0:31];
+  wire [GF_M_MAX-1:0] used_dec_view[0:31];
+
+  generate
+    for (entry = 0; entry < 32; entry = entry + 1) begin : g_used
+      if (entry < STORE_DEPTH) begin : g_entry
+        reg [MSG_W-1:0] msg_entry_reg;
+        reg [GF_M_MAX-1:0] dec_entry_reg;
+
+        always @(posedge used_store_clk[entry]) begin
+          msg_entry_reg <= y_next;
+          dec_entry_reg <= in_dec_reg;
+        end
+
+        assign used_msg_view[entry] = msg_entry_reg;
+        assign used_dec_view[entry] = dec_entry_reg;
+      end else begin : g_pad
+        assign used_msg_view[entry] = {MSG_W{1'b0}};
+        assign used_dec_view[entry] = {GF_M_MAX{1'b0}};
+      end
+    end
+  endgenerate
+
+  wire [4:0] used_index = (used_read_slot ? EDGE_SLOTS[4:0] : 5'd0) + {1'b0, used_read_edge};
+
+  always @(posedge clk) begin
+    if (used_read_en) begin
+      used_msg_reg <= used_msg_view[used_index];
+      used_dec_reg <= used_dec_view[used_index];
+    end
+  end
+
+  // new decision, with c2v held back to leave beside it
+  always @(posedge clk) begin
+    if (late_en) begin
+      late_msg_reg <= out_reg;
+      new_dec_reg  <= vdec_data;
+      old_dec_reg  <= used_dec_reg;
+    end
+  end
+
   // syndrome
   wire [GF_M_MAX-1:0] syn_term = kl_gf_matrix_product(syn_matrix, in_dec_reg);
   wire [GF_M_MAX-1:0] syn_next = (syn_start ? {GF_M_MAX{1'b0}} : syn_reg) ^ syn_term;
@@ -209,8 +277,11 @@ module kl_cnp_lane #(
   assign mul_addr = {mul_row, y_reg};
   assign conv_addr = {forward_reg, read_b_reg, forward_reg, read_t_reg, t_reg, backward_reg};
   assign inv_addr = {inv_row, combine_reg};
+  assign vdec_addr = {used_msg_reg, out_reg};
 
-  assign out_msg = out_reg;
+  assign out_msg = late_out ? late_msg_reg : out_reg;
+  assign out_dec = new_dec_reg;
+  assign dec_changed = |((new_dec_reg ^ old_dec_reg) & field_mask);
   assign syn_nonzero = syn_nonzero_reg;
 
 endmodule

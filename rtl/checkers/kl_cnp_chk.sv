@@ -17,9 +17,13 @@ module kl_cnp_chk #(
     input logic [           3:0] cn_in_degree,
     input logic                  cn_in_group,
     input logic [  GF_M_MAX-1:0] cn_in_label,
+    input logic                  cn_in_layered,
     input logic                  cn_out_valid,
     input logic [           3:0] cn_out_edge,
     input logic                  cn_out_group,
+    input logic                  cn_out_layered,
+    input logic                  cn_out_changed,
+    input logic                  cn_vdec_en,
     input logic                  cn_syn_valid,
     input logic [LANE_CNT_W-1:0] cn_active_count,
     input logic [LANE_CNT_W-1:0] syn_active_count,
@@ -33,7 +37,14 @@ module kl_cnp_chk #(
     input logic                  depart_last,
     input logic                  depart_slot,
     input logic                  table_held,
-    input logic                  syn_held
+    input logic                  syn_held,
+    input logic                  used_store_en,
+    input logic                  in_group,
+    input logic [           3:0] in_edge,
+    input logic                  depart_layered,
+    input logic [           3:0] depart_edge,
+    input logic                  flood_out_valid,
+    input logic                  late_valid
 );
 
   `include "kl_chk_start.svh"
@@ -47,7 +58,7 @@ module kl_cnp_chk #(
   logic [3:0] edge_reg;
   logic [3:0] degree_reg;
   logic group_reg;
-  logic [2:0] mode_reg;
+  logic [3:0] mode_reg;
   logic seen_group_reg;
   logic table_seen_reg;
   logic [3:0] table_degree_reg;
@@ -55,8 +66,12 @@ module kl_cnp_chk #(
   logic last_table_en_reg;
   logic seen_edge_reg;
   logic table_arriving_reg;
+  logic table_layered_reg;
+  logic last_layered_reg;
 
-  wire in_mode_changed = {cn_in_first_pass, cn_in_table_en, cn_in_syn_en} != mode_reg;
+  // The first pass flag may change from edge to edge of a layered row group.
+  wire [3:0] in_mode = {cn_in_layered, cn_in_first_pass && !cn_in_layered, cn_in_table_en, cn_in_syn_en};
+  wire in_mode_changed = in_mode != mode_reg;
 
   always_ff @(posedge clk) begin
     if (!checked_rst_n) begin
@@ -73,14 +88,16 @@ module kl_cnp_chk #(
         edge_reg <= cn_in_edge;
         degree_reg <= cn_in_degree;
         group_reg <= cn_in_group;
-        mode_reg <= {cn_in_first_pass, cn_in_table_en, cn_in_syn_en};
+        mode_reg <= in_mode;
         last_table_en_reg <= cn_in_table_en;
+        last_layered_reg <= cn_in_layered;
         seen_edge_reg <= 1'b1;
         if (cn_in_node_start) seen_group_reg <= 1'b1;
         if (cn_in_table_en) table_arriving_reg <= !cn_in_node_end;
         if (cn_in_node_end && cn_in_table_en) begin
           table_seen_reg <= 1'b1;
           table_degree_reg <= cn_in_degree;
+          table_layered_reg <= cn_in_layered;
           since_table_end_reg <= 5'd1;
         end
       end
@@ -136,6 +153,12 @@ module kl_cnp_chk #(
       |-> (cn_in_label >> gf_m) == '0)
   else $error("kl_cnp: label %0d outside GF(2^%0d)", cn_in_label, gf_m);
 
+  // A layered step always runs the check node and the syndrome.
+  a_layered_mode :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_in_valid && cn_in_layered |-> cn_in_table_en && cn_in_syn_en)
+  else $error("kl_cnp: layered edge without the table or the syndrome enable");
+
   a_field_stable :
   assert property (@(posedge clk) disable iff (!checked_rst_n) $changed(gf_m) |-> !syn_held)
   else $error("kl_cnp: gf_m changed while the lanes were busy");
@@ -145,6 +168,11 @@ module kl_cnp_chk #(
   assert property (@(posedge clk) disable iff (!checked_rst_n)
       cn_in_valid && seen_edge_reg && cn_in_table_en != last_table_en_reg |-> !table_held)
   else $error("kl_cnp: table_en changed while table groups were in the lane");
+
+  a_layered_mode_empty :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_in_valid && seen_edge_reg && cn_in_layered != last_layered_reg |-> !table_held)
+  else $error("kl_cnp: schedule changed while table groups were in the lane");
 
   // Bubbles where the degree drops: a table group must not complete its arrival
   // before the previous table group has had its degree in cycles to leave.
@@ -161,12 +189,14 @@ module kl_cnp_chk #(
 
   // The lanes drain within d + 2 cycles of the last table edge, edge 0 of a
   // group of degree d: CH2MSG, then d departure steps from the cycle edge 0 is
-  // in CN_MUL, and the last CN_INV. A longer tail means a register enabled with
-  // nothing left to do.
+  // in CN_MUL, and the last CN_INV. A layered group takes one more for VN_DEC.
+  // A longer tail means a register enabled with nothing left to do.
+  wire [4:0] drain_cycles = {1'b0, table_degree_reg} + (table_layered_reg ? 5'd3 : 5'd2);
+
   a_drain :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
       table_seen_reg && !table_arriving_reg && !(cn_in_valid && cn_in_table_en)
-      && since_table_end_reg > {1'b0, table_degree_reg} + 5'd2 |-> cn_active_count == '0)
+      && since_table_end_reg > drain_cycles |-> cn_active_count == '0)
   else $error("kl_cnp: lanes enabled %0d cycles after a row group of degree %0d ended",
               since_table_end_reg, table_degree_reg);
 
@@ -183,6 +213,36 @@ module kl_cnp_chk #(
   assert property (@(posedge clk) disable iff (!checked_rst_n)
       depart_start |-> !depart_active || depart_last)
   else $error("kl_cnp: row group starts to leave while the one before it is leaving");
+
+  // A layered edge's message and decision entry is written before it is
+  // read: the group that used the slot before has read entry k by the cycle
+  // in which a new edge k writes it.
+  a_used_entry_read :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      used_store_en && depart_active && depart_layered && depart_slot == in_group
+      |-> in_edge < depart_edge)
+  else $error("kl_cnp: layered edge %0d overwrites slot %0d before it was read", in_edge, in_group);
+
+  // A layered output carries c2v and the new decision, one cycle after the
+  // VN_DEC lookup, and never meets a flooding output.
+  a_layered_after_lookup :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_vdec_en |=> cn_out_valid && cn_out_layered)
+  else $error("kl_cnp: VN_DEC lookup without a layered output after it");
+
+  a_layered_from_lookup :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_out_layered |-> cn_out_valid && $past(cn_vdec_en))
+  else $error("kl_cnp: layered output without its VN_DEC lookup");
+
+  a_changed_with_output :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      cn_out_changed |-> cn_out_valid && cn_out_layered)
+  else $error("kl_cnp: decision change flag without a layered output");
+
+  a_outputs_apart :
+  assert property (@(posedge clk) disable iff (!checked_rst_n) !(flood_out_valid && late_valid))
+  else $error("kl_cnp: flooding and layered outputs in one cycle");
 
   // outputs in forward edge order
   logic out_seen_reg;
@@ -243,7 +303,8 @@ module kl_cnp_chk #(
 
   a_reset_state :
   assert property (@(posedge clk)
-      reset_seen && !rst_n |=> !cn_out_valid && !cn_syn_valid && !table_held && !syn_held)
+      reset_seen && !rst_n |=> !cn_out_valid && !cn_syn_valid && !table_held && !syn_held
+      && !cn_vdec_en)
   else $error("kl_cnp: output or busy after reset");
 
 endmodule
@@ -266,9 +327,13 @@ bind kl_cnp kl_cnp_chk #(
     .cn_in_degree    (cn_in_degree),
     .cn_in_group     (cn_in_group),
     .cn_in_label     (cn_in_label),
+    .cn_in_layered   (cn_in_layered),
     .cn_out_valid    (cn_out_valid),
     .cn_out_edge     (cn_out_edge),
     .cn_out_group    (cn_out_group),
+    .cn_out_layered  (cn_out_layered),
+    .cn_out_changed  (cn_out_changed),
+    .cn_vdec_en      (cn_vdec_en),
     .cn_syn_valid    (cn_syn_valid),
     .cn_active_count (cn_active_count),
     .syn_active_count(syn_active_count),
@@ -281,5 +346,12 @@ bind kl_cnp kl_cnp_chk #(
     .depart_last     (depart_last),
     .depart_slot     (depart_slot_reg),
     .table_held      (table_held),
-    .syn_held        (syn_held)
+    .syn_held        (syn_held),
+    .used_store_en   (used_store_en),
+    .in_group        (in_group_reg),
+    .in_edge         (in_edge_reg),
+    .depart_layered  (depart_layered_reg),
+    .depart_edge     (depart_edge_reg),
+    .flood_out_valid (out_valid_reg && !out_layered_reg),
+    .late_valid      (late_valid_reg)
 );

@@ -15,7 +15,12 @@ module kl_cnp_cov #(
     input logic [  `KL_DEG_W-1:0] cn_in_degree,
     input logic [GF_M_MAX-1:0] cn_in_label,
     input logic                   cn_in_syn_en,
-    input logic                   cn_syn_valid
+    input logic                   cn_syn_valid,
+    input logic                   cn_in_layered,
+    input logic                   cn_in_first_pass,
+    input logic                   cn_out_valid,
+    input logic                   cn_out_layered,
+    input logic                   cn_out_changed
 );
 
   `include "kl_chk_start.svh"
@@ -120,6 +125,26 @@ module kl_cnp_cov #(
   end
   c_row_drop_12_4 :
   cover property (row_start && cn_in_degree == 4'd4 && last_degree_reg == 4'd12);
+
+  // a layered row whose edges take CH2MSG and v2c, and layered outputs that
+  // leave every decision as it was
+  reg layer_first_reg;
+  reg layer_v2c_reg;
+  wire layer_edge = row_edge && cn_in_layered;
+  wire layer_first_now = (!cn_in_node_start && layer_first_reg) || cn_in_first_pass;
+  wire layer_v2c_now = (!cn_in_node_start && layer_v2c_reg) || !cn_in_first_pass;
+  always_ff @(posedge clk) begin
+    if (layer_edge) begin
+      layer_first_reg <= layer_first_now;
+      layer_v2c_reg   <= layer_v2c_now;
+    end
+  end
+  c_layered_first_pass_mix :
+  cover property (layer_edge && cn_in_node_end && layer_first_now && layer_v2c_now);
+  c_layered_unchanged :
+  cover property (cn_out_valid && cn_out_layered && !cn_out_changed);
+  c_layered_changed :
+  cover property (cn_out_valid && cn_out_layered && cn_out_changed);
 
 endmodule
 

@@ -28,7 +28,14 @@ module kl_cnp_lane_chk #(
     input wire                 out_en,
     input wire [    MSG_W-1:0] out_reg,
     input wire                 syn_en,
-    input wire [GF_M_MAX-1:0] syn_reg
+    input wire [GF_M_MAX-1:0] syn_reg,
+    input wire                 used_read_en,
+    input wire [    MSG_W-1:0] used_msg_reg,
+    input wire [GF_M_MAX-1:0] used_dec_reg,
+    input wire                 late_en,
+    input wire [    MSG_W-1:0] late_msg_reg,
+    input wire [GF_M_MAX-1:0] new_dec_reg,
+    input wire [GF_M_MAX-1:0] old_dec_reg
 );
 
   `include "kl_chk_start.svh"
@@ -75,6 +82,16 @@ module kl_cnp_lane_chk #(
   assert property (@(posedge clk) disable iff (!checked_rst_n) !syn_en |=> $stable(syn_reg))
   else $error("kl_cnp_lane: syndrome changed without its enable");
 
+  a_used_read_hold :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      !used_read_en |=> $stable(used_msg_reg) && $stable(used_dec_reg))
+  else $error("kl_cnp_lane: layered store read changed without its enable");
+
+  a_late_hold :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      !late_en |=> $stable(late_msg_reg) && $stable(new_dec_reg) && $stable(old_dec_reg))
+  else $error("kl_cnp_lane: decision stage changed without its enable");
+
 endmodule
 
 bind kl_cnp_lane kl_cnp_lane_chk #(
@@ -103,5 +120,12 @@ bind kl_cnp_lane kl_cnp_lane_chk #(
     .out_en      (out_en),
     .out_reg     (out_reg),
     .syn_en      (syn_en),
-    .syn_reg     (syn_reg)
+    .syn_reg     (syn_reg),
+    .used_read_en(used_read_en),
+    .used_msg_reg(used_msg_reg),
+    .used_dec_reg(used_dec_reg),
+    .late_en     (late_en),
+    .late_msg_reg(late_msg_reg),
+    .new_dec_reg (new_dec_reg),
+    .old_dec_reg (old_dec_reg)
 );

@@ -1,5 +1,5 @@
-// Check-node lanes against a model of the check-node equations, with the tables
-// loaded through the broadcast port
+// Check-node lanes against a model of the check-node equations, flooding and
+// layered, with the tables loaded through the broadcast port
 `timescale 1ns / 1ps
 
 module tb;
@@ -23,6 +23,7 @@ module tb;
   logic sel_bank;
   logic load_valid;
   logic load_ready;
+  logic load_set;
   logic load_bank;
   logic [1:0] load_slot;
   logic [3:0] load_gen;
@@ -55,10 +56,17 @@ module tb;
   logic [GF_M_MAX-1:0] cn_in_label;
   logic [LANES*6-1:0] cn_in_msg;
   logic [LANES*GF_M_MAX-1:0] cn_in_dec;
+  logic cn_in_layered;
+  logic [LANES*MSG_W-1:0] cn_in_v2c;
   logic cn_out_valid;
   logic [3:0] cn_out_edge;
   logic cn_out_group;
   logic [LANES*MSG_W-1:0] cn_out_msg;
+  logic cn_out_layered;
+  logic [LANES*GF_M_MAX-1:0] cn_out_dec;
+  logic cn_out_changed;
+  logic cn_vdec_en;
+  logic [LANES*2*MSG_W-1:0] cn_vdec_addr;
   logic cn_syn_valid;
   logic [LANES-1:0] cn_syn_nonzero;
   logic [CNT_W-1:0] cn_active_count;
@@ -78,6 +86,14 @@ module tb;
   wire [LANES*MSG_W-1:0] vn_b_data;
   wire [LANES*GF_M_MAX-1:0] vn_dec_data;
 
+  // The VN_DEC ports carry junk unless the lanes enable them, as kl_vnp does.
+  logic [LANES*2*MSG_W-1:0] junk_dec_addr;
+  wire [LANES*2*MSG_W-1:0] vn_dec_addr = cn_vdec_en ? cn_vdec_addr : junk_dec_addr;
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) junk_dec_addr[lane*2*MSG_W+:2*MSG_W] <= $urandom;
+  end
+
   kl_lane_tbl #(
       .LANES(LANES),
       .MSG_W(MSG_W),
@@ -89,7 +105,7 @@ module tb;
       .sel_bank       ({sel_bank, sel_bank}),
       .s_load_valid   (load_valid),
       .s_load_ready   (load_ready),
-      .s_load_set     (1'b0),
+      .s_load_set     (load_set),
       .s_load_bank    (load_bank),
       .s_load_slot    (load_slot),
       .s_load_gen     (load_gen),
@@ -125,7 +141,7 @@ module tb;
       .vn_a_data      (vn_a_data),
       .vn_b_addr      ('0),
       .vn_b_data      (vn_b_data),
-      .vn_dec_addr    ('0),
+      .vn_dec_addr    (vn_dec_addr),
       .vn_dec_data    (vn_dec_data)
   );
 
@@ -150,10 +166,15 @@ module tb;
       .cn_in_label     (cn_in_label),
       .cn_in_msg       (cn_in_msg),
       .cn_in_dec       (cn_in_dec),
+      .cn_in_layered   (cn_in_layered),
+      .cn_in_v2c       (cn_in_v2c),
       .cn_out_valid    (cn_out_valid),
       .cn_out_edge     (cn_out_edge),
       .cn_out_group    (cn_out_group),
       .cn_out_msg      (cn_out_msg),
+      .cn_out_layered  (cn_out_layered),
+      .cn_out_dec      (cn_out_dec),
+      .cn_out_changed  (cn_out_changed),
       .cn_syn_valid    (cn_syn_valid),
       .cn_syn_nonzero  (cn_syn_nonzero),
       .cn_mul_addr     (cn_mul_addr),
@@ -164,6 +185,9 @@ module tb;
       .cn_inv_data     (cn_inv_data),
       .cn_ch2msg_addr  (cn_ch2msg_addr),
       .cn_ch2msg_data  (cn_ch2msg_data),
+      .cn_vdec_en      (cn_vdec_en),
+      .cn_vdec_addr    (cn_vdec_addr),
+      .vn_dec_data     (vn_dec_data),
       .cn_active_count (cn_active_count),
       .syn_active_count(syn_active_count),
       .busy            (busy)
@@ -191,7 +215,11 @@ module tb;
   typedef struct {
     int edge_number;
     bit group;
+    bit layered;
+    int cycle;
     int msg[LANES];
+    int dec[LANES];
+    bit changed;
   } out_t;
 
   out_t out_queue[$];
@@ -200,6 +228,8 @@ module tb;
   int errors = 0;
   int cycle = 0;
   int outputs_checked = 0;
+  int layered_checked = 0;
+  int unchanged_checked = 0;
   int syndromes_checked = 0;
   int edges_driven = 0;
   int active_cycles = 0;
@@ -250,6 +280,30 @@ module tb;
                expected.edge_number,
                expected.group
                ));
+        if (cycle != expected.cycle)
+          fail($sformatf("edge %0d left in cycle %0d, expected %0d", expected.edge_number, cycle,
+                         expected.cycle));
+        if (cn_out_layered !== expected.layered)
+          fail($sformatf("edge %0d cn_out_layered %0d", expected.edge_number, cn_out_layered));
+        if (expected.layered) begin
+          if (cn_out_changed !== expected.changed)
+            fail($sformatf("edge %0d cn_out_changed %0d, expected %0d", expected.edge_number,
+                           cn_out_changed, expected.changed));
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (cn_out_dec[lane*GF_M_MAX+:GF_M_MAX] !== expected.dec[lane][GF_M_MAX-1:0])
+              fail($sformatf(
+                   "lane %0d edge %0d decision %0d, expected %0d",
+                   lane,
+                   expected.edge_number,
+                   cn_out_dec[lane*GF_M_MAX+:GF_M_MAX],
+                   expected.dec[lane]
+                   ));
+          end
+          layered_checked++;
+          unchanged_checked += !expected.changed;
+        end else if (cn_out_changed !== 1'b0) begin
+          fail("cn_out_changed on a flooding output");
+        end
         for (int lane = 0; lane < LANES; lane++) begin
           if (cn_out_msg[lane*MSG_W+:MSG_W] !== expected.msg[lane][MSG_W-1:0])
             fail($sformatf(
@@ -263,6 +317,8 @@ module tb;
         outputs_checked++;
       end
     end
+    if (rst_n && !cn_out_valid && (cn_out_layered !== 1'b0 || cn_out_changed !== 1'b0))
+      fail("cn_out_layered or cn_out_changed without an output");
     if (rst_n && cn_syn_valid) begin
       if (syn_queue.size() == 0) begin
         fail("syndrome with none expected");
@@ -283,21 +339,39 @@ module tb;
     return source.entry(bank_slot[bank], bank_phase[bank], which, index);
   endfunction
 
-  // One row group: model, then the edges in reverse order.
+  // Old decisions of a layered row group: random, or equal to the new ones in
+  // the field's bits on every lane, or on all lanes but one. Bits at m and
+  // above are random in every case and must not count.
+  typedef enum int {
+    DEC_RANDOM,
+    DEC_SAME,
+    DEC_ONE_LANE
+  } dec_mode_t;
+
+  // One row group: model, then the edges in reverse order. A layered group
+  // reads v2c from cn_in_v2c and the channel index from cn_in_msg, with first
+  // pass flags of its own on every edge.
   task automatic drive_group(input bit first_pass, input bit table_en, input bit syn_en,
                              input int m, input int degree, input bit special_labels,
-                             input bit inner_gaps);
+                             input bit inner_gaps, input bit layered = 0,
+                             input dec_mode_t dec_mode = DEC_RANDOM);
     int label[12];
     int msg[LANES][12];
+    int v2c[LANES][12];
     int dec[LANES][12];
+    bit edge_first[12];
     out_t result[12];
     bit [LANES-1:0] flags;
+    int mask = (1 << m) - 1;
+    int start_cycle;
 
     for (int k = 0; k < degree; k++) begin
       label[k] = special_labels ? alpha_power(m, (1 << m) - 2) : $urandom_range(1, (1 << m) - 1);
+      edge_first[k] = layered ? ($urandom_range(0, 2) == 0) : first_pass;
       for (int lane = 0; lane < LANES; lane++) begin
-        msg[lane][k] = first_pass ? $urandom_range(0, 63) : $urandom_range(0, MSG_N - 1);
-        // bits at m and above are left random, and must not count
+        msg[lane][k] = (edge_first[k] || layered) ? $urandom_range(0, 63) :
+            $urandom_range(0, MSG_N - 1);
+        v2c[lane][k] = $urandom_range(0, MSG_N - 1);
         dec[lane][k] = $urandom_range(0, (1 << GF_M_MAX) - 1);
       end
     end
@@ -306,15 +380,19 @@ module tb;
     for (int k = 0; k < degree; k++) begin
       result[k].edge_number = k;
       result[k].group = group_bit[0];
+      result[k].layered = layered;
+      result[k].changed = 0;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       int t[12];
       int f[12];
       int b[12];
+      int y[12];
       int syndrome = 0;
       for (int k = 0; k < degree; k++) begin
-        int y = first_pass ? lookup(CH2MSG, msg[lane][k], 0) : msg[lane][k];
-        t[k] = lookup(MUL, label[k], y);
+        if (edge_first[k]) y[k] = lookup(CH2MSG, msg[lane][k], 0);
+        else y[k] = layered ? v2c[lane][k] : msg[lane][k];
+        t[k] = lookup(MUL, label[k], y[k]);
       end
       f[0] = t[0];
       for (int k = 1; k < degree; k++) f[k] = lookup(CONV, f[k-1], t[k]);
@@ -326,12 +404,35 @@ module tb;
         else if (k == degree - 1) c = f[degree-2];
         else c = lookup(CONV, f[k-1], b[k+1]);
         result[k].msg[lane] = lookup(INV, label[k], c);
+        result[k].dec[lane] = lookup(DEC, y[k], result[k].msg[lane]);
       end
+
+      // layered decisions read, then their change flags
+      if (layered && dec_mode != DEC_RANDOM) begin
+        for (int k = 0; k < degree; k++) begin
+          int high = $urandom_range(0, (1 << GF_M_MAX) - 1) & ~mask;
+          dec[lane][k] = (result[k].dec[lane] & mask) | high;
+        end
+      end
+      for (int k = 0; k < degree; k++)
+      if (((dec[lane][k] ^ result[k].dec[lane]) & mask) != 0) result[k].changed = 1;
       for (int k = 0; k < degree; k++) syndrome ^= multiply(m, label[k], dec[lane][k]);
       flags[lane] = (syndrome != 0);
     end
-    if (table_en) for (int k = 0; k < degree; k++) out_queue.push_back(result[k]);
-    if (syn_en) syn_queue.push_back(flags);
+    if (layered && dec_mode == DEC_ONE_LANE) begin
+      int lane = $urandom_range(0, LANES - 1);
+      for (int k = 0; k < degree; k++) begin
+        if ($urandom_range(0, 1) == 0) begin
+          dec[lane][k] ^= 1 << $urandom_range(0, m - 1);
+          result[k].changed = 1;
+        end
+      end
+      begin
+        int syndrome = 0;
+        for (int k = 0; k < degree; k++) syndrome ^= multiply(m, label[k], dec[lane][k]);
+        flags[lane] = (syndrome != 0);
+      end
+    end
 
     // bubbles where the degree drops
     repeat ((previous_degree > degree) ? previous_degree - degree : 0) step();
@@ -341,7 +442,8 @@ module tb;
       if (inner_gaps && k != degree - 1 && $urandom_range(0, 3) == 0)
         repeat ($urandom_range(1, 2)) step();
       cn_in_valid = 1;
-      cn_in_first_pass = first_pass;
+      cn_in_layered = layered;
+      cn_in_first_pass = edge_first[k];
       cn_in_table_en = table_en;
       cn_in_syn_en = syn_en;
       cn_in_node_start = (k == degree - 1);
@@ -353,16 +455,28 @@ module tb;
       for (int lane = 0; lane < LANES; lane++) begin
         cn_in_msg[lane*6+:6] = msg[lane][k][5:0];
         cn_in_dec[lane*GF_M_MAX+:GF_M_MAX] = GF_M_MAX'(dec[lane][k]);
+        cn_in_v2c[lane*MSG_W+:MSG_W] = MSG_W'(edge_first[k] ? $urandom : v2c[lane][k]);
       end
       edges_driven++;
+      start_cycle = cycle;
       step();
       idle_inputs();
     end
+
+    // Edge k leaves k + 4 cycles after edge 0 arrives, and a layered edge one
+    // cycle later.
+    for (int k = 0; k < degree; k++) begin
+      result[k].cycle = start_cycle + 4 + k + layered;
+      if (table_en) out_queue.push_back(result[k]);
+    end
+    if (syn_en) syn_queue.push_back(flags);
     group_bit ^= 1;
   endtask
 
   task automatic idle_inputs();
     cn_in_valid = 0;
+    cn_in_layered = $urandom;
+    cn_in_first_pass = $urandom;
     cn_in_node_start = $urandom;
     cn_in_node_end = $urandom;
     cn_in_edge = $urandom;
@@ -372,6 +486,7 @@ module tb;
     for (int lane = 0; lane < LANES; lane++) begin
       cn_in_msg[lane*6+:6] = $urandom;
       cn_in_dec[lane*GF_M_MAX+:GF_M_MAX] = $urandom;
+      cn_in_v2c[lane*MSG_W+:MSG_W] = $urandom;
     end
   endtask
 
@@ -401,16 +516,33 @@ module tb;
     end
   endtask
 
+  // A layer-like pass: layered row groups with random first pass flags, and
+  // old decisions that the new ones change or leave as they are.
+  task automatic run_layers(input int m, input int groups);
+    for (int index = 0; index < groups; index++) begin
+      bit special = ($urandom_range(0, 9) == 0);
+      int degree = special ? 12 : $urandom_range(4, 12);
+      int draw = $urandom_range(0, 7);
+      dec_mode_t mode = (draw < 4) ? DEC_RANDOM : (draw < 6) ? DEC_SAME : DEC_ONE_LANE;
+      if ($urandom_range(0, 7) == 0) repeat ($urandom_range(1, 4)) step();
+      drive_group(0, 1, 1, m, degree, special, $urandom_range(0, 7) == 0, 1, mode);
+    end
+  endtask
+
+  // both sets of an image, the variable-node set for the layered VN_DEC lookups
   task automatic load(input bit bank, input int slot, input int phase);
-    load_valid = 1;
-    load_bank  = bank;
-    load_slot  = slot[1:0];
-    load_gen   = $urandom;
-    load_phase = phase[1:0];
-    while (!load_ready) step();
-    step();
-    load_valid = 0;
-    while (!load_done) step();
+    for (int set = 0; set < 2; set++) begin
+      load_valid = 1;
+      load_set   = set[0];
+      load_bank  = bank;
+      load_slot  = slot[1:0];
+      load_gen   = $urandom;
+      load_phase = phase[1:0];
+      while (!load_ready) step();
+      step();
+      load_valid = 0;
+      while (!load_done) step();
+    end
     bank_slot[bank]  = slot;
     bank_phase[bank] = phase;
   endtask
@@ -427,9 +559,17 @@ module tb;
     wait_idle();
   endtask
 
+  // a layered job between the flooding ones, drained at both ends
+  task automatic run_layered_job(input int m, input int groups);
+    gf_m = m[2:0];
+    run_layers(m, groups);
+    wait_idle();
+  endtask
+
   initial begin
     sel_bank = 1;
     load_valid = 0;
+    load_set = 0;
     load_bank = 0;
     load_slot = 0;
     load_gen = 0;
@@ -452,15 +592,20 @@ module tb;
 
     // GF(4) on bank 0 while bank 1 loads, then GF(8) up to the largest field on bank 1
     fork
-      run_job(2, GROUPS / 4);
+      begin
+        run_job(2, GROUPS / 4);
+        run_layered_job(2, GROUPS / 4);
+      end
       load(1, 2, 1);
     join
     wait_idle();
     sel_bank = 1;
     step();
-    run_job(3, GROUPS / 4);
-    run_job(4, GROUPS / 4);
-    for (int m = 5; m <= GF_M_MAX; m++) run_job(m, GROUPS / 4);
+    for (int m = 3; m <= GF_M_MAX; m++) begin
+      run_layered_job(m, GROUPS / 4);
+      run_job(m, GROUPS / 4);
+      run_layered_job(m, GROUPS / 4);
+    end
 
     // back to bank 0 with a new image, then reset in the middle of a pass
     load(0, 3, 2);
@@ -485,14 +630,38 @@ module tb;
     if (busy || cn_out_valid || cn_syn_valid) fail("lane busy or output after reset");
     run_job(2, GROUPS / 8);
     wait_idle();
+
+    // reset in the middle of a layered pass, then a layered and a flooding job
+    gf_m = GF_M_MAX;
+    fork
+      run_layers(GF_M_MAX, GROUPS / 8);
+      begin
+        repeat (41) step();
+        rst_n = 0;
+      end
+    join_any
+    disable fork;
+    idle_inputs();
+    step();
+    rst_n = 1;
+    out_queue.delete();
+    syn_queue.delete();
+    previous_degree = 0;
+    if (busy || cn_out_valid || cn_syn_valid || cn_vdec_en) fail("lane busy or output after reset");
+    run_layered_job(GF_M_MAX, GROUPS / 8);
+    run_job(3, GROUPS / 8);
+    wait_idle();
     repeat (5) step();
 
     if (out_queue.size() != 0 || syn_queue.size() != 0)
       fail($sformatf("%0d outputs and %0d syndromes never came", out_queue.size(), syn_queue.size()
            ));
-    $display("%0d edges, %0d outputs, %0d syndromes checked, %0d active cycles, %0d errors",
-             edges_driven, outputs_checked, syndromes_checked, active_cycles, errors);
-    if (errors == 0 && outputs_checked > 0 && syndromes_checked > 0) $display("TEST PASSED");
+    $display("%0d edges, %0d outputs (%0d layered, %0d of them unchanged), %0d syndromes checked",
+             edges_driven, outputs_checked, layered_checked, unchanged_checked, syndromes_checked);
+    $display("%0d active cycles, %0d errors", active_cycles, errors);
+    if (errors == 0 && outputs_checked > 0 && syndromes_checked > 0 && layered_checked > 0
+        && unchanged_checked > 0)
+      $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
