@@ -23,3 +23,4 @@ checkers/kl_ram_1p_chk.sv
 checkers/kl_ram_1r1w_chk.sv
 checkers/kl_quiet_chk.sv
 checkers/kl_top_chk.sv
+checkers/kl_lanes_chk.sv

@@ -1,0 +1,44 @@
+// Layered steps between the variable-node and the check-node lanes
+module kl_lanes_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic vn_v2c_valid,
+    input logic cn_in_valid,
+    input logic cn_in_layered
+);
+
+  `include "kl_chk_start.svh"
+
+  // The check-node lanes take v2c in the cycle kl_vnp presents it, so the step
+  // must reach the check-node bus exactly then.
+  a_v2c_meets_step :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      vn_v2c_valid == (cn_in_valid && cn_in_layered))
+  else $error("kl_lanes: v2c valid %0d beside a layered check-node edge %0d", vn_v2c_valid,
+              cn_in_valid && cn_in_layered);
+
+endmodule
+
+bind kl_top kl_lanes_chk u_kl_lanes_chk (
+    .clk          (clk),
+    .rst_n        (unit_rst_n),
+    .vn_v2c_valid (u_vnp.vn_v2c_valid),
+    .cn_in_valid  (u_cnp.cn_in_valid),
+    .cn_in_layered(u_cnp.cn_in_layered)
+);
+
+// Enables of the layered stages, held to the quiescing rule like the lanes'
+// other enables (see kl_top_chk)
+bind kl_cnp_lane kl_quiet_chk #(
+    .ENABLES(2)
+) u_kl_layered_quiet_chk (
+    .quiet_required(kl_top.u_kl_top_chk.quiet_required),
+    .enables       ({used_read_en, late_en})
+);
+
+bind kl_vnp_lane kl_quiet_chk #(
+    .ENABLES(2)
+) u_kl_layered_quiet_chk (
+    .quiet_required(kl_top.u_kl_top_chk.quiet_required),
+    .enables       ({layer_en, layer_b_en})
+);
