@@ -26,10 +26,14 @@ module kl_syn_lanes #(
     input  wire [      GF_M_MAX-1:0] cn_in_label,
     input  wire [LANES*`KL_CH_W-1:0] cn_in_msg,
     input  wire [LANES*GF_M_MAX-1:0] cn_in_dec,
+    input  wire                      cn_in_layered,
     output wire                      cn_out_valid,
     output wire [     `KL_DEG_W-1:0] cn_out_edge,
     output wire                      cn_out_group,
     output wire [   LANES*MSG_W-1:0] cn_out_msg,
+    output wire                      cn_out_layered,
+    output wire [LANES*GF_M_MAX-1:0] cn_out_dec,
+    output wire                      cn_out_changed,
     output wire                      cn_syn_valid,
     output wire [         LANES-1:0] cn_syn_nonzero,
     output wire [    LANE_CNT_W-1:0] cn_active_count,
@@ -45,6 +49,10 @@ module kl_syn_lanes #(
     input  wire                      vn_in_group,
     input  wire [   LANES*MSG_W-1:0] vn_in_msg,
     input  wire [LANES*`KL_CH_W-1:0] vn_in_ch,
+    input  wire                      vn_in_layered,
+    input  wire                      vn_in_read_a,
+    input  wire                      vn_in_read_b,
+    input  wire [   LANES*MSG_W-1:0] vn_in_msg_b,
     output wire                      vn_out_valid,
     output wire [    `KL_VDEG_W-1:0] vn_out_edge,
     output wire                      vn_out_group,
@@ -52,6 +60,7 @@ module kl_syn_lanes #(
     output wire                      vn_dec_valid,
     output wire                      vn_dec_group,
     output wire [LANES*GF_M_MAX-1:0] vn_dec,
+    output wire                      vn_v2c_valid,
     output wire [    LANE_CNT_W-1:0] vn_active_count,
     output wire                      vnp_busy,
 
@@ -192,6 +201,11 @@ module kl_syn_lanes #(
   assign other_vn_dec_addr = vn_dec_addr[LANES*2*MSG_W-1:4*MSG_W];
   assign vn_dec_data[LANES*GF_M_MAX-1:2*GF_M_MAX] = other_vn_dec_data;
 
+  // layered v2c and VN_DEC lookups between the two units
+  wire [      LANES*MSG_W-1:0] vn_v2c;
+  wire                         cn_vdec_en;
+  wire [    LANES*2*MSG_W-1:0] cn_vdec_addr;
+
   kl_cnp #(
       .LANES(LANES),
       .EDGES(EDGES),
@@ -214,10 +228,15 @@ module kl_syn_lanes #(
       .cn_in_label     (cn_in_label),
       .cn_in_msg       (cn_in_msg),
       .cn_in_dec       (cn_in_dec),
+      .cn_in_layered   (cn_in_layered),
+      .cn_in_v2c       (vn_v2c),
       .cn_out_valid    (cn_out_valid),
       .cn_out_edge     (cn_out_edge),
       .cn_out_group    (cn_out_group),
       .cn_out_msg      (cn_out_msg),
+      .cn_out_layered  (cn_out_layered),
+      .cn_out_dec      (cn_out_dec),
+      .cn_out_changed  (cn_out_changed),
       .cn_syn_valid    (cn_syn_valid),
       .cn_syn_nonzero  (cn_syn_nonzero),
       .cn_mul_addr     (cn_mul_addr),
@@ -228,6 +247,9 @@ module kl_syn_lanes #(
       .cn_inv_data     (cn_inv_data),
       .cn_ch2msg_addr  (cn_ch2msg_addr),
       .cn_ch2msg_data  (cn_ch2msg_data),
+      .cn_vdec_en      (cn_vdec_en),
+      .cn_vdec_addr    (cn_vdec_addr),
+      .vn_dec_data     (vn_dec_data),
       .cn_active_count (cn_active_count),
       .syn_active_count(syn_active_count),
       .busy            (cnp_busy)
@@ -249,6 +271,10 @@ module kl_syn_lanes #(
       .vn_in_group     (vn_in_group),
       .vn_in_msg       (vn_in_msg),
       .vn_in_ch        (vn_in_ch),
+      .vn_in_layered   (vn_in_layered),
+      .vn_in_read_a    (vn_in_read_a),
+      .vn_in_read_b    (vn_in_read_b),
+      .vn_in_msg_b     (vn_in_msg_b),
       .vn_out_valid    (vn_out_valid),
       .vn_out_edge     (vn_out_edge),
       .vn_out_group    (vn_out_group),
@@ -256,12 +282,16 @@ module kl_syn_lanes #(
       .vn_dec_valid    (vn_dec_valid),
       .vn_dec_group    (vn_dec_group),
       .vn_dec          (vn_dec),
+      .vn_v2c_valid    (vn_v2c_valid),
+      .vn_v2c          (vn_v2c),
       .vn_a_addr       (vn_a_addr),
       .vn_a_data       (vn_a_data),
       .vn_b_addr       (vn_b_addr),
       .vn_b_data       (vn_b_data),
       .vn_dec_addr     (vn_dec_addr),
       .vn_dec_data     (vn_dec_data),
+      .cn_vdec_en      (cn_vdec_en),
+      .cn_vdec_addr    (cn_vdec_addr),
       .vn_active_count (vn_active_count),
       .busy            (vnp_busy)
   );
