@@ -41,8 +41,9 @@ module kl_cnp_chk #(
     input logic                  used_store_en,
     input logic                  in_group,
     input logic [           3:0] in_edge,
-    input logic                  depart_layered,
-    input logic [           3:0] depart_edge,
+    input logic                  used_read_en,
+    input logic                  combine_group,
+    input logic [           3:0] combine_edge,
     input logic                  flood_out_valid,
     input logic                  late_valid
 );
@@ -214,14 +215,30 @@ module kl_cnp_chk #(
       depart_start |-> !depart_active || depart_last)
   else $error("kl_cnp: row group starts to leave while the one before it is leaving");
 
-  // A layered edge's message and decision entry is written before it is
-  // read: the group that used the slot before has read entry k by the cycle
-  // in which a new edge k writes it.
-  a_used_entry_read :
+  // Every entry of the layered store is read exactly once after it is
+  // written: never overwritten before its departure reads it, which may be in
+  // the cycle of the new write, and never read unwritten.
+  logic [23:0] used_pending_reg;
+  wire [4:0] used_write_entry = {1'b0, in_edge} + (in_group ? 5'd12 : 5'd0);
+  wire [4:0] used_read_entry = {1'b0, combine_edge} + (combine_group ? 5'd12 : 5'd0);
+  wire [23:0] used_write_mask = used_store_en ? 24'd1 << used_write_entry : '0;
+  wire [23:0] used_read_mask = used_read_en ? 24'd1 << used_read_entry : '0;
+
+  always_ff @(posedge clk) begin
+    if (!checked_rst_n) used_pending_reg <= '0;
+    else used_pending_reg <= (used_pending_reg & ~used_read_mask) | used_write_mask;
+  end
+
+  a_used_entry_read_first :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      used_store_en && depart_active && depart_layered && depart_slot == in_group
-      |-> in_edge < depart_edge)
+      (used_write_mask & used_pending_reg & ~used_read_mask) == '0)
   else $error("kl_cnp: layered edge %0d overwrites slot %0d before it was read", in_edge, in_group);
+
+  a_used_entry_written :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      (used_read_mask & ~used_pending_reg) == '0)
+  else $error("kl_cnp: layered edge %0d of slot %0d read before it was written", combine_edge,
+              combine_group);
 
   // A layered output carries c2v and the new decision, one cycle after the
   // VN_DEC lookup, and never meets a flooding output.
@@ -350,8 +367,9 @@ bind kl_cnp kl_cnp_chk #(
     .used_store_en   (used_store_en),
     .in_group        (in_group_reg),
     .in_edge         (in_edge_reg),
-    .depart_layered  (depart_layered_reg),
-    .depart_edge     (depart_edge_reg),
+    .used_read_en    (used_read_en),
+    .combine_group   (combine_group_reg),
+    .combine_edge    (combine_edge_reg),
     .flood_out_valid (out_valid_reg && !out_layered_reg),
     .late_valid      (late_valid_reg)
 );
