@@ -93,7 +93,9 @@
 
 // Profile image
 `define KL_PROF_MAGIC 8'h4B
-`define KL_PROF_VERSION 8'd2
+`define KL_PROF_VERSION 8'd3
+// images made before the schedule byte, read as flooding
+`define KL_PROF_VERSION_FLOODING 8'd2
 `define KL_PROF_HDR_BEATS 18
 
 // Profile list entries read through kl_profile_tbl's list ports. The label

@@ -225,6 +225,7 @@ module kl_profile_tbl #(
 
   // header fields of the image being loaded, as full bytes for the range checks
   reg [7:0] image_m_reg;
+  reg image_scheduled_reg;
   reg [7:0] image_z_reg;
   reg [7:0] image_mb_reg;
   reg [7:0] image_nb_reg;
@@ -440,7 +441,10 @@ module kl_profile_tbl #(
   wire [9:0] head_edge_groups = head_c_wide * head_z_groups;
   wire lanes_aligned = (head_z & (LANES[7:0] - 8'd1)) == 8'd0;
 
-  wire scalar_bad = (header_byte[0] != `KL_PROF_MAGIC) || (header_byte[1] != `KL_PROF_VERSION)
+  // a version 2 image has no schedule byte and is flooding
+  wire version_scheduled = (header_byte[1] == `KL_PROF_VERSION);
+  wire scalar_bad = (header_byte[0] != `KL_PROF_MAGIC)
+      || (!version_scheduled && (header_byte[1] != `KL_PROF_VERSION_FLOODING))
       || (head_m < 8'd2) || (head_m > LAYOUT_GF_M_MAX)
       || (head_z < 8'd16) || (head_z > 8'd128) || (head_z[3:0] != 4'd0) || !lanes_aligned
       || (head_mb < 8'd2) || (head_mb > 8'd8)
@@ -462,17 +466,19 @@ module kl_profile_tbl #(
   // table layout of the image, which must be the build's, and the schedule
   wire layout_beat = header_valid_reg && (header_index_reg == HDR_LAYOUT);
   wire layout_bad = (header_byte[0] != LAYOUT_MSG_W) || (header_byte[1] != LAYOUT_GF_M_MAX);
-  wire schedule_bad = (header_byte[2] != `KL_SCHED_FLOODING)
+  wire schedule_bad = image_scheduled_reg && (header_byte[2] != `KL_SCHED_FLOODING)
       && (header_byte[2] != `KL_SCHED_LAYERED);
 
   always @(posedge clk) begin
     if (!rst_n) layered_reg <= {SLOTS{1'b0}};
-    else if (layout_beat) layered_reg[slot_reg] <= (header_byte[2] == `KL_SCHED_LAYERED);
+    else if (layout_beat)
+      layered_reg[slot_reg] <= image_scheduled_reg && (header_byte[2] == `KL_SCHED_LAYERED);
   end
 
   always @(posedge clk) begin
     if (scalar_beat) begin
       image_m_reg   <= head_m;
+      image_scheduled_reg <= version_scheduled;
       image_z_reg   <= head_z;
       image_mb_reg  <= head_mb;
       image_nb_reg  <= head_nb;

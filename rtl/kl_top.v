@@ -290,7 +290,10 @@ module kl_top #(
   wire                         vn_in_read_a;
   wire                         vn_in_read_b;
   wire [      LANES*MSG_W-1:0] vn_in_msg_b;
+  // read by the bound top-level checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                         vn_v2c_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [      LANES*MSG_W-1:0] vn_v2c;
   wire                         vn_out_valid;
   wire [       `KL_VDEG_W-1:0] vn_out_edge;

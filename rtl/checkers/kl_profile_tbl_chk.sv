@@ -95,6 +95,7 @@ module kl_profile_tbl_chk #(
     input wire [4*`KL_RE_FIRST_BIT-1:0] beat_fields,
     input wire col_beat,
     input wire [HDR_W-1:0] header_index_reg,
+    input wire header_valid_reg,
     input wire [7:0] image_c_reg,
     input wire link_we,
     input wire [`KL_CIRC_W-1:0] link_index,
@@ -254,20 +255,25 @@ module kl_profile_tbl_chk #(
   |-> image_m_reg >= 8'd2 && int'(image_m_reg) <= GF_M_MAX);
 
   // A load completes OK only with a known schedule, and a valid slot shows
-  // the schedule of its image.
+  // the schedule of its image. A version 2 image has no schedule byte and is
+  // flooding.
   reg [7:0] schedule_reg;
+  reg [7:0] version_reg;
   reg [`KL_SLOTS-1:0] layered_model_reg;
 
   always @(posedge clk) begin
+    if (header_valid_reg && header_index_reg == '0) version_reg <= header_data_reg[15:8];
     if (s_job_valid && s_job_ready) schedule_reg <= 8'hFF;
-    else if (layout_beat) schedule_reg <= header_data_reg[23:16];
+    else if (layout_beat) schedule_reg <= (version_reg == 8'd2) ? 8'd0 : header_data_reg[23:16];
     if (m_done_valid && m_done_ready) layered_model_reg[slot_reg] <= (schedule_reg == 8'd1);
   end
 
   assert_ok_schedule :
   assert property (m_done_valid && m_done_status == `KL_ST_OK |-> schedule_reg <= 8'd1);
+  assert_ok_version :
+  assert property (m_done_valid && m_done_status == `KL_ST_OK |-> version_reg inside {8'd2, 8'd3});
   assert_schedule_refused :
-  assert property (layout_beat && header_data_reg[23:16] > 8'd1 |-> schedule_bad);
+  assert property (layout_beat && version_reg == 8'd3 && header_data_reg[23:16] > 8'd1 |-> schedule_bad);
 
   generate
     for (genvar slot = 0; slot < `KL_SLOTS; slot++) begin : g_layered

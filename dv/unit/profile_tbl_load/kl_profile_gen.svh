@@ -45,6 +45,8 @@ class kl_profile;
   int zero_index;
   int punct;
   int schedule;
+  // header version: 3 carries the schedule byte, 2 is flooding with byte 258 ignored
+  int version = 3;
 
   // row-order list and column-order list
   int row[48];
@@ -162,6 +164,7 @@ class kl_profile;
     zero_index = $urandom_range(0, 63);
     punct = $urandom_range(0, (1 << nb) - 1) & $urandom_range(0, (1 << nb) - 1);
     schedule = $urandom_range(0, 1);
+    version = schedule ? 3 : $urandom_range(2, 3);
     build_header();
   endfunction
 
@@ -240,7 +243,7 @@ class kl_profile;
   function void build_header();
     for (int i = 0; i < 288; i++) header[i] = 8'h00;
     header[0] = 8'h4B;
-    header[1] = 8'd2;
+    header[1] = version;
     header[2] = m;
     header[3] = z;
     header[4] = mb;
@@ -261,7 +264,7 @@ class kl_profile;
     for (int i = 0; i < c; i++) header[208+i] = order[i];
     header[256] = msg_w;
     header[257] = field_limit;
-    header[258] = schedule;
+    header[258] = (version == 3) ? schedule : $urandom_range(0, 255);
     for (int i = 259; i < 288; i++) header[i] = $urandom_range(0, 255);
   endfunction
 

@@ -801,8 +801,8 @@ module tb;
         return "label ratio 1";
       end
       40: begin
-        p.header[1] = 8'd3;
-        return "version 3";
+        p.header[1] = 8'd4;
+        return "version 4";
       end
       41: begin
         p.header[256] = MSG_W - 1;
@@ -849,10 +849,12 @@ module tb;
         return "label 40 at m = 5";
       end
       50: begin
+        p.header[1] = 8'd3;
         p.header[258] = 8'd2;
         return "schedule 2";
       end
       51: begin
+        p.header[1] = 8'd3;
         p.header[258] = 8'd255;
         return "schedule 255";
       end
