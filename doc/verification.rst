@@ -76,7 +76,11 @@ Test plan
        and C Z limits of the build, decodes after sixteen loads of another
        profile into one slot, a load that starts in the cycle a set
        broadcast of its own slot starts, with the broadcast cut short or
-       whole (unit)
+       whole (unit), schedule bytes 2 and 255 refused, the schedule of
+       flooding and layered slots, and the column links of every row-order
+       entry against a search of the image's column-order list, over random
+       profiles with degree-2 and degree-3 columns and rows, columns and
+       entries in random order (unit)
    * - decoding
      - top ``load_decode``, ``encode_decode``, ``random_codes``; unit
        ``cnp_*``, ``vnp_*``, ``msgmem_perm_*``, ``iter_ctl_*``
@@ -505,7 +509,9 @@ burst covers in ``kl_dma_chk``, three set load cancels in
        ``c_refused_row_list``, ``c_refused_column_order``,
        ``c_refused_column_list``, ``c_refused_degree``,
        ``c_load_waits_for_room`` (an image request held back until the load
-       buffer has room)
+       buffer has room), ``c_loaded_layered``, ``c_refused_schedule``,
+       ``c_link_degree_2_*`` and ``c_link_degree_3_*`` (a column link with
+       each of a and b before or after its entry in the row-order list)
      - ``kl_regs_jobq_cov``, ``kl_profile_tbl_cov``,
        ``kl_profile_tbl_check_cov``
    * - decoding
