@@ -4,11 +4,12 @@
 // as the header and then requests of at most 32 beats. Header beats are
 // range-checked and stored as they arrive, then three passes over the lists
 // check the list rules one entry a cycle and fill in the precomputed flags,
-// column links and degrees, while the table words stream into the phase and frontend stores.
-// Broadcasts read a store one word a cycle and win its port over the load,
-// whose words wait in a 64-word buffer. A table request is issued only when
-// the buffer has room for all of its words, so the unit takes every image
-// beat in the cycle it arrives and never holds the shared read channel.
+// column links and degrees, while the table words stream into the phase and
+// frontend stores. Broadcasts read a store one word a cycle and win its port
+// over the load, whose words wait in a 64-word buffer. A table request is
+// issued only when the buffer has room for all of its words, so the unit takes
+// every image beat in the cycle it arrives and never holds the shared read
+// channel.
 module kl_profile_tbl #(
     parameter integer LANES = 16,
     parameter integer EDGES = 6144,

@@ -7,9 +7,9 @@
 // column links and the degrees one entry a cycle as the checks pass over the
 // lists. Every entry has its own clock gates for the row fields, the column
 // fields, the links and the degrees, under one gate for the slot, and its
-// flags keep plain enables. Three read
-// ports serve the checks, and list ports A and B read any slot
-// combinationally, with the indices past the 48 entries read as 0.
+// flags keep plain enables. Three read ports serve the checks, and list ports
+// A and B read any slot combinationally, with the indices past the 48 entries
+// read as 0.
 module kl_profile_tbl_lists #(
     parameter integer GF_M_MAX = 4
 ) (
