@@ -512,7 +512,15 @@ table-bank policy.
 ``kl_msgmem_perm`` is a four-stage pipeline from step to lane bus: address,
 RAM read, rotate, lane register. Its write-back records sit in a ring of
 eight nodes of sixteen edges, addressed by node and edge number, and each
-lane bus has its own group parity.
+lane bus has its own group parity. A layered step takes the same four
+stages to the variable-node bus and then two delay registers to the
+check-node bus, which hold the rotated channel index, the decision and the
+node fields. Its records also keep the two symbol addresses of the step, in
+a store of their own that only layered steps write, so that the decision
+goes back through the inverse rotation to a bank address per bank. The ring
+is not deepened for the longer layered latency, because at degree 4 a node
+stays about 18 cycles from its first step to its last write and a new node
+comes every 4 cycles, so about five nodes are in the ring.
 
 ``kl_lane_tbl`` runs the load sequence and keeps the bank tags and the bank
 selects once, a tag per bank and a select per table set. The tables
