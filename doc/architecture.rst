@@ -549,6 +549,22 @@ flag comes two cycles after the row's last arriving edge. ``kl_vnp`` has the sam
 (``kl_vnp_lane``), with the first output two cycles after a node's last edge
 and the decision one cycle later.
 
+A layered edge passes ``kl_vnp`` without a node. Its ``VN_A`` address comes
+straight from the lane bus, a cycle earlier than that of a flooding edge, and
+the result goes with y_b into the ``VN_B`` address register, so v2c is in the
+output register two cycles after the edge arrived, when ``kl_msgmem_perm``
+presents the step to ``kl_cnp``. The check-node lane registers v2c in place of
+the message. As the edge leaves the input stage, the message used and the
+decision read go into a store of 24 entries (both slots) per lane, each entry
+behind a clock gate shared by the lanes, and the departure reads the entry
+at the edge's combine stage. The group two behind, which shares the slot, can
+write the same entry in that same cycle at the earliest, so the plain
+degree-drop bubbles are enough and no extra bubble is needed. After
+``CN_INV`` the lane looks up ``VN_DEC`` with v2c and c2v through the ports
+of ``kl_vnp`` and holds c2v one more cycle, so a layered output leaves five
+cycles after the row's last arriving edge and the lanes stay enabled d + 3
+cycles. The store and its gates add 25 clock gates to every build.
+
 ``kl_output``
 ~~~~~~~~~~~~~
 
