@@ -1055,9 +1055,12 @@ Table sets in a layered job
 Every layered step uses both sets of its iteration's phase, the check-node
 set in ``kl_cnp`` and ``VN_DEC``, and the variable-node set in ``kl_vnp``. A
 layer waits before its first step until both sets of its phase are in
-banks. ``TABLE_WAIT`` counts every cycle in which the first step of a pass or
-layer is held and a set of its phase is not yet in a bank with a valid tag,
-whatever else the step also waits for. The bank selects
+banks. ``kl_iter_ctl`` pulses ``table_wait``, registered and so one cycle
+late, for every cycle in which the first step of a pass or layer is held only
+because a set of its phase is not yet selectable, and ``TABLE_WAIT`` counts
+these pulses. A cycle in which the step also waits for the decision release
+does not count. The tag of a finished load reaches ``kl_iter_ctl`` a cycle
+after it turns valid, so that cycle counts too. The bank selects
 of both sets move at layer 0 of the iteration that starts the phase.
 
 Let iteration k run phase p = p(k), and let p' = p(k + 1) be the phase that
@@ -1081,9 +1084,10 @@ idle bank of each set, cancels and aborts follow the flooding rules per set
 waits for exactly the jobs that need these sets. A load stops only while its
 slot is invalid or being rewritten.
 
-An abort of the ring of a running layered job ends it after its running
-layer drains, or at once while it waits for a set. A job that waits for the
-decision release is ended the same way.
+An abort of the ring of a running layered job stops its layer at the next
+row-group boundary, as it stops a flooding pass, and ends the job once the
+issued steps have drained. A job that waits for a set or for the decision
+release is ended at once.
 
 Loader
 ~~~~~~

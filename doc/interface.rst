@@ -995,9 +995,11 @@ first: from layer 0 of iteration 1 when k = 1, and otherwise once the first
 layer of iteration k that is not clean has finished its last write, because
 the job cannot then end in iteration k. A layer whose sets have not finished
 loading waits before its first step. ``TABLE_WAIT`` adds one for every cycle
-in which the first step of a pass or a layer of either schedule is held and
-a table set of its phase is not yet loaded, whatever else it also waits
-for. It wraps at 2^32 like the other counters.
+in which the first step of a pass or a layer of either schedule is held only
+because a table set of its phase is not yet loaded, plus one cycle per wait
+for the load's completion to be seen. A cycle in which the decoder also waits
+for the previous job's decisions to be read out does not count. It wraps at
+2^32 like the other counters.
 
 For a run of decodes of the default profile, ``CN_ACTIVE`` must stay within
 1.05 × (edges of the code) × (iterations run), and ``VN_ACTIVE`` the same.
