@@ -1027,7 +1027,7 @@ index on ``vn_in_ch``, copy A's word on ``vn_in_msg`` and copy B's on
 ``vn_in_msg_b``, all in lane order. Node start, end, edge and degree are not
 used by a layered edge. ``kl_vnp`` returns v2c on ``vn_v2c`` exactly two
 cycles later (``VN_A`` in the first cycle, ``VN_B`` or a register in the
-second), with ``vn_v2c_valid``. In that same cycle ``kl_msgmem_perm``
+second). In that same cycle ``kl_msgmem_perm``
 presents the step on the check-node bus with ``cn_in_layered`` high,
 ``cn_in_msg`` holding the channel index and ``cn_in_dec`` the decision read,
 and ``kl_cnp`` takes ``vn_v2c`` as the lane's message unless

@@ -290,10 +290,6 @@ module kl_top #(
   wire                         vn_in_read_a;
   wire                         vn_in_read_b;
   wire [      LANES*MSG_W-1:0] vn_in_msg_b;
-  // read by the bound top-level checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                         vn_v2c_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [      LANES*MSG_W-1:0] vn_v2c;
   wire                         vn_out_valid;
   wire [       `KL_VDEG_W-1:0] vn_out_edge;
@@ -1043,7 +1039,6 @@ module kl_top #(
       .vn_in_read_a    (vn_in_read_a),
       .vn_in_read_b    (vn_in_read_b),
       .vn_in_msg_b     (vn_in_msg_b),
-      .vn_v2c_valid    (vn_v2c_valid),
       .vn_v2c          (vn_v2c),
       .cn_vdec_en      (cn_vdec_en),
       .cn_vdec_addr    (cn_vdec_addr),

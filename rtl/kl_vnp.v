@@ -42,7 +42,6 @@ module kl_vnp #(
     output wire [LANES*GF_M_MAX-1:0] vn_dec,
 
     // layered variable-to-check messages
-    output wire                   vn_v2c_valid,
     output wire [LANES*MSG_W-1:0] vn_v2c,
 
     // table lookups
@@ -255,7 +254,6 @@ module kl_vnp #(
   assign vn_out_group = out_group_reg;
   assign vn_dec_valid = dec_valid_reg;
   assign vn_dec_group = dec_group_reg;
-  assign vn_v2c_valid = v2c_valid_reg;
   assign vn_v2c = vn_out_msg;
 
 endmodule

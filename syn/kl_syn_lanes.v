@@ -60,7 +60,6 @@ module kl_syn_lanes #(
     output wire                      vn_dec_valid,
     output wire                      vn_dec_group,
     output wire [LANES*GF_M_MAX-1:0] vn_dec,
-    output wire                      vn_v2c_valid,
     output wire [    LANE_CNT_W-1:0] vn_active_count,
     output wire                      vnp_busy,
 
@@ -282,7 +281,6 @@ module kl_syn_lanes #(
       .vn_dec_valid    (vn_dec_valid),
       .vn_dec_group    (vn_dec_group),
       .vn_dec          (vn_dec),
-      .vn_v2c_valid    (vn_v2c_valid),
       .vn_v2c          (vn_v2c),
       .vn_a_addr       (vn_a_addr),
       .vn_a_data       (vn_a_data),

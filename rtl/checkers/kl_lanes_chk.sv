@@ -22,7 +22,7 @@ endmodule
 bind kl_top kl_lanes_chk u_kl_lanes_chk (
     .clk          (clk),
     .rst_n        (unit_rst_n),
-    .vn_v2c_valid (u_vnp.vn_v2c_valid),
+    .vn_v2c_valid (u_vnp.v2c_valid_reg),
     .cn_in_valid  (u_cnp.cn_in_valid),
     .cn_in_layered(u_cnp.cn_in_layered)
 );

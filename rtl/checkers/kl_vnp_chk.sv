@@ -220,7 +220,7 @@ bind kl_vnp kl_vnp_chk #(
     .vn_out_group    (vn_out_group),
     .vn_dec_valid    (vn_dec_valid),
     .vn_dec_group    (vn_dec_group),
-    .vn_v2c_valid    (vn_v2c_valid),
+    .vn_v2c_valid    (v2c_valid_reg),
     .cn_vdec_en      (cn_vdec_en),
     .vn_active_count (vn_active_count),
     .busy            (busy),

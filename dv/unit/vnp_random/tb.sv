@@ -53,7 +53,8 @@ module tb;
   logic vn_in_read_a;
   logic vn_in_read_b;
   logic [LANES*MSG_W-1:0] vn_in_msg_b;
-  logic vn_v2c_valid;
+  // v2c valid is internal, and the checkers read it the same way
+  wire vn_v2c_valid = dut.v2c_valid_reg;
   logic [LANES*MSG_W-1:0] vn_v2c;
   logic cn_vdec_en;
   logic [LANES*2*MSG_W-1:0] cn_vdec_addr;
@@ -156,7 +157,6 @@ module tb;
       .vn_dec_valid    (vn_dec_valid),
       .vn_dec_group    (vn_dec_group),
       .vn_dec          (vn_dec),
-      .vn_v2c_valid    (vn_v2c_valid),
       .vn_v2c          (vn_v2c),
       .vn_a_addr       (vn_a_addr),
       .vn_a_data       (vn_a_data),
