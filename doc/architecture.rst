@@ -424,6 +424,15 @@ channel. Four requests fill the buffer, which keeps as many beats in flight
 as the DMA's eight bursts. After a read error or an abort no new request is
 issued. A broadcast word leaves two cycles after its read.
 
+The column links of the layered schedule come from the column pass. Its
+entries pass through a window of five, and an entry is linked when it sits in
+the middle, so the window holds every other circulant of its column. The
+entry's place in its column (from the column's first flag) and the column
+degree (from the row pass's counts) choose a and b among its neighbours, two
+comparators give the availability bits, and one write a cycle stores the
+fields behind a clock gate per entry. The last links are written early in the
+degree pass, so a load takes as many cycles as before.
+
 ``kl_frontend``
 ~~~~~~~~~~~~~~~
 
@@ -512,7 +521,15 @@ table-bank policy.
 ``kl_msgmem_perm`` is a four-stage pipeline from step to lane bus: address,
 RAM read, rotate, lane register. Its write-back records sit in a ring of
 eight nodes of sixteen edges, addressed by node and edge number, and each
-lane bus has its own group parity.
+lane bus has its own group parity. A layered step takes the same four
+stages to the variable-node bus and then two delay registers to the
+check-node bus, which hold the rotated channel index, the decision and the
+node fields. Its records also keep the two symbol addresses of the step, in
+a store of their own that only layered steps write, so that the decision
+goes back through the inverse rotation to a bank address per bank. The ring
+is not deepened for the longer layered latency, because at degree 4 a node
+stays about 18 cycles from its first step to its last write and a new node
+comes every 4 cycles, so about five nodes are in the ring.
 
 ``kl_lane_tbl`` runs the load sequence and keeps the bank tags and the bank
 selects once, a tag per bank and a select per table set. The tables
@@ -548,6 +565,22 @@ degree drop put the group before it in its last step by then. The syndrome
 flag comes two cycles after the row's last arriving edge. ``kl_vnp`` has the same structure
 (``kl_vnp_lane``), with the first output two cycles after a node's last edge
 and the decision one cycle later.
+
+A layered edge passes ``kl_vnp`` without a node. Its ``VN_A`` address comes
+straight from the lane bus, a cycle earlier than that of a flooding edge, and
+the result goes with y_b into the ``VN_B`` address register, so v2c is in the
+output register two cycles after the edge arrived, when ``kl_msgmem_perm``
+presents the step to ``kl_cnp``. The check-node lane registers v2c in place of
+the message. As the edge leaves the input stage, the message used and the
+decision read go into a store of 24 entries (both slots) per lane, each entry
+behind a clock gate shared by the lanes, and the departure reads the entry
+at the edge's combine stage. The group two behind, which shares the slot, can
+write the same entry in that same cycle at the earliest, so the plain
+degree-drop bubbles are enough and no extra bubble is needed. After
+``CN_INV`` the lane looks up ``VN_DEC`` with v2c and c2v through the ports
+of ``kl_vnp`` and holds c2v one more cycle, so a layered output leaves five
+cycles after the row's last arriving edge and the lanes stay enabled d + 3
+cycles. The store and its gates add 25 clock gates to every build.
 
 ``kl_output``
 ~~~~~~~~~~~~~
@@ -994,7 +1027,7 @@ index on ``vn_in_ch``, copy A's word on ``vn_in_msg`` and copy B's on
 ``vn_in_msg_b``, all in lane order. Node start, end, edge and degree are not
 used by a layered edge. ``kl_vnp`` returns v2c on ``vn_v2c`` exactly two
 cycles later (``VN_A`` in the first cycle, ``VN_B`` or a register in the
-second), with ``vn_v2c_valid``. In that same cycle ``kl_msgmem_perm``
+second). In that same cycle ``kl_msgmem_perm``
 presents the step on the check-node bus with ``cn_in_layered`` high,
 ``cn_in_msg`` holding the channel index and ``cn_in_dec`` the decision read,
 and ``kl_cnp`` takes ``vn_v2c`` as the lane's message unless

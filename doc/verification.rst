@@ -76,7 +76,11 @@ Test plan
        and C Z limits of the build, decodes after sixteen loads of another
        profile into one slot, a load that starts in the cycle a set
        broadcast of its own slot starts, with the broadcast cut short or
-       whole (unit)
+       whole (unit), schedule bytes 2 and 255 refused, the schedule of
+       flooding and layered slots, and the column links of every row-order
+       entry against a search of the image's column-order list, over random
+       profiles with degree-2 and degree-3 columns and rows, columns and
+       entries in random order (unit)
    * - decoding
      - top ``load_decode``, ``encode_decode``, ``random_codes``; unit
        ``cnp_*``, ``vnp_*``, ``msgmem_perm_*``, ``iter_ctl_*``
@@ -101,6 +105,19 @@ Test plan
        ring, and in the unit a cancel or a busy slot in each cycle from the
        store's done to just after a set load ends, with the done apart from
        the last word and with it
+   * - layer sequence
+     - unit ``iter_ctl_*``
+     - layers in row-order list order with the memory drained between them,
+       the other-edge reads of iteration 1 in each case (neither, a only, b
+       only, both), stop windows that close at the end of iteration 2 or
+       across an iteration boundary, a window set back by a changed decision
+       alone, layers whose syndrome alone is zero, limits 1, 2 and 32 with
+       the final check, unknown lane results in iteration 1, next-phase
+       loads from layer 0 of iteration 1 and after the first layer that is
+       not clean, layers waiting for their sets, back-to-back layered jobs
+       without loads, aborts within a layer, during a set wait and during
+       the wait for the decision release, and layered and flooding jobs
+       mixed with a slot changing schedule
    * - rate matching and HARQ
      - top ``rate_match``; unit ``frontend_*``, ``encoder_*``
      - S and P at the last three residues modulo ``LANES``, K0 near the end, E much larger than
@@ -505,7 +522,9 @@ burst covers in ``kl_dma_chk``, three set load cancels in
        ``c_refused_row_list``, ``c_refused_column_order``,
        ``c_refused_column_list``, ``c_refused_degree``,
        ``c_load_waits_for_room`` (an image request held back until the load
-       buffer has room)
+       buffer has room), ``c_loaded_layered``, ``c_refused_schedule``,
+       ``c_link_degree_2_*`` and ``c_link_degree_3_*`` (a column link with
+       each of a and b before or after its entry in the row-order list)
      - ``kl_regs_jobq_cov``, ``kl_profile_tbl_cov``,
        ``kl_profile_tbl_check_cov``
    * - decoding
