@@ -31,6 +31,12 @@ class Graph:
                 self.columns.append((column, []))
             self.columns[-1][1].append(index)
 
+        # other circulants of each circulant's column, a before b in column order
+        self.others = [None] * len(self.labels)
+        for _, edges in self.columns:
+            for e in edges:
+                self.others[e] = [other for other in edges if other != e]
+
 
 # joint distributions of table inputs
 def push(joint, table, outputs):
@@ -91,51 +97,65 @@ class Mixtures:
 
 
 class Step:
-    """Outcome of one iteration of density evolution."""
+    """Outcome of one iteration of density evolution.
 
-    def __init__(self, v2c, c2v, decision_error, information):
+    state is what the next iteration starts from: the variable-to-check joints
+    under flooding, the stored check-to-variable joints under the layered
+    schedule.
+    """
+
+    def __init__(self, v2c, c2v, decision_error, information, state=None):
         self.v2c = v2c
         self.c2v = c2v
         self.decision_error = decision_error
         self.information = information
+        self.state = v2c if state is None else state
+
+
+def check_row(field, graph, tables, row, v2c, messages, mixtures=None):
+    """Check-to-variable joints of the circulants of one row, in row-order list order."""
+    d = len(row)
+    labels = [graph.labels[e] for e in row]
+    products = []
+    for k, e in enumerate(row):
+        joint = scale(field, labels[k], v2c[e])
+        if mixtures is not None:
+            mixtures.add_labelled("cn_mul", joint, labels[k])
+        products.append(push(joint, tables["cn_mul"][labels[k] - 1], messages))
+
+    def conv(first, second):
+        joint = conv_joint(field, first, second)
+        if mixtures is not None:
+            mixtures.add("cn_conv", joint)
+        return push(joint, tables["cn_conv"], messages)
+
+    forward = [products[0]]
+    for k in range(1, d - 1):
+        forward.append(conv(forward[-1], products[k]))
+    backward = [None] * d
+    backward[d - 1] = products[d - 1]
+    for k in range(d - 2, 0, -1):
+        backward[k] = conv(products[k], backward[k + 1])
+    combined = [backward[1]]
+    for k in range(1, d - 1):
+        combined.append(conv(forward[k - 1], backward[k + 1]))
+    combined.append(forward[d - 2])
+
+    out = []
+    for k, e in enumerate(row):
+        joint = combined[k][field.mul[labels[k]]]
+        if mixtures is not None:
+            mixtures.add_labelled("cn_inv", joint, labels[k], mixtures.column_weight.get(graph.columns_of[e], 1.0))
+        out.append(push(joint, tables["cn_inv"][labels[k] - 1], messages))
+    return out
 
 
 def check_pass(field, graph, tables, v2c, messages, mixtures=None):
     """Check-to-variable joints of every circulant from variable-to-check joints."""
     c2v = [None] * len(v2c)
     for row in graph.rows:
-        d = len(row)
-        labels = [graph.labels[e] for e in row]
-        products = []
-        for k, e in enumerate(row):
-            joint = scale(field, labels[k], v2c[e])
-            if mixtures is not None:
-                mixtures.add_labelled("cn_mul", joint, labels[k])
-            products.append(push(joint, tables["cn_mul"][labels[k] - 1], messages))
-
-        def conv(first, second):
-            joint = conv_joint(field, first, second)
-            if mixtures is not None:
-                mixtures.add("cn_conv", joint)
-            return push(joint, tables["cn_conv"], messages)
-
-        forward = [products[0]]
-        for k in range(1, d - 1):
-            forward.append(conv(forward[-1], products[k]))
-        backward = [None] * d
-        backward[d - 1] = products[d - 1]
-        for k in range(d - 2, 0, -1):
-            backward[k] = conv(products[k], backward[k + 1])
-        combined = [backward[1]]
-        for k in range(1, d - 1):
-            combined.append(conv(forward[k - 1], backward[k + 1]))
-        combined.append(forward[d - 2])
-
-        for k, e in enumerate(row):
-            joint = combined[k][field.mul[labels[k]]]
-            if mixtures is not None:
-                mixtures.add_labelled("cn_inv", joint, labels[k], mixtures.column_weight.get(graph.columns_of[e], 1.0))
-            c2v[e] = push(joint, tables["cn_inv"][labels[k] - 1], messages)
+        for e, joint in zip(row, check_row(field, graph, tables, row, v2c, messages, mixtures)):
+            c2v[e] = joint
     return c2v
 
 
@@ -186,3 +206,49 @@ def iterate(field, graph, tables, v2c, channel, messages, mixtures=None):
     v2c, error = variable_pass(field, graph, tables, c2v, channel, messages, mixtures)
     information = float(np.mean([ib.mutual_information(j) for j in c2v]))
     return Step(v2c, c2v, error, information)
+
+
+def layered_iterate(field, graph, tables, c2v, channel, messages, mixtures=None):
+    """One layered iteration, the rows as layers in row-order list order.
+
+    c2v holds the stored check-to-variable joint of every circulant, None for
+    one that the job has not written yet (an unavailable edge of iteration 1).
+    """
+    c2v = list(c2v)
+    last_error = {}
+
+    def node(name, first, second, weight):
+        joint = equal_joint(first, second)
+        if mixtures is not None:
+            mixtures.add(name, joint, weight)
+        return push(joint, tables[name], messages)
+
+    for row in graph.rows:
+        v2c = {}
+        for e in row:
+            column = graph.columns_of[e]
+            ch = channel[column]
+            weight = 1.0 if mixtures is None else mixtures.column_weight.get(column, 1.0)
+            available = [c2v[other] for other in graph.others[e] if c2v[other] is not None]
+            if not available:
+                if mixtures is not None:
+                    mixtures.add("ch2msg", ch)
+                v2c[e] = push(ch, tables["ch2msg"], messages)
+            elif len(available) == 1:
+                v2c[e] = node("vn_a", ch, available[0], weight)
+            else:
+                inner = mixtures.inner_weight if mixtures is not None else 1.0
+                first = node("vn_a", ch, available[0], inner * weight)
+                v2c[e] = node("vn_b", first, available[1], weight)
+
+        for e, joint in zip(row, check_row(field, graph, tables, row, v2c, messages, mixtures)):
+            c2v[e] = joint
+            column = graph.columns_of[e]
+            decision = equal_joint(v2c[e], joint)
+            if mixtures is not None:
+                mixtures.add("vn_dec", decision, mixtures.column_weight.get(column, 1.0))
+            correct = decision[tables["vn_dec"].reshape(-1), np.arange(decision.shape[1])].sum()
+            last_error[column] = 1.0 - correct
+
+    information = float(np.mean([ib.mutual_information(j) for j in c2v]))
+    return Step(None, c2v, float(np.mean(list(last_error.values()))), information, state=c2v)

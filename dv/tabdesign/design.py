@@ -4,6 +4,8 @@ from dataclasses import dataclass, field as dataclass_field
 
 import numpy as np
 
+from klmodel.image import FLOODING, LAYERED
+
 from . import channel as channel_module
 from . import density, gf, ib
 from .channel import CHANNEL_INDICES, KNOWN_ZERO_INDEX
@@ -38,9 +40,10 @@ def _normalize(rows):
 class Designer:
     def __init__(
         self, profile, msg_w, ebn0_db, horizon=20, seed=1, passes=6, restarts=10, phase_mixture=True, inner_weight=1.0, spread=(0.0,),
-        gf_m_max=None, name_symbols=False, erased=(), erasure_weight=1.0, erased_share=1.0,
+        gf_m_max=None, name_symbols=False, erased=(), erasure_weight=1.0, erased_share=1.0, schedule=FLOODING,
     ):
         self.profile = profile
+        self.schedule = schedule
         self.name_symbols = name_symbols
         self.erased = tuple(erased)
         self.erasure_weight = erasure_weight
@@ -201,7 +204,7 @@ class Designer:
         return {name: np.zeros(self._shape(name), dtype=np.int64) for name in DESIGN_ORDER}
 
     def run(self, tables_by_iteration, start_state, iterations, collect=None):
-        """Density evolution over some iterations; start_state is v2c or None for iteration 1."""
+        """Density evolution over some iterations from a Step.state, or from the channel where start_state is None."""
         mixtures = None
         if collect:
             mixtures = density.Mixtures(self.field.q, self.messages, self.inner_weight, self.rows)
@@ -212,11 +215,15 @@ class Designer:
         steps = []
         for k in iterations:
             tables = tables_by_iteration(k)
-            if state is None:
-                state = density.channel_messages(self.graph, tables, self.channel, self.messages, mixtures)
-            step = density.iterate(self.field, self.graph, tables, state, self.channel, self.messages, mixtures)
+            if self.schedule == LAYERED:
+                stored = state if state is not None else [None] * len(self.graph.labels)
+                step = density.layered_iterate(self.field, self.graph, tables, stored, self.channel, self.messages, mixtures)
+            else:
+                if state is None:
+                    state = density.channel_messages(self.graph, tables, self.channel, self.messages, mixtures)
+                step = density.iterate(self.field, self.graph, tables, state, self.channel, self.messages, mixtures)
             steps.append(step)
-            state = step.v2c
+            state = step.state
         return steps, mixtures
 
     def _collect(self, tables, start_state, iterations):
@@ -240,6 +247,21 @@ class Designer:
             self._design_group(V2C, self._collect(tables, state, first), tables, use=vn_use)
         self._design_group(DECISION, self._collect(tables, state, first), tables)
         return tables
+
+    def _first_tables(self):
+        """Start tables of the first phase.
+
+        A layered design starts from the tables of one flooding iteration.
+        Greedy design in layered order would cluster the later layers' inputs
+        through placeholder variable-node tables that map every input to the
+        known-zero letter.
+        """
+        schedule = self.schedule
+        self.schedule = FLOODING
+        try:
+            return self.design_first()
+        finally:
+            self.schedule = schedule
 
     def refine_phase(self, tables, points, iterations):
         """Gauss-Seidel passes over the alphabets of one phase on its mixture of iterations and Eb/N0 points."""
@@ -329,12 +351,12 @@ class Designer:
                         state = None
                         if latest is not None:
                             steps, _ = self.run(tables_of, None, range(1, iterations[0]))
-                            state = steps[-1].v2c
+                            state = steps[-1].state
                         points.append((channel, state, weight))
 
                 if latest is None:
                     self.channel = points[0][0]
-                    tables = self.design_first()
+                    tables = self._first_tables()
                 else:
                     tables = {k: v.copy() for k, v in latest.items()}
                 tables = self.refine_phase(tables, points, iterations)
