@@ -10,11 +10,14 @@ from pathlib import Path
 import numpy as np
 
 from klmodel import image
+from klmodel.image import FLOODING, LAYERED
 
 from . import codes
 from .design import Designer
 
 CASES_DIR = Path(__file__).resolve().parent.parent / "tests" / "cases"
+
+SCHEDULE_NAMES = {FLOODING: "flooding", LAYERED: "layered"}
 
 
 @dataclass(frozen=True)
@@ -32,10 +35,11 @@ class Case:
     erased: tuple = ()
     erasure_weight: float = 1.0
     erased_share: float = 1.0
+    schedule: int = FLOODING
 
     def design_key(self):
         return (self.name, self.msg_w, self.ebn0_db, self.phase_start, self.seed, self.phase_ebn0, self.passes, self.restarts,
-                self.name_symbols, self.erased, self.erasure_weight, self.erased_share)
+                self.name_symbols, self.erased, self.erasure_weight, self.erased_share, self.schedule)
 
 
 # The design Eb/N0, phase starts and seed of default at MSG_W = 5 and the
@@ -57,6 +61,10 @@ class Case:
 # column's tables take eight times the weight of the other columns, because
 # 64 letters cannot hold every symbol at every reliability. GF(32) needs no
 # such weight, and with it gf32 lost two to six times the frames as sent.
+# The layered cases come last, so that the flooding cases keep the seeds of
+# their checks. The phase starts, phase Eb/N0 and seed of the layered default
+# and gf16 cases were chosen with python3 -m tabdesign.scan --layered, and the
+# layered gf64 case takes the options of its flooding twin.
 CASES = (
     Case("default", 5, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
     Case("default", 6, 3.0, (1, 4, 8, 12), phase_ebn0=(3.0, 3.0, 2.75, 2.75)),
@@ -79,6 +87,10 @@ CASES = (
     Case("z16_gf64", 6, 10.0, (1, 2, 4, 8), gf_m_max=6, passes=2, restarts=3, erased=(7,), erasure_weight=8.0,
          erased_share=0.25),
     Case("drops_gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, name_symbols=True),
+    Case("default", 5, 3.0, (1, 2, 4, 8), seed=3, phase_ebn0=(2.75, 2.75, 2.75, 2.75), schedule=LAYERED),
+    Case("gf16", 5, 6.0, (1, 2, 5, 10), seed=3, phase_ebn0=(6.0, 6.0, 5.75, 5.5), schedule=LAYERED),
+    Case("gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, erased=(7,), erasure_weight=8.0,
+         erased_share=0.25, schedule=LAYERED),
 )
 
 # builds each image is checked against: (lanes, edges, MSG_W, GF_M_MAX)
@@ -92,12 +104,13 @@ BUILDS = {
 
 
 def design_tables(name, msg_w, ebn0_db, phase_start, seed=1, phase_ebn0=None, passes=6, restarts=10, name_symbols=False,
-                  erased=(), erasure_weight=1.0, erased_share=1.0):
+                  erased=(), erasure_weight=1.0, erased_share=1.0, schedule=FLOODING):
     """Profile, phase tables and frontend tables of one design point, at the profile's smallest field limit."""
     profile, _ = codes.PROFILES[name]()
     profile.phase_start = tuple(phase_start)
+    profile.schedule = schedule
     designer = Designer(profile, msg_w, ebn0_db, seed=seed, passes=passes, restarts=restarts, name_symbols=name_symbols,
-                        erased=erased, erasure_weight=erasure_weight, erased_share=erased_share)
+                        erased=erased, erasure_weight=erasure_weight, erased_share=erased_share, schedule=schedule)
     phase_tables = designer.design(phase_start, phase_ebn0)
     tables = [image.PhaseTables(**t) for t in phase_tables]
     frontend = image.FrontendTables(**designer.frontend.tables)
@@ -118,12 +131,14 @@ def design_image(case):
     return profile, case_image(case, profile, tables, frontend)
 
 
-def file_name(name, msg_w, gf_m_max=4):
-    return f"{name}_w{msg_w}{'' if gf_m_max == 4 else f'_g{gf_m_max}'}.img"
+def file_name(name, msg_w, gf_m_max=4, schedule=FLOODING):
+    limit = "" if gf_m_max == 4 else f"_g{gf_m_max}"
+    layered = "_layered" if schedule == LAYERED else ""
+    return f"{name}_w{msg_w}{limit}{layered}.img"
 
 
 def case_file(case):
-    return file_name(case.name, case.msg_w, case.gf_m_max)
+    return file_name(case.name, case.msg_w, case.gf_m_max, case.schedule)
 
 
 def builds_accepting(data):
@@ -181,7 +196,7 @@ def tables_of_image(data, msg_w):
 
 def relayout_image(case, folder):
     """The case rewritten from the tables of its own image, or of its field limit 4 twin."""
-    for name in (case_file(case), file_name(case.name, case.msg_w)):
+    for name in (case_file(case), file_name(case.name, case.msg_w, schedule=case.schedule)):
         path = folder / name
         if path.exists():
             profile, tables, frontend = tables_of_image(path.read_bytes(), case.msg_w)
@@ -204,6 +219,8 @@ def write_readme(rows):
         "A file name gives the profile and the message width, and ``_g6`` marks an",
         "image for field limit 6 (the wide-field build). Up to GF(16) such an image",
         "holds the same tables as its field limit 4 twin, with more padding rows.",
+        "``_layered`` marks an image with schedule byte 1, whose tables are designed",
+        "for the layered schedule.",
         "",
         ".. list-table::",
         "   :header-rows: 1",
@@ -212,6 +229,7 @@ def write_readme(rows):
         "     - code",
         "     - MSG_W",
         "     - field limit",
+        "     - schedule",
         "     - design Eb/N0 (dB)",
         "     - phase Eb/N0 (dB)",
         "     - phase starts",
@@ -228,6 +246,7 @@ def write_readme(rows):
             f"     - {code}",
             f"     - {case.msg_w}",
             f"     - {case.gf_m_max}",
+            f"     - {SCHEDULE_NAMES[case.schedule]}",
             f"     - {case.ebn0_db}",
             f"     - {', '.join(str(e) for e in case.phase_ebn0) if case.phase_ebn0 else 'design point'}",
             f"     - {', '.join(str(s) for s in case.phase_start)}",
@@ -251,6 +270,10 @@ def write_readme(rows):
         "two symbols that share one. ``gf32``, ``gf64`` and ``z16_gf64`` are designed",
         "both as sent and with their last parity column erased (``erased``), so that",
         "they decode when a job punctures that column with a tail of Z symbols.",
+        "",
+        "The layered images of ``default``, ``gf16`` and ``gf64`` take the design",
+        "options of their flooding twins, with density evolution of the layered",
+        "schedule and phase starts of their own (``dv/tabdesign/README.rst``).",
         "",
     ]
     (CASES_DIR / "README.rst").write_text("\n".join(lines))

@@ -61,6 +61,8 @@ def check(case, seed):
         problems.append(f"header breaks {errors}")
     if profile.circulants != built.circulants or profile.col_order != built.col_order:
         problems.append("profile differs from its generator")
+    if profile.schedule != case.schedule:
+        problems.append(f"schedule byte {profile.schedule}, the case has {case.schedule}")
     if image.write_profile_image(profile, tables, fe_tables, msg_w, case.gf_m_max) != data:
         problems.append("image does not survive a read and write")
 
