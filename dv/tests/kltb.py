@@ -4,7 +4,7 @@ import logging
 import os
 import zlib
 from collections import deque
-from dataclasses import dataclass, field as dataclass_field
+from dataclasses import dataclass, field as dataclass_field, replace
 from pathlib import Path
 
 import cocotb
@@ -36,6 +36,7 @@ VN_ACTIVE = 0x024
 SYN_ACTIVE = 0x028
 TABLE_LOADS = 0x02C
 COUNTER_CLEAR = 0x030
+TABLE_WAIT = 0x034
 
 # ring registers, offset within the ring block
 RING_CTRL = 0x00
@@ -828,20 +829,28 @@ def fit_profile(profile, lanes, edges):
     if z == profile.z:
         return profile
     circulants = [(r, c, s % z, h) for r, c, s, h in profile.circulants]
-    return image.Profile(profile.m, z, profile.mb, profile.nb, circulants, list(profile.col_order),
-                         profile.phase_start, profile.crc_type, profile.erasure,
-                         profile.known_zero, profile.puncture_mask)
+    return replace(profile, z=z, circulants=circulants, col_order=list(profile.col_order))
 
 
-def image_for(env, profile=None, name="default", seed=None, designed=True):
+def with_schedule(data, schedule):
+    """Image bytes with another schedule byte."""
+    data = bytearray(data)
+    data[image.SCHEDULE_BYTE] = schedule
+    return bytes(data)
+
+
+def image_for(env, profile=None, name="default", seed=None, designed=True, schedule=None):
     """(profile, phase tables, frontend tables, image bytes) for this build.
 
     Designed tables are used when the case exists; otherwise random tables.
+    schedule replaces the schedule of the case or of the profile given.
     """
     rng = env.rng if seed is None else np.random.default_rng(seed)
     if designed and profile is None:
         data = designed_image(name, env.msg_w, env.gf_m_max)
         if data is not None:
+            if schedule is not None:
+                data = with_schedule(data, schedule)
             parsed = image.read_profile_image(data, env.msg_w, env.gf_m_max)
             if not image.image_errors(data, env.lanes, env.edges, env.msg_w, env.gf_m_max):
                 return (*parsed, data)
@@ -852,6 +861,8 @@ def image_for(env, profile=None, name="default", seed=None, designed=True):
     if profile is None:
         profile = default_profile(rng) if name == "default" else team_profile(name)
     profile = fit_profile(profile, env.lanes, env.edges)
+    if schedule is not None:
+        profile = replace(profile, schedule=schedule)
     phases = [image.random_phase_tables(rng, env.msg_w, profile.m, env.gf_m_max) for _ in range(4)]
     fe = image.random_frontend_tables(rng, env.gf_m_max)
     return profile, phases, fe, image.write_profile_image(profile, phases, fe, env.msg_w, env.gf_m_max)
