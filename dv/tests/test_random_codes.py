@@ -2,6 +2,7 @@
 
 import math
 import os
+import zlib
 
 import cocotb
 import numpy as np
@@ -129,6 +130,16 @@ def random_code(rng, m, lanes, edges, wanted=(), z=None):
                                 phase_start=phase_starts(rng), crc_type=crc_type)
 
 
+def layered_share(env, count):
+    """Which of count codes take the layered schedule: half of them, at least one each way.
+
+    The draw has its own generator, so the codes stay those of the main stream.
+    """
+    rng = np.random.default_rng([env.seed, zlib.crc32(env.name.encode()), image.SCHEDULE_BYTE])
+    layered = set(int(i) for i in rng.permutation(count)[:count // 2])
+    return [int(i in layered) for i in range(count)]
+
+
 def describe(profile):
     listed = []
     for row, _, _, _ in profile.circulants:
@@ -137,7 +148,8 @@ def describe(profile):
         listed[-1][1] += 1
     return (f"GF({1 << profile.m}) Z {profile.z} {profile.mb} x {profile.nb}, "
             f"{profile.count} circulants, row degrees in list order "
-            f"{[d for _, d in listed]}, phases {profile.phase_start}, CRC type {profile.crc_type}")
+            f"{[d for _, d in listed]}, phases {profile.phase_start}, CRC type {profile.crc_type}, "
+            f"{'layered' if profile.schedule == image.LAYERED else 'flooding'}")
 
 
 def designed_tables(env, m):
@@ -210,6 +222,9 @@ class Seen:
         self.to_limit = 0
         self.degree_changes = 0
         self.jobs = 0
+        self.schedule_changes = 0
+        self.layered_early = 0
+        self.layered_limit = 0
 
     def code(self, profile):
         self.degrees |= set(profile.row_degrees())
@@ -226,17 +241,22 @@ class Seen:
         self.iterations.add(record.iterations)
         if record.status == formats.NOT_CONVERGED:
             self.not_converged += 1
+        layered = job.expected.layers is not None
         if record.iterations == job.descriptor.max_iter:
             self.to_limit += 1
+            self.layered_limit += layered
         elif record.syndrome_weight == 0:
             self.early += 1
+            self.layered_early += layered
 
     def report(self, env, fields, z16_allowed):
         env.log.info("decodes %d, fields %s, Z %s, row degrees %s, iteration counts %s, early "
                      "stops %d, not converged %d, at the limit %d, degree changes between "
-                     "jobs %d", self.jobs, sorted(self.fields), sorted(self.liftings),
+                     "jobs %d, layered early stops %d, layered at the limit %d, schedule changes "
+                     "between jobs %d", self.jobs, sorted(self.fields), sorted(self.liftings),
                      sorted(self.degrees), sorted(self.iterations), self.early,
-                     self.not_converged, self.to_limit, self.degree_changes)
+                     self.not_converged, self.to_limit, self.degree_changes, self.layered_early,
+                     self.layered_limit, self.schedule_changes)
         fields = set(fields)
         check(self.fields == fields, f"fields decoded {sorted(self.fields)}, wanted {sorted(fields)}")
         check(self.degrees >= set(DEGREES), f"row degrees seen {sorted(self.degrees)}")
@@ -246,6 +266,9 @@ class Seen:
         check(self.to_limit >= 2, f"{self.to_limit} decodes ran to MAX_ITER")
         check(len(self.iterations) >= 5, f"iteration counts seen {sorted(self.iterations)}")
         check(self.degree_changes >= 3, f"{self.degree_changes} back-to-back jobs changed degrees")
+        check(self.layered_early >= 1, f"{self.layered_early} layered decodes stopped early")
+        check(self.layered_limit >= 1, f"{self.layered_limit} layered decodes ran to MAX_ITER")
+        check(self.schedule_changes >= 2, f"{self.schedule_changes} back-to-back jobs changed schedule")
 
 
 async def post_job(env, ring, slot, profile, label, ebn0, max_iter):
@@ -268,9 +291,11 @@ async def sweep(env):
     count = max(4, len(run_fields))
     groups = degree_groups(env.rng, count)
     fields = field_plan(env, run_fields, count)
+    schedules = layered_share(env, count)
     z16_allowed = env.lanes <= 16
     resident = {}
     last_degrees = None
+    last_schedule = None
 
     for first in range(0, count, 4):
         loaded = []
@@ -279,6 +304,7 @@ async def sweep(env):
             # Z = 16 first when the build takes it, then the largest Z that fits
             z = {0: 16 if z16_allowed else None, 1: "largest"}.get(index)
             profile = random_code(env.rng, fields[index], env.lanes, env.edges, groups[index], z=z)
+            profile.schedule = schedules[index]
             env.log.info("code %d on slot %d: %s", index, slot, describe(profile))
             load = await kltb.load_profile(env, ring, slot, code_image(env, profile),
                                            label=f"load of code {index}")
@@ -311,6 +337,10 @@ async def sweep(env):
             if last_degrees is not None and degrees != last_degrees:
                 seen.degree_changes += 1
             last_degrees = degrees
+            schedule = resident[job.descriptor.slot].schedule
+            if last_schedule is not None and schedule != last_schedule:
+                seen.schedule_changes += 1
+            last_schedule = schedule
         for slot in loaded:
             seen.code(resident[slot])
 
@@ -609,10 +639,12 @@ async def rate_sweep(env):
     wider = int(rng.integers(4))
     masked = set(int(s) for s in rng.choice(4, size=2, replace=False))
     tiny = int(rng.choice(sorted(set(range(4)) - masked)))
+    schedules = layered_share(env, 4)
     profiles = {}
     for slot in range(4):
         z = 2 * step if slot == wider else step
         profile = random_code(rng, fields[slot], env.lanes, env.edges, (), z=z)
+        profile.schedule = schedules[slot]
         if slot in masked:
             info_columns = profile.nb - profile.mb
             profile.puncture_mask = 1 << int(rng.integers(info_columns))
@@ -694,7 +726,11 @@ async def rate_sweep(env):
             gaps += watch.check_order(chain, ports)
     seen = {case: 0 for case in RATE_CASES}
     statuses = {}
+    decoded = {image.FLOODING: 0, image.LAYERED: 0}
     for draw in draws:
+        for job in draw.jobs:
+            if job.descriptor.opcode == formats.OP_DECODE and job.record.status in klwide.DECODED:
+                decoded[draw.profile.schedule] += 1
         reached = draw.reached()
         for case in reached:
             seen[case] += 1
@@ -709,6 +745,8 @@ async def rate_sweep(env):
                  "checked behind their write responses %d (cycles between, %d to %d), statuses %s",
                  len(draws), seen, compared, len(gaps), min(gaps), max(gaps), statuses)
     check(all(seen.values()), f"cases not reached: {[c for c, n in seen.items() if not n]}")
+    check(all(decoded.values()), f"decodes with a result by schedule (flooding, layered): "
+                                 f"{decoded[image.FLOODING]}, {decoded[image.LAYERED]}")
 
 
 @cocotb.test()
