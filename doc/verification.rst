@@ -85,6 +85,16 @@ Test plan
        Z = 16 with shift 15, Z = 128, early stop, final check, iteration
        limit 1 and 32 (32 also at the top level against the model, on a code
        whose four phases start at iterations 1, 9, 17 and 25)
+   * - layered schedule
+     - top ``layered``, ``random_codes``; model self-test
+     - the layered default profile on every build, flooding and layered jobs
+       on one slot reloaded between them and on two resident slots (on one
+       ring and on two), Z = 16 with shift 15, a degree-12 row with every
+       label alpha^14 in GF(16), a punctured parity column, a third HARQ
+       transmission, iteration limits 1, 2 and 32, success at iteration 2, a
+       window of clean layers that closes across an iteration boundary, a
+       window reset by a changed decision, schedule bytes 2 and 255 refused,
+       and half of the random codes layered
    * - degree drops
      - top ``degree_drop``, ``random_codes``; unit ``iter_ctl_*``, ``cnp_*``
      - row degree 12 followed by 4, column degree 3 followed by 2, random
@@ -347,20 +357,42 @@ when it misses a case it was drawn for, and a round fails when an AXI
 channel never stalled, no response was delayed or fewer than three rings had
 jobs in flight at once.
 
+``layered`` decodes layered profiles against the model, which runs the
+layers bit for bit and keeps a trace of every layer (its syndrome, the
+decisions it changed and the count of clean layers after it). The model's
+layered decoder is checked in its self-test against a scalar layered decoder
+written apart from it, over random tables with every case of iteration-1
+availability (neither other edge, a only, b only, both), and every success
+of designed tables on noisy codewords must satisfy H c = 0 in galois. The
+stop-rule tests draw noisy codewords in the model until one shows the event
+wanted (a success at iteration 2, a window that closes after layer 0 of a
+later iteration, a layer with a zero syndrome that changes a decision while
+the count is above 0), post that frame, and check from the model's trace
+that the event happened. Where flooding and layered jobs share a run, the
+test also checks in the model that the other schedule would have given at
+least one job of each slot another record or result, so a block that ran a
+slot's jobs in the wrong schedule would fail. ``random_codes`` makes half of its codes
+layered, drawn from a generator of their own so that the codes stay those
+of the flooding runs, and requires a layered early stop, a layered decode
+run to ``MAX_ITER`` and two changes of schedule between consecutive jobs.
+
 Builds
 ------
 
 Every top-level file runs on the default build, except ``wide_fields``,
 ``wide_tables`` and the GF(64) tests of ``review_cases``, which need the
 wide-field build. Each of them but ``review_rates``, ``read_pacing`` and
-``random_codes`` runs there once more from a random register state. The
+``random_codes`` runs there once more from a random register state, and of
+``layered`` the default profile and the earliest success, where a layered
+job is the first after reset. The
 ``_rs`` runs in
 ``dv/tests.txt`` start every register of ``kl_top`` from a random two-state
 value (``KL_RANDOM_STATE``), so logic that relies on a value it was never
 reset to shows up as a mismatch with the model.
 
-Every other shipped build runs every top-level file too, with four
-exceptions. ``wide_fields`` and ``wide_tables`` need the wide-field build,
+Every other shipped build runs every top-level file too, with five
+exceptions. ``layered`` runs only its default-profile test there.
+``wide_fields`` and ``wide_tables`` need the wide-field build,
 and the narrow-field cases of ``review_cases`` and ``review_rates`` run on
 the default build only. ``read_pacing`` runs on the default, l8 and m6
 builds, where the HARQ reader takes a beat every second cycle at 8 lanes and
