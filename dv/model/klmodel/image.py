@@ -7,7 +7,9 @@ import numpy as np
 from . import gf
 
 MAGIC = 0x4B
-VERSION = 2
+VERSION = 3
+# a version 2 image has no schedule byte and is flooding
+VERSION_WITHOUT_SCHEDULE = 2
 HEADER_BYTES = 288
 WORD_BYTES = 32
 LIST_ENTRIES = 48
@@ -206,10 +208,10 @@ def _unpack_table(data, offset, entries, width):
 
 
 # header
-def _pack_header(profile, msg_w, gf_m_max):
+def _pack_header(profile, msg_w, gf_m_max, version):
     header = bytearray(HEADER_BYTES)
     header[0] = MAGIC
-    header[1] = VERSION
+    header[1] = version
     header[2] = profile.m
     header[3] = profile.z & 0xFF
     header[4] = profile.mb
@@ -227,7 +229,8 @@ def _pack_header(profile, msg_w, gf_m_max):
         header[208 + i] = index
     header[MSG_W_BYTE] = msg_w
     header[FIELD_LIMIT_BYTE] = gf_m_max
-    header[SCHEDULE_BYTE] = profile.schedule
+    if version != VERSION_WITHOUT_SCHEDULE:
+        header[SCHEDULE_BYTE] = profile.schedule
     return bytes(header)
 
 
@@ -247,7 +250,7 @@ def _parse_header(header):
         erasure=header[12],
         known_zero=header[13],
         puncture_mask=int.from_bytes(header[14:16], "little"),
-        schedule=header[SCHEDULE_BYTE],
+        schedule=FLOODING if header[1] == VERSION_WITHOUT_SCHEDULE else header[SCHEDULE_BYTE],
     )
 
 
@@ -256,20 +259,23 @@ def image_layout(data):
     return data[MSG_W_BYTE], data[FIELD_LIMIT_BYTE]
 
 
-def write_profile_image(profile, phase_tables, fe_tables, msg_w, gf_m_max=None):
+def write_profile_image(profile, phase_tables, fe_tables, msg_w, gf_m_max=None, version=VERSION):
     """Image bytes as LOAD_PROFILE reads them.
 
     gf_m_max defaults to the field limit that the label rows of the phase
     tables were made for. Frontend stages that the profile's field never
-    chains may be left out (None) and are written as zeros.
+    chains may be left out (None) and are written as zeros. A version 2
+    image holds a flooding profile, with byte 258 left 0.
     """
     if len(phase_tables) != PHASES:
         raise ValueError("four phase images are needed")
+    if version == VERSION_WITHOUT_SCHEDULE and profile.schedule != FLOODING:
+        raise ValueError("a version 2 image has no schedule byte")
     if gf_m_max is None:
         gf_m_max = _tables_limit(phase_tables)
     if (msg_w, gf_m_max) not in LAYOUTS:
         raise ValueError(f"no build has MSG_W {msg_w} and GF_M_MAX {gf_m_max}")
-    parts = [_pack_header(profile, msg_w, gf_m_max)]
+    parts = [_pack_header(profile, msg_w, gf_m_max, version)]
     for tables in phase_tables:
         tables = _as_tables(tables, PhaseTables)
         for name, shape, width in phase_layout(msg_w, gf_m_max):
@@ -362,7 +368,7 @@ def header_errors(header, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
     errors = []
     if header[0] != MAGIC:
         errors.append("magic")
-    if header[1] != VERSION:
+    if header[1] not in (VERSION_WITHOUT_SCHEDULE, VERSION):
         errors.append("version")
     layout = image_layout(header)
     if msg_w is None and gf_m_max is None:
@@ -394,7 +400,7 @@ def header_errors(header, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
     mask = int.from_bytes(header[14:16], "little")
     if mask >> nb:
         errors.append("puncture mask")
-    if header[SCHEDULE_BYTE] not in (FLOODING, LAYERED):
+    if header[1] == VERSION and header[SCHEDULE_BYTE] not in (FLOODING, LAYERED):
         errors.append("schedule")
     if errors:
         return errors

@@ -84,7 +84,7 @@ def test_image(rng):
             expect(len(data) == image.image_size(msg_w, gf_m_max), f"image size at MSG_W {msg_w}")
             errors = image.image_errors(data, msg_w=msg_w, gf_m_max=gf_m_max)
             expect(not errors, f"random profile refused: {errors}")
-            expect(data[1] == 2 and data[256] == msg_w and data[257] == gf_m_max, "version and layout bytes")
+            expect(data[1] == 3 and data[256] == msg_w and data[257] == gf_m_max, "version and layout bytes")
             back, phases_back, fe_back = image.read_profile_image(data, msg_w, gf_m_max)
             expect(back == profile, "profile round trip")
             for ours, theirs in zip(phases, phases_back):
@@ -149,13 +149,24 @@ def test_image(rng):
     expect(image.image_errors(bytes(bad)), "column-order list with a repeat accepted")
     expect(image.image_errors(data, lanes=16, edges=4096), "C Z above EDGES accepted")
 
-    # schedule byte
+    # schedule byte of version 3, ignored in version 2
     expect(data[258] == 0 and profile.schedule == 0, "flooding by default")
+    for version in (0, 1, 4, 255):
+        bad = bytearray(data)
+        bad[1] = version
+        expect(image.image_errors(bytes(bad), msg_w=5, gf_m_max=4) == ["version"], f"version {version} accepted")
     for value, accepted in ((0, True), (1, True), (2, False), (255, False)):
         bad = bytearray(data)
         bad[258] = value
         errors = image.image_errors(bytes(bad), msg_w=5, gf_m_max=4)
         expect(not errors if accepted else errors == ["schedule"], f"schedule byte {value}: {errors}")
+        old = bytearray(bad)
+        old[1] = 2
+        errors = image.image_errors(bytes(old), msg_w=5, gf_m_max=4)
+        expect(not errors and image.read_profile_image(bytes(old), 5)[0].schedule == 0,
+               f"version 2 image with byte 258 = {value}: {errors}")
+    old = image.write_profile_image(profile, phases, fe, 5, version=2)
+    expect(old[1] == 2 and old[2:] == data[2:], "version 2 writes the same bytes but the version")
     layered = image.Profile(**{**profile.__dict__, "schedule": 1})
     written = image.write_profile_image(layered, phases, fe, 5)
     expect(written[258] == 1 and written[:258] == data[:258] and written[259:] == data[259:],
@@ -610,6 +621,12 @@ def test_layered(rng):
         expect(block.run(load, memory.read).record.status == formats.PROFILE_REFUSED, f"schedule {value} loaded")
         expect(block.run(decode, memory.read).record.status == formats.PROFILE_INVALID,
                f"decode after a refused schedule {value}")
+    old = bytearray(data)
+    old[1] = 2
+    memory.write(0x10000, bytes(old))
+    expect(block.run(load, memory.read).record.status == formats.OK, "version 2 image with byte 258 = 1 refused")
+    expected = block.run(decode, memory.read)
+    expect(expected.layers is None and expected.record.status == formats.OK, "version 2 image decoded layered")
 
 
 def test_jobs(rng):
