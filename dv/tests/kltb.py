@@ -833,8 +833,9 @@ def fit_profile(profile, lanes, edges):
 
 
 def with_schedule(data, schedule):
-    """Image bytes with another schedule byte."""
+    """Image bytes as version 3 with another schedule byte."""
     data = bytearray(data)
+    data[1] = image.VERSION
     data[image.SCHEDULE_BYTE] = schedule
     return bytes(data)
 
