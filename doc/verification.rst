@@ -93,8 +93,9 @@ Test plan
        label alpha^14 in GF(16), a punctured parity column, a third HARQ
        transmission, iteration limits 1, 2 and 32, success at iteration 2, a
        window of clean layers that closes across an iteration boundary, a
-       window reset by a changed decision, schedule bytes 2 and 255 refused,
-       and half of the random codes layered
+       window reset by a changed decision, schedule bytes 2 and 255 refused
+       in version 3 images and ignored in version 2 images, and half of the
+       random codes layered
    * - degree drops
      - top ``degree_drop``, ``random_codes``; unit ``iter_ctl_*``, ``cnp_*``
      - row degree 12 followed by 4, column degree 3 followed by 2, random

@@ -572,3 +572,38 @@ async def schedule_refused(dut):
         check_layered(jobs[-1], layered)
 
     await env.run(body(), 200000)
+
+
+@cocotb.test()
+async def version_2_flooding(dut):
+    """Version 2 images load as flooding whatever their byte 258 holds."""
+    env = await kltb.start(dut, "layered_version_2", delays=0.2)
+
+    async def body():
+        ring = env.ring(3)
+        await ring.program()
+        code = small_code(env)
+        phases, fe, _ = tables(env)
+        old = image.write_profile_image(code, phases, fe, env.msg_w, env.gf_m_max, version=2)
+        jobs = []
+        for value in (1, 2, 255):
+            data = bytearray(old)
+            data[image.SCHEDULE_BYTE] = value
+            check(data[1] == 2 and not klwide.image_errors(env, bytes(data)),
+                  f"model refuses a version 2 image with byte 258 = {value}")
+            load = await kltb.load_profile(env, ring, 0, bytes(data), label=f"version 2, byte 258 = {value}")
+            check(load.expected.record.status == formats.OK, "model: version 2 load not OK")
+            for number in range(2):
+                codeword = kltb.random_codeword(env, code)
+                ebn0 = float(env.rng.uniform(2.0, 4.0))
+                jobs.append(await kltb.post_decode(env, ring, 0, code,
+                                                   noisy_samples(env, code, codeword, ebn0),
+                                                   max_iter=12,
+                                                   label=f"decode {number} on version 2 with {value}"))
+        await env.finish()
+        for job in jobs:
+            check_layered(job, code)
+        check(any(schedule_matters(job, code, phases) for job in jobs),
+              "model: every job decodes the same in the layered schedule")
+
+    await env.run(body(), 200000)
