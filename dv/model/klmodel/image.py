@@ -8,8 +8,8 @@ from . import gf
 
 MAGIC = 0x4B
 VERSION = 3
-# a version 2 image has no schedule byte and is flooding
-VERSION_WITHOUT_SCHEDULE = 2
+# images made before the schedule byte, read as flooding
+VERSION_FLOODING = 2
 HEADER_BYTES = 288
 WORD_BYTES = 32
 LIST_ENTRIES = 48
@@ -229,7 +229,7 @@ def _pack_header(profile, msg_w, gf_m_max, version):
         header[208 + i] = index
     header[MSG_W_BYTE] = msg_w
     header[FIELD_LIMIT_BYTE] = gf_m_max
-    if version != VERSION_WITHOUT_SCHEDULE:
+    if version != VERSION_FLOODING:
         header[SCHEDULE_BYTE] = profile.schedule
     return bytes(header)
 
@@ -250,7 +250,7 @@ def _parse_header(header):
         erasure=header[12],
         known_zero=header[13],
         puncture_mask=int.from_bytes(header[14:16], "little"),
-        schedule=FLOODING if header[1] == VERSION_WITHOUT_SCHEDULE else header[SCHEDULE_BYTE],
+        schedule=header[SCHEDULE_BYTE] if header[1] == VERSION else FLOODING,
     )
 
 
@@ -259,17 +259,21 @@ def image_layout(data):
     return data[MSG_W_BYTE], data[FIELD_LIMIT_BYTE]
 
 
-def write_profile_image(profile, phase_tables, fe_tables, msg_w, gf_m_max=None, version=VERSION):
+def write_profile_image(profile, phase_tables, fe_tables, msg_w, gf_m_max=None, version=None):
     """Image bytes as LOAD_PROFILE reads them.
 
     gf_m_max defaults to the field limit that the label rows of the phase
     tables were made for. Frontend stages that the profile's field never
-    chains may be left out (None) and are written as zeros. A version 2
-    image holds a flooding profile, with byte 258 left 0.
+    chains may be left out (None) and are written as zeros. version defaults
+    to 2 for a flooding profile and 3 for a layered one, and a version 2
+    image leaves byte 258 at 0.
     """
     if len(phase_tables) != PHASES:
         raise ValueError("four phase images are needed")
-    if version == VERSION_WITHOUT_SCHEDULE and profile.schedule != FLOODING:
+    if version is None:
+        # flooding images keep the version that has no schedule byte
+        version = VERSION_FLOODING if profile.schedule == FLOODING else VERSION
+    if version == VERSION_FLOODING and profile.schedule != FLOODING:
         raise ValueError("a version 2 image has no schedule byte")
     if gf_m_max is None:
         gf_m_max = _tables_limit(phase_tables)
@@ -368,7 +372,7 @@ def header_errors(header, lanes=16, edges=6144, msg_w=None, gf_m_max=None):
     errors = []
     if header[0] != MAGIC:
         errors.append("magic")
-    if header[1] not in (VERSION_WITHOUT_SCHEDULE, VERSION):
+    if header[1] not in (VERSION, VERSION_FLOODING):
         errors.append("version")
     layout = image_layout(header)
     if msg_w is None and gf_m_max is None:

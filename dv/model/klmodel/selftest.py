@@ -84,7 +84,7 @@ def test_image(rng):
             expect(len(data) == image.image_size(msg_w, gf_m_max), f"image size at MSG_W {msg_w}")
             errors = image.image_errors(data, msg_w=msg_w, gf_m_max=gf_m_max)
             expect(not errors, f"random profile refused: {errors}")
-            expect(data[1] == 3 and data[256] == msg_w and data[257] == gf_m_max, "version and layout bytes")
+            expect(data[1] == 2 and data[256] == msg_w and data[257] == gf_m_max, "version and layout bytes")
             back, phases_back, fe_back = image.read_profile_image(data, msg_w, gf_m_max)
             expect(back == profile, "profile round trip")
             for ours, theirs in zip(phases, phases_back):
@@ -150,13 +150,16 @@ def test_image(rng):
     expect(image.image_errors(data, lanes=16, edges=4096), "C Z above EDGES accepted")
 
     # schedule byte of version 3, ignored in version 2
-    expect(data[258] == 0 and profile.schedule == 0, "flooding by default")
+    expect(data[1] == 2 and data[258] == 0 and profile.schedule == 0, "flooding as version 2 by default")
+    current = image.write_profile_image(profile, phases, fe, 5, version=3)
+    expect(current[1] == 3 and current[2:] == data[2:], "version 3 flooding differs in the version alone")
+    expect(not image.image_errors(current, msg_w=5, gf_m_max=4), "version 3 flooding image refused")
     for version in (0, 1, 4, 255):
-        bad = bytearray(data)
+        bad = bytearray(current)
         bad[1] = version
         expect(image.image_errors(bytes(bad), msg_w=5, gf_m_max=4) == ["version"], f"version {version} accepted")
     for value, accepted in ((0, True), (1, True), (2, False), (255, False)):
-        bad = bytearray(data)
+        bad = bytearray(current)
         bad[258] = value
         errors = image.image_errors(bytes(bad), msg_w=5, gf_m_max=4)
         expect(not errors if accepted else errors == ["schedule"], f"schedule byte {value}: {errors}")
@@ -165,11 +168,9 @@ def test_image(rng):
         errors = image.image_errors(bytes(old), msg_w=5, gf_m_max=4)
         expect(not errors and image.read_profile_image(bytes(old), 5)[0].schedule == 0,
                f"version 2 image with byte 258 = {value}: {errors}")
-    old = image.write_profile_image(profile, phases, fe, 5, version=2)
-    expect(old[1] == 2 and old[2:] == data[2:], "version 2 writes the same bytes but the version")
     layered = image.Profile(**{**profile.__dict__, "schedule": 1})
     written = image.write_profile_image(layered, phases, fe, 5)
-    expect(written[258] == 1 and written[:258] == data[:258] and written[259:] == data[259:],
+    expect(written[258] == 1 and written[:258] == current[:258] and written[259:] == current[259:],
            "schedule 1 changes byte 258 alone")
     expect(image.read_profile_image(written, 5)[0] == layered, "schedule round trip")
 
