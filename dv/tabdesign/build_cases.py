@@ -122,6 +122,8 @@ def _design(key):
 
 
 def case_image(case, profile, tables, frontend):
+    # the case names the schedule, also for tables read from an image that predates it
+    profile.schedule = case.schedule
     tables, frontend = image.with_field_limit(tables, frontend, profile.m, case.gf_m_max)
     return image.write_profile_image(profile, tables, frontend, case.msg_w, case.gf_m_max)
 
@@ -219,8 +221,9 @@ def write_readme(rows):
         "A file name gives the profile and the message width, and ``_g6`` marks an",
         "image for field limit 6 (the wide-field build). Up to GF(16) such an image",
         "holds the same tables as its field limit 4 twin, with more padding rows.",
-        "``_layered`` marks an image with schedule byte 1, whose tables are designed",
-        "for the layered schedule.",
+        "``_layered`` marks a layered image, written in profile format version 3 with",
+        "schedule byte 1, whose tables are designed for the layered schedule. The",
+        "flooding images stay at version 2, which has no schedule byte.",
         "",
         ".. list-table::",
         "   :header-rows: 1",
