@@ -13,6 +13,7 @@ from pathlib import Path
 import numpy as np
 
 from klmodel import decoder, frontend, image
+from klmodel.image import FLOODING, LAYERED
 
 from tabdesign import channel, codes
 from tabdesign.build_cases import CASES_DIR, file_name
@@ -31,9 +32,9 @@ TARGET_REFERENCE = "quantized"
 
 
 class TableRun:
-    def __init__(self, profile_name, msg_w):
+    def __init__(self, profile_name, msg_w, schedule=FLOODING):
         gf_m_max = FIELD_LIMIT.get(profile_name, 4)
-        data = (CASES_DIR / file_name(profile_name, msg_w, gf_m_max)).read_bytes()
+        data = (CASES_DIR / file_name(profile_name, msg_w, gf_m_max, schedule)).read_bytes()
         self.profile, self.tables, self.frontend = image.read_profile_image(data, msg_w, gf_m_max)
         self.graph = decoder.Graph(self.profile)
 
@@ -200,12 +201,19 @@ def table_rows(name, msg_w, curves):
 
 def _task(job):
     kind, name, msg_w, args = job
-    table_run = TableRun(name, msg_w)
+    schedule = LAYERED if kind in ("layered", "iterations-layered") else FLOODING
+    table_run = TableRun(name, msg_w, schedule)
     profile = table_run.profile
     table_start = STARTS.get(name, (1.0, 1.0))[1]
-    if kind == "tables":
+    if kind in ("tables", "layered"):
         start = table_start + TABLE_OFFSET.get((name, msg_w), 0.0)
-        return curve(table_run, profile, start, args.step, args, f"{name} tables MSG_W={msg_w}")
+        label = f"{name} tables MSG_W={msg_w}{' layered' if schedule == LAYERED else ''}"
+        return curve(table_run, profile, start, args.step, args, label)
+    if kind.startswith("iterations-"):
+        # the seed of the grid search, so the flooding point repeats its point at this Eb/N0
+        point = simulate(table_run, profile, ITERATION_POINT, args.seed + 1000, 10**9, args.iteration_frames, args.batch)
+        print(f"{name} {kind} {ITERATION_POINT:5.2f} dB  mean {point['iterations']:.2f}  FER {point['fer']:.3e}", flush=True)
+        return point
     return four_iterations(table_run, profile, ITERATION_START.get(name, table_start), args)
 
 
@@ -228,6 +236,14 @@ FIELD_LIMIT = {"gf32": 6, "gf64": 6}
 
 # profiles whose four-iteration point sets the operating point of the targets test
 OPERATING_PROFILES = ("default", "gf64")
+
+# Profiles with a layered image, at MSG_W = 5 only, measured beside their
+# flooding image without a target. The mean ITERATIONS of both schedules of
+# default is also measured at the flooding operating point.
+LAYERED_PROFILES = ("default", "gf16")
+LAYERED_MSG_W = 5
+ITERATION_POINT = 5.75
+ITERATION_PROFILES = ("default",)
 
 # The GF(64) tables average about 14 iterations at 9 dB, so the grid search
 # starts there rather than at 4 dB, to save 20 points of 2000 frames. A start
@@ -258,6 +274,7 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--tables-only", action="store_true", help="skip the sum-product curves")
     parser.add_argument("--sum-product-only", action="store_true", help="skip the table curves and operating points")
+    parser.add_argument("--flooding-only", action="store_true", help="skip the layered images")
     parser.add_argument("--references", nargs="*", choices=REFERENCES, default=list(REFERENCES))
     parser.add_argument(
         "--sum-product-start",
@@ -281,8 +298,12 @@ def main(argv=None):
         if args.sum_product_only:
             continue
         jobs += [("tables", name, msg_w, args) for msg_w in widths]
+        if name in LAYERED_PROFILES and LAYERED_MSG_W in widths and not args.flooding_only:
+            jobs.append(("layered", name, LAYERED_MSG_W, args))
         if name in OPERATING_PROFILES:
             jobs.append(("iterations", name, operating_width(name, args), args))
+        if name in ITERATION_PROFILES and LAYERED_MSG_W in widths and not args.flooding_only:
+            jobs += [(kind, name, LAYERED_MSG_W, args) for kind in ("iterations-flooding", "iterations-layered")]
     # The table curves and operating points are whole tasks, queued first so
     # that they print early. The sum-product curves are walked here, one
     # thread each, and their batches share the same workers, because one
@@ -300,6 +321,7 @@ def main(argv=None):
 
     lines = ["Accuracy against sum-product", "============================", ""]
     summary = []
+    layered_summary = []
     failed = False
     for name in args.profiles:
         widths = widths_of(name, args)
@@ -317,8 +339,15 @@ def main(argv=None):
             met = gap is not None and target is not None and gap <= target
             failed |= target is not None and not met
             summary.append((name, msg_w, reference_at, table_at, gaps, target, met))
-            curves = [(f"sum-product {r}", references[r]) for r in REFERENCES]
-            lines += table_rows(name, msg_w, curves + [("tables", table_points)]) + [""]
+            curves = [(f"sum-product {r}", references[r]) for r in REFERENCES] + [("tables", table_points)]
+            layered_points = found.get(("layered", name, msg_w))
+            if layered_points is not None:
+                curves.append(("tables, layered", layered_points))
+                layered_at = crossing(layered_points)
+                # no target, but a curve without a crossing leaves the figure unmeasured
+                failed |= layered_at is None
+                layered_summary.append((name, msg_w, reference_at, table_at, layered_at))
+            lines += table_rows(name, msg_w, curves) + [""]
         if name in OPERATING_PROFILES and not args.sum_product_only:
             msg_w = operating_width(name, args)
             point = found[("iterations", name, msg_w)]
@@ -331,6 +360,42 @@ def main(argv=None):
 
     def fmt(value):
         return "n/a" if value is None else f"{value:.2f}"
+
+    def difference(first, second):
+        return None if first is None or second is None else first - second
+
+    if layered_summary:
+        lines += ["Layered schedule", "----------------", "", ".. list-table::", "   :header-rows: 1", ""]
+        lines += [
+            "   * - profile",
+            "     - MSG_W",
+            "     - flooding tables (dB)",
+            "     - layered tables (dB)",
+            "     - layered minus flooding (dB)",
+            "     - layered gap to 4-bit reference (dB)",
+            "     - layered gap to unquantized (dB)",
+        ]
+        for name, msg_w, reference_at, table_at, layered_at in layered_summary:
+            lines += [
+                f"   * - {name}",
+                f"     - {msg_w}",
+                f"     - {fmt(table_at)}",
+                f"     - {fmt(layered_at)}",
+                f"     - {fmt(difference(layered_at, table_at))}",
+                f"     - {fmt(difference(layered_at, reference_at['quantized']))}",
+                f"     - {fmt(difference(layered_at, reference_at['unquantized']))}",
+            ]
+        lines += ["", "The layered schedule has no target.", ""]
+        for name in ITERATION_PROFILES:
+            for kind in ("iterations-flooding", "iterations-layered"):
+                point = found.get((kind, name, LAYERED_MSG_W))
+                if point is not None:
+                    lines += [
+                        f"Mean ITERATIONS of {name} ({kind.split('-')[1]}, MSG_W = {LAYERED_MSG_W}) at"
+                        f" {ITERATION_POINT:.2f} dB: {point['iterations']:.2f}, FER {point['fer']:.2e}"
+                        f" ({point['errors']} / {point['frames']}).",
+                        "",
+                    ]
 
     lines += ["Summary", "-------", "", ".. list-table::", "   :header-rows: 1", ""]
     lines += [
