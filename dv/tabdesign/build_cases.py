@@ -87,8 +87,8 @@ CASES = (
     Case("z16_gf64", 6, 10.0, (1, 2, 4, 8), gf_m_max=6, passes=2, restarts=3, erased=(7,), erasure_weight=8.0,
          erased_share=0.25),
     Case("drops_gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, name_symbols=True),
-    Case("default", 5, 3.0, (1, 2, 4, 8), seed=3, phase_ebn0=(2.75, 2.75, 2.75, 2.75), schedule=LAYERED),
-    Case("gf16", 5, 6.0, (1, 2, 5, 10), seed=3, phase_ebn0=(6.0, 6.0, 5.75, 5.5), schedule=LAYERED),
+    Case("default", 5, 3.0, (1, 2, 4, 8), seed=3, phase_ebn0=(3.0, 2.75, 2.5, 2.25), schedule=LAYERED),
+    Case("gf16", 5, 6.0, (1, 2, 5, 10), seed=3, phase_ebn0=(6.0, 5.5, 5.25, 5.0), schedule=LAYERED),
     Case("gf64", 6, 12.0, (1, 3, 6, 10), gf_m_max=6, passes=2, restarts=3, erased=(7,), erasure_weight=8.0,
          erased_share=0.25, schedule=LAYERED),
 )
