@@ -274,9 +274,10 @@ def write_readme(rows):
         "both as sent and with their last parity column erased (``erased``), so that",
         "they decode when a job punctures that column with a tail of Z symbols.",
         "",
-        "The layered images of ``default``, ``gf16`` and ``gf64`` take the design",
-        "options of their flooding twins, with density evolution of the layered",
-        "schedule and phase starts of their own (``dv/tabdesign/README.rst``).",
+        "The layered images are designed with density evolution of the layered",
+        "schedule. ``gf64`` takes the design options of its flooding twin, and the",
+        "phase starts, phase Eb/N0 and seed of ``default`` and ``gf16`` come from",
+        "scans of layered designs (``dv/tabdesign/README.rst``).",
         "",
     ]
     (CASES_DIR / "README.rst").write_text("\n".join(lines))
