@@ -149,29 +149,29 @@ def test_image(rng):
     expect(image.image_errors(bytes(bad)), "column-order list with a repeat accepted")
     expect(image.image_errors(data, lanes=16, edges=4096), "C Z above EDGES accepted")
 
-    # schedule byte: version 3 carries it, version 2 is flooding and ignores it
-    expect(data[1] == 2 and data[258] == 0 and profile.schedule == 0, "flooding by default, version 2")
-    for version in (2, 3):
-        for value, accepted in ((0, True), (1, True), (2, False), (255, False)):
-            bad = bytearray(data)
-            bad[1] = version
-            bad[258] = value
-            errors = image.image_errors(bytes(bad), msg_w=5, gf_m_max=4)
-            if version == 2:
-                expect(not errors, f"version 2, byte 258 = {value}: {errors}")
-                expect(image.read_profile_image(bytes(bad), 5)[0].schedule == 0,
-                       f"version 2, byte 258 = {value} read as layered")
-            else:
-                expect(not errors if accepted else errors == ["schedule"],
-                       f"version 3, schedule byte {value}: {errors}")
-    for version in (1, 4):
-        bad = bytearray(data)
+    # schedule byte of version 3, ignored in version 2
+    expect(data[1] == 2 and data[258] == 0 and profile.schedule == 0, "flooding as version 2 by default")
+    current = image.write_profile_image(profile, phases, fe, 5, version=3)
+    expect(current[1] == 3 and current[2:] == data[2:], "version 3 flooding differs in the version alone")
+    expect(not image.image_errors(current, msg_w=5, gf_m_max=4), "version 3 flooding image refused")
+    for version in (0, 1, 4, 255):
+        bad = bytearray(current)
         bad[1] = version
         expect(image.image_errors(bytes(bad), msg_w=5, gf_m_max=4) == ["version"], f"version {version} accepted")
+    for value, accepted in ((0, True), (1, True), (2, False), (255, False)):
+        bad = bytearray(current)
+        bad[258] = value
+        errors = image.image_errors(bytes(bad), msg_w=5, gf_m_max=4)
+        expect(not errors if accepted else errors == ["schedule"], f"schedule byte {value}: {errors}")
+        old = bytearray(bad)
+        old[1] = 2
+        errors = image.image_errors(bytes(old), msg_w=5, gf_m_max=4)
+        expect(not errors and image.read_profile_image(bytes(old), 5)[0].schedule == 0,
+               f"version 2 image with byte 258 = {value}: {errors}")
     layered = image.Profile(**{**profile.__dict__, "schedule": 1})
     written = image.write_profile_image(layered, phases, fe, 5)
-    expect(written[1] == 3 and written[258] == 1 and written[2:258] == data[2:258] and written[259:] == data[259:],
-           "schedule 1 changes the version and byte 258 alone")
+    expect(written[258] == 1 and written[:258] == current[:258] and written[259:] == current[259:],
+           "schedule 1 changes byte 258 alone")
     expect(image.read_profile_image(written, 5)[0] == layered, "schedule round trip")
 
     # m against the field limit of the wide build
@@ -622,6 +622,12 @@ def test_layered(rng):
         expect(block.run(load, memory.read).record.status == formats.PROFILE_REFUSED, f"schedule {value} loaded")
         expect(block.run(decode, memory.read).record.status == formats.PROFILE_INVALID,
                f"decode after a refused schedule {value}")
+    old = bytearray(data)
+    old[1] = 2
+    memory.write(0x10000, bytes(old))
+    expect(block.run(load, memory.read).record.status == formats.OK, "version 2 image with byte 258 = 1 refused")
+    expected = block.run(decode, memory.read)
+    expect(expected.layers is None and expected.record.status == formats.OK, "version 2 image decoded layered")
 
 
 def test_jobs(rng):
