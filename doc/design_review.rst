@@ -25,6 +25,13 @@ with their own banks) was reviewed twice. The plan's review gave rows W1 to
 W8. The changed architecture then had one more reviewer with the
 requirements and the changed architecture only, whose rows are X1 to X16.
 
+The layered schedule was planned with a review of its own, whose rows are L1
+to L4. The specification of the layered schedule as built then had one more
+reviewer with the requirements and the changed specification only, whose
+rows are L5 to L9. That reviewer also named five places where two readers
+could build different things, and each is now settled in the specification
+(rows L10 to L14).
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 6 30 30
@@ -573,3 +580,141 @@ requirements and the changed architecture only, whose rows are X1 to X16.
      - Document fixed: only the symbol and label logic is unchanged there, and
        the budgets are measured again on the changed RTL.
      - ``top_targets``.
+   * - L1
+     - A layered profile whose phase 2 starts at iteration 2 decodes the zero
+       codeword after a job that left zero decisions. Every layer of
+       iteration 1 is clean, so a trigger on the first unclean layer never
+       fires, and layer 0 of iteration 2 waits for sets that nothing loads.
+     - high
+     - In iteration 1 the next phase's sets load from layer 0, because a job
+       never ends in iteration 1. Every layer that waits for a set has that
+       set's load started or queued.
+     - ``top_layered_zero_decisions`` decodes exactly this case against the
+       model under the cycle watchdog (no wait, 2 set loads). The checker of
+       ``kl_iter_ctl`` asserts that a waiting layer gets its missing set's
+       load, and ``iter_ctl_sequence`` runs the trigger in iteration 1.
+   * - L2
+     - A decode on slot 1 is accepted, then a LOAD_PROFILE of slot 1. A rule
+       that stops loads from a slot with a load pending would stop the
+       decode's next-phase loads while the load waits for the decode.
+     - high
+     - A pending LOAD_PROFILE never stops a set load. Loads stop only while
+       the slot is invalid or being rewritten.
+     - ``top_layered_reload``: a layered job switches phase after the reload
+       of its slot is accepted, and every job matches the model with its own
+       tables.
+   * - L3
+     - Under the plain rule each layer ends with its last row group leaving
+       alone, so the check-node lanes of the layered default code run about
+       20% over edges / lanes, and the plan had claimed the 5% limit for
+       layered jobs.
+     - medium
+     - The activity target is checked at the default flooding profile, as for
+       every other profile (R8). The layered figures are reported as
+       measured, and an early layer start, which is allowed where it gives the
+       plain rule's results, is not built.
+     - ``top_targets`` reports the layered default code's iterations,
+       throughput, latency, lane activity and loads per job beside the
+       flooding figures (check-node lanes 1.200 x edges x layers / Mb). The
+       README lists the figure as a known issue.
+   * - L4
+     - Phase 2 at iteration 4 and only the last layer of iteration 3 is not
+       clean, so the load starts at the end of iteration 3 and layer 0 of
+       iteration 4 waits for a whole load.
+     - low
+     - The budget gives up to one load time of wait per phase switch.
+     - ``top_layered_last_layer_wait`` runs exactly this case against the
+       model and bounds ``TABLE_WAIT`` by the budget (134 cycles measured,
+       against 132 plus a margin of 8).
+   * - L5
+     - Decode A's decisions are being read out behind a stalled result write.
+       Layered decode B waits for their release and is aborted, and layered
+       decode C follows. If C waited only after a job that wrote decisions,
+       its layer 0 would overwrite A's decisions, and if it waited for one
+       release per job, it would wait forever.
+     - high
+     - One ownership flag on the decision memory, dropped when a job whose
+       result ``kl_output`` reads is handed over and raised by
+       ``dec_release``. Aborted and failed jobs never touch it. This is the
+       rule the RTL already had, and the specification now states it.
+     - ``top_layered_review_ownership_abort`` and
+       ``top_layered_review_ownership_error`` (B fails on a read error)
+       stall A's result write and check A, B and C against the model.
+   * - L6
+     - The check-node lanes of a layered job run about 1.20 x edges / lanes,
+       against the requirement's 1.05.
+     - medium
+     - As L3: the requirement's activity target is checked at the
+       throughput target's conditions, on the default flooding profile, and
+       holds there. The layered figure is reported and listed in the README's
+       known issues, and the early layer start that would bring it down is
+       not built.
+     - ``top_targets`` (layered figures).
+   * - L7
+     - Two budget figures did not follow from the stated pipeline: the GF(64)
+       layer drains (4 x 19, not 4 x 21) and the wait when only the last
+       layer starts the load (about 132 cycles, one set load after the other,
+       not 125).
+     - low
+     - Document fixed, with the point at which a layer's clean flag is known.
+     - ``top_layered_last_layer_wait`` measures the wait (134 cycles).
+   * - L8
+     - With phase starts 1, 3, 3, 4 the "next phase" could be read as phase
+       1, which never runs. With a limit of 1 and phase 1 at iteration 2 one
+       document loaded phase 1 and the other did not.
+     - low
+     - The next phase is p(k + 1), the phase that iteration k + 1 runs, and
+       it is loaded only when k + 1 is within the job's limit.
+     - ``top_layered_review_shared_starts`` counts the set loads of a job
+       that runs into iteration 4, and
+       ``top_layered_review_single_iteration`` checks that a one-iteration
+       job loads no set of phase 1.
+   * - L9
+     - Byte 258 was reserved and ignored in version 2 images, so an older
+       image with a 1 there would decode layered with flooding tables, and one
+       with 2 or more would now be refused.
+     - low
+     - Images with the schedule byte are version 3. A version 2 image loads
+       as flooding whatever its byte 258 holds. The project's writer keeps
+       flooding images at version 2.
+     - ``top_layered_review_header_versions`` and ``top_layered``
+       (``version_2_flooding``, ``schedule_refused``) load both versions
+       with each byte against the model, and ``profile_tbl_load`` refuses
+       schedules 2 and 255 and version 4.
+   * - L10
+     - Whether ``TABLE_WAIT`` counts a cycle in which the decoder also waits
+       for the decision release, and whether it wraps.
+     - low
+     - Specified as built: only cycles held by a table set alone count, one
+       cycle late, and the counter wraps at 2^32.
+     - ``regs_jobq_flow`` checks the counter, ``iter_ctl_sequence`` the
+       registered wait, and ``top_layered_review_ownership_abort`` bounds the
+       first decode's count.
+   * - L11
+     - "Layer r + 1" could be read as row r + 1 when rows are listed out of
+       order.
+     - low
+     - Document fixed: the next layer is the next row in the row-order list.
+     - ``top_layered_stop`` and ``iter_ctl_sequence`` use rows in other
+       orders.
+   * - L12
+     - The specification did not say whether a job's first step waits for
+       the previous job's steps to drain.
+     - low
+     - Every pass and layer ends on ``mm_idle``, so the next job's first step
+       comes after the last write of the job before it.
+     - ``top_layered_review_after_flooding_stop`` runs a layered decode right
+       behind a flooding job that stops with its last writes in flight.
+   * - L13
+     - Reading the other edges "at the step's shift" is right only if the
+       edge memory holds a circulant's messages in symbol order, which was not
+       stated.
+     - low
+     - Document fixed: it does, as in flooding.
+     - ``msgmem_perm_random`` and every layered top-level test.
+   * - L14
+     - "After the first layer that is not clean" could mean its first nonzero
+       syndrome or its last write-back.
+     - low
+     - Document fixed: the request is made once the layer has drained.
+     - ``top_layered_last_layer_wait`` and ``iter_ctl_sequence``.
