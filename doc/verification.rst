@@ -199,6 +199,19 @@ Test plan
        slots, then one slot loaded again with GF(4) and every slot decoded
        again, and the fill rate of a GF(64) decode with and without HARQ
        input, reported with no target
+   * - layered review cases
+     - top ``layered_review`` (default build)
+     - a layered decode aborted, and one failing its sample read, while it
+       waits behind a decode whose result write is held, with the next
+       layered decode unable to run until the held decisions are read out
+       (``CN_ACTIVE`` does not move) and then matching the model, phase
+       starts 1, 3, 3, 4 with exactly six set loads for a decode into phase
+       3, an iteration limit of 1 that loads no set of phase 1, the first
+       decode of a slot waiting at least the words of both sets in
+       ``TABLE_WAIT``, the schedule byte read only in a version 3 image and
+       versions 1 and 4 and schedule bytes 2 and 255 refused, and a layered
+       decode behind a flooding decode of 64 symbols that stops on a zero
+       syndrome
    * - field limit and layout
      - top ``wide_refusals`` (every shipped build)
      - ``BUILD_GF``, m = 5 and 6 refused where ``GF_M_MAX`` is 4 and
@@ -352,8 +365,9 @@ Builds
 
 Every top-level file runs on the default build, except ``wide_fields``,
 ``wide_tables`` and the GF(64) tests of ``review_cases``, which need the
-wide-field build. Each of them but ``review_rates``, ``read_pacing`` and
-``random_codes`` runs there once more from a random register state. The
+wide-field build. Each of them but ``review_rates``, ``read_pacing``,
+``random_codes`` and ``layered_review`` runs there once more from a random
+register state. The
 ``_rs`` runs in
 ``dv/tests.txt`` start every register of ``kl_top`` from a random two-state
 value (``KL_RANDOM_STATE``), so logic that relies on a value it was never
@@ -362,7 +376,8 @@ reset to shows up as a mismatch with the model.
 Every other shipped build runs every top-level file too, with four
 exceptions. ``wide_fields`` and ``wide_tables`` need the wide-field build,
 and the narrow-field cases of ``review_cases`` and ``review_rates`` run on
-the default build only. ``read_pacing`` runs on the default, l8 and m6
+the default build only, as does ``layered_review``, whose codes need 4,096
+edges and Z = 16. ``read_pacing`` runs on the default, l8 and m6
 builds, where the HARQ reader takes a beat every second cycle at 8 lanes and
 GF(64) reads nearly a beat a cycle. ``targets`` measures the requirements' figures at the
 default profile, which does not fit the 2,048 edges of l8 and m4, so it runs
@@ -383,25 +398,27 @@ tables.
      - 16, 6,144, 5
      - every file but ``wide_fields`` and ``wide_tables``, and
        ``review_cases`` without its GF(64) tests, each of them but
-       ``review_rates``, ``read_pacing`` and ``random_codes`` again from a
-       random register state
+       ``review_rates``, ``read_pacing``, ``random_codes`` and
+       ``layered_review`` again from a random register state
    * - l8
      - 8, 2,048, 4
      - every file but ``targets``, ``wide_fields``, ``wide_tables``,
-       ``review_cases`` and ``review_rates``
+       ``review_cases``, ``review_rates`` and ``layered_review``
    * - m4
      - 16, 2,048, 4
      - every file but ``targets``, ``wide_fields``, ``wide_tables``,
-       ``review_cases``, ``review_rates`` and ``read_pacing``
+       ``review_cases``, ``review_rates``, ``read_pacing`` and
+       ``layered_review``
    * - m6
      - 16, 6,144, 6
-     - every file, with ``crc_rule`` and ``review_rates`` at their GF(32)
+     - every file but ``layered_review``, with ``crc_rule`` and
+       ``review_rates`` at their GF(32)
        and GF(64) cases, and ``targets`` at the default profile and at
        GF(64)
    * - l32
      - 32, 12,288, 6
      - every file but ``wide_fields``, ``wide_tables``, ``review_cases``,
-       ``review_rates`` and ``read_pacing``
+       ``review_rates``, ``read_pacing`` and ``layered_review``
 
 ``wide_refusals`` runs on every shipped build. The m6 build is the
 wide-field build (``GF_M_MAX`` = 6), and every other build has
