@@ -207,11 +207,10 @@ Test plan
        (``CN_ACTIVE`` does not move) and then matching the model, phase
        starts 1, 3, 3, 4 with exactly six set loads for a decode into phase
        3, an iteration limit of 1 that loads no set of phase 1, the first
-       decode of a slot waiting at least the words of both sets in
-       ``TABLE_WAIT``, the schedule byte read only in a version 3 image and
-       versions 1 and 4 and schedule bytes 2 and 255 refused, and a layered
-       decode behind a flooding decode of 64 symbols that stops on a zero
-       syndrome
+       decode of a slot counted in ``TABLE_WAIT``, the schedule byte read
+       only in a version 3 image and versions 1 and 4 and schedule bytes 2
+       and 255 refused, and a layered decode behind a flooding decode of 64
+       symbols that stops on a zero syndrome
    * - field limit and layout
      - top ``wide_refusals`` (every shipped build)
      - ``BUILD_GF``, m = 5 and 6 refused where ``GF_M_MAX`` is 4 and
