@@ -208,11 +208,10 @@ def _unpack_table(data, offset, entries, width):
 
 
 # header
-def _pack_header(profile, msg_w, gf_m_max):
+def _pack_header(profile, msg_w, gf_m_max, version):
     header = bytearray(HEADER_BYTES)
     header[0] = MAGIC
-    # flooding images keep the version that has no schedule byte
-    header[1] = VERSION_FLOODING if profile.schedule == FLOODING else VERSION
+    header[1] = version
     header[2] = profile.m
     header[3] = profile.z & 0xFF
     header[4] = profile.mb
@@ -230,7 +229,8 @@ def _pack_header(profile, msg_w, gf_m_max):
         header[208 + i] = index
     header[MSG_W_BYTE] = msg_w
     header[FIELD_LIMIT_BYTE] = gf_m_max
-    header[SCHEDULE_BYTE] = profile.schedule
+    if version != VERSION_FLOODING:
+        header[SCHEDULE_BYTE] = profile.schedule
     return bytes(header)
 
 
@@ -259,20 +259,27 @@ def image_layout(data):
     return data[MSG_W_BYTE], data[FIELD_LIMIT_BYTE]
 
 
-def write_profile_image(profile, phase_tables, fe_tables, msg_w, gf_m_max=None):
+def write_profile_image(profile, phase_tables, fe_tables, msg_w, gf_m_max=None, version=None):
     """Image bytes as LOAD_PROFILE reads them.
 
     gf_m_max defaults to the field limit that the label rows of the phase
     tables were made for. Frontend stages that the profile's field never
-    chains may be left out (None) and are written as zeros.
+    chains may be left out (None) and are written as zeros. version defaults
+    to 2 for a flooding profile and 3 for a layered one, and a version 2
+    image leaves byte 258 at 0.
     """
     if len(phase_tables) != PHASES:
         raise ValueError("four phase images are needed")
+    if version is None:
+        # flooding images keep the version that has no schedule byte
+        version = VERSION_FLOODING if profile.schedule == FLOODING else VERSION
+    if version == VERSION_FLOODING and profile.schedule != FLOODING:
+        raise ValueError("a version 2 image has no schedule byte")
     if gf_m_max is None:
         gf_m_max = _tables_limit(phase_tables)
     if (msg_w, gf_m_max) not in LAYOUTS:
         raise ValueError(f"no build has MSG_W {msg_w} and GF_M_MAX {gf_m_max}")
-    parts = [_pack_header(profile, msg_w, gf_m_max)]
+    parts = [_pack_header(profile, msg_w, gf_m_max, version)]
     for tables in phase_tables:
         tables = _as_tables(tables, PhaseTables)
         for name, shape, width in phase_layout(msg_w, gf_m_max):
