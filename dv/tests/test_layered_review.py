@@ -9,8 +9,6 @@ import kltraffic
 from kltb import check
 from klmodel import decoder, formats, frontend, image
 
-TABLE_WAIT = 0x034
-
 # A's result is 48 beats, far more than the output stage can hold, so it
 # must still be reading decisions while its W beats are held
 OWNER_BEATS = 48
@@ -245,7 +243,7 @@ async def shared_phase_starts(dut):
         check({2, 3} <= unclean, f"model: iterations with a layer that is not clean {unclean}")
         await env.wait_all()
         loads = await env.read(kltb.TABLE_LOADS)
-        waits = await env.read(TABLE_WAIT)
+        waits = await env.read(kltb.TABLE_WAIT)
         env.log.info("%s: %d iterations, TABLE_LOADS %d, TABLE_WAIT %d", job.label, iterations,
                      loads, waits)
         first_sets_wait(waits, job.label)
@@ -283,7 +281,7 @@ async def single_iteration_limit(dut):
                   f"model: {job.expected.record.describe()}")
             await env.wait_all()
             loads = await env.read(kltb.TABLE_LOADS)
-            waits = await env.read(TABLE_WAIT)
+            waits = await env.read(kltb.TABLE_WAIT)
             env.log.info("%s: TABLE_LOADS %d, TABLE_WAIT %d", job.label, loads, waits)
             check(loads == wanted, f"{job.label} ({job.record.describe()}): TABLE_LOADS {loads} "
                                    f"since the load, expected {wanted}")
