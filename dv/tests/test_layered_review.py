@@ -345,8 +345,8 @@ async def header_versions(dut):
                 await load(env, ring, slot, data, label)
                 check(env.block.slots[slot].profile.schedule == schedule,
                       f"model: {label} read as schedule {env.block.slots[slot].profile.schedule}")
-                job = await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
-                                             label=f"decode held behind {label}")
+                await kltb.post_decode(env, ring, slot, profile, samples, max_iter=max_iter,
+                                       label=f"decode held behind {label}")
                 await env.wait_all()
             state = await kltb.profile_status(env, slot)
             valid = schedule is not None
