@@ -36,6 +36,7 @@ VN_ACTIVE = 0x024
 SYN_ACTIVE = 0x028
 TABLE_LOADS = 0x02C
 COUNTER_CLEAR = 0x030
+TABLE_WAIT = 0x034
 
 # ring registers, offset within the ring block
 RING_CTRL = 0x00

@@ -1,4 +1,4 @@
-"""Latency, throughput, activity and table loads at the default profile, and at GF(64) on the wide build."""
+"""Latency, throughput, activity and table loads of the default profile, GF(64) and the layered default code."""
 
 import os
 
@@ -9,7 +9,8 @@ import kltb
 import kltraffic
 import klwide
 from kltb import check
-from klmodel import decoder, frontend
+from klmodel import decoder, formats, frontend, image
+from test_layered_tables import layer_steps
 
 LATENCY_LIMIT = 18500
 THROUGHPUT_TARGET = 150.0  # Mb/s of decoded information at 384 MHz
@@ -232,3 +233,100 @@ def report_activity(env, values, iterations, edges, where):
     for name in ("CN_ACTIVE", "VN_ACTIVE", "SYN_ACTIVE"):
         report(env, f"{name} for {where}: {values[name]} lane-cycles for {iterations} iterations "
                     f"({values[name] / max(edges * iterations, 1):.3f} x edges x iterations)")
+
+
+# layered version of the default code, reported beside the flooding figures
+def layered_default(env):
+    """(profile, phase tables, frontend tables, image, source) of the layered default profile.
+
+    A designed layered image is taken when the build has one, and otherwise
+    the shipped default image with its schedule byte set to layered.
+    """
+    data = kltb.designed_image("default_layered", env.msg_w)
+    if data is not None:
+        profile, phases, fe = image.read_profile_image(data, env.msg_w, env.gf_m_max)
+        return profile, phases, fe, data, "default_layered image"
+    data = kltb.designed_image("default", env.msg_w)
+    check(data is not None, "no designed tables for the default profile: the operating point "
+                            "cannot be set")
+    profile, phases, fe = image.read_profile_image(data, env.msg_w, env.gf_m_max)
+    profile = image.Profile(**{**profile.__dict__, "schedule": image.LAYERED})
+    data = image.write_profile_image(profile, phases, fe, env.msg_w, env.gf_m_max)
+    return profile, phases, fe, data, "default image with the layered schedule"
+
+
+def edge_steps(env, jobs):
+    """Edges processed by the layers that the model ran for the jobs."""
+    total = 0
+    for job in jobs:
+        graph = env.block.slots[job.descriptor.slot].graph
+        degree = {row: len(members) for row, members in graph.rows}
+        total += sum(degree[step.row] * graph.profile.z for step in layer_steps(env, job))
+    return total
+
+
+def report_layered_activity(env, values, steps, where):
+    for name in ("CN_ACTIVE", "VN_ACTIVE"):
+        report(env, f"layered {name} {where}: {values[name]} lane-cycles for {steps} edges in the "
+                    f"layers run ({values[name] / max(steps, 1):.3f} x edges x layers / Mb)")
+
+
+@cocotb.test()
+async def layered_figures(dut):
+    """Iterations, throughput, latency, lane activity and table loads of the layered default code.
+
+    The figures are reported without targets. Every job is checked against
+    the model.
+    """
+    env = await kltb.start(dut, "targets_layered")
+
+    async def body():
+        profile, phases, fe, data, source = layered_default(env)
+        report(env, f"layered figures of the {source}")
+        ebn0 = OPERATING_EBN0
+        mean = model_iterations(env, profile, phases, fe, ebn0)
+        report(env, f"layered operating point: {ebn0:.2f} dB Eb/N0, model mean {mean:.2f} "
+                    f"iterations on 200 frames")
+
+        ring = env.ring(0, size=32, cpl_size=32)
+        await ring.program()
+        await kltb.load_profile(env, ring, 0, data)
+        await ring.collect()
+        check(ring.done[-1].record.status == formats.OK, "layered default image refused")
+
+        # latency at 20 iterations
+        await env.write(kltb.COUNTER_CLEAR, 1)
+        cycles = await latency_decode(env, ring, profile)
+        report(env, f"layered latency from descriptor fetch to completion at MAX_ITER 20: "
+                    f"{cycles} cycles")
+        values = await counters(env)
+        report_layered_activity(env, values, edge_steps(env, ring.done[-1:]), "for one decode")
+        report(env, f"layered TABLE_LOADS for one decode of 20 iterations: {values['TABLE_LOADS']}")
+
+        # back-to-back decodes at the operating point
+        await env.write(kltb.COUNTER_CLEAR, 1)
+        jobs = []
+        for number in range(12):
+            codeword = kltb.random_codeword(env, profile)
+            samples = kltb.transmission_samples(env, profile, codeword, ebn0=ebn0)
+            jobs.append(await kltb.post_decode(env, ring, 0, profile, samples, max_iter=20,
+                                               label=f"layered decode {number}", doorbell=False))
+        steps = edge_steps(env, jobs)
+        await ring.doorbell()
+        await ring.collect(poll=256)
+        done = sorted(kltraffic.job_record_cycles(env, ring, jobs))
+        values = await counters(env)
+        iterations = sum(job.record.iterations for job in jobs)
+        bits = (len(jobs) - 1) * profile.k * profile.m
+        cycles = done[-1] - done[0]
+        rate = bits / (cycles / (kltb.CLOCK_MHZ * 1e6)) / 1e6
+        report(env, f"layered throughput on {len(jobs)} back-to-back decodes at {ebn0:.2f} dB: "
+                    f"{rate:.1f} Mb/s ({cycles} cycles for {len(jobs) - 1} jobs, mean "
+                    f"{iterations / len(jobs):.2f} iterations)")
+        report_layered_activity(env, values, steps, "for the run")
+        report(env, f"layered TABLE_LOADS per job in the run: "
+                    f"{values['TABLE_LOADS'] / len(jobs):.2f}")
+        check(values["CN_ACTIVE"] and values["VN_ACTIVE"], f"activity counters read {values}")
+        await env.finish()
+
+    await env.run(body(), 300000)
