@@ -199,6 +199,25 @@ Test plan
        slots, then one slot loaded again with GF(4) and every slot decoded
        again, and the fill rate of a GF(64) decode with and without HARQ
        input, reported with no target
+   * - layered table sets
+     - top ``layered_tables`` (the GF(64) case on the wide-field build only)
+     - an all-zero codeword on a layered profile whose phase 2 starts at
+       iteration 2, after a layered job of its slot and after a queued
+       flooding job of another slot left zero decisions (OK at iteration 2
+       and the set loads that the rules give), a layered decode that
+       switches phase after a LOAD_PROFILE of its slot is accepted, running
+       or queued behind another decode, with the decode after the load on
+       the new tables or on a flooding image, a word whose only nonzero
+       check is in the last layer's row on bring-up tables, so that phase 2
+       at iteration 4 loads from the end of iteration 3 (``TABLE_WAIT``
+       between 1 and 132 cycles, four set loads), ABORT in the middle of
+       the layers of a default-size decode with a second job of the ring
+       and a decode of another ring behind it, ABORT in the middle of set
+       loads of a small code that waits at every phase (``TABLE_LOADS``
+       counts the loads that ended before it in a reference round), phase
+       switches on the last iteration with the next job queued, layered and
+       flooding slots mixed, and GF(64) layered decodes whose 576-word
+       phases wait at every switch
    * - field limit and layout
      - top ``wide_refusals`` (every shipped build)
      - ``BUILD_GF``, m = 5 and 6 refused where ``GF_M_MAX`` is 4 and
@@ -211,8 +230,10 @@ Test plan
    * - targets
      - top ``targets``
      - latency at 20 iterations, throughput on back-to-back jobs, lane
-       activity, table loads per job, and the same figures of a GF(64)
-       profile on the wide-field build
+       activity, table loads per job, the same figures of a GF(64)
+       profile on the wide-field build, and of the default code with the
+       layered schedule (reported, with lane activity against the edges of
+       the layers run)
 
 In ``review_cases`` every ``TABLE_LOADS`` count is checked against the load
 rules of the interface specification, as ``klwide.SetBanks`` follows them:

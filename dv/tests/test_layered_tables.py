@@ -51,15 +51,10 @@ def tables(env, profile, kind="random"):
                                                           env.gf_m_max)
 
 
-def layer_steps(env, job):
-    """The model's layer trace of a decode, taken right after it was posted."""
-    slot = env.block.slots[job.descriptor.slot]
-    check(slot.profile.schedule == image.LAYERED, f"{job.label}: slot profile is not layered")
-    result = decoder.decode(slot.profile, slot.phase_tables, job.expected.channel[None, :],
-                            job.descriptor.max_iter, slot.graph)
-    check(int(result.iterations[0]) == job.expected.record.iterations,
-          f"{job.label}: the trace and the record disagree on the iterations")
-    return result.layers[0]
+def layer_steps(job):
+    """The model's layer trace of a decode."""
+    check(job.expected.layers is not None, f"{job.label}: the model ran no layered decode")
+    return job.expected.layers
 
 
 def sample_steps(env, slot, samples, max_iter):
@@ -178,7 +173,7 @@ async def zero_codeword_after_zero_decisions(dut):
         record = job.expected.record
         check(record.status == formats.OK and record.iterations == 2,
               f"model: zero codeword gives {record.describe()}, expected OK at iteration 2")
-        steps = layer_steps(env, job)
+        steps = layer_steps(job)
         check(all(step.clean for step in steps if step.iteration == 2),
               "model: a layer of iteration 2 is not clean")
         await ring.collect()
@@ -305,7 +300,7 @@ async def wait_after_last_layer(dut):
             job = await kltb.post_decode(env, ring, slot, code,
                                          kltb.transmission_samples(env, code, received),
                                          max_iter=max_iter, label=f"round {number} last layer unclean")
-            steps = layer_steps(env, job)
+            steps = layer_steps(job)
             third = [step for step in steps if step.iteration == 3]
             check(len(third) == code.mb and all(step.clean for step in third[:-1])
                   and not third[-1].clean and any(step.iteration == 4 for step in steps),

@@ -261,7 +261,7 @@ def edge_steps(env, jobs):
     for job in jobs:
         graph = env.block.slots[job.descriptor.slot].graph
         degree = {row: len(members) for row, members in graph.rows}
-        total += sum(degree[step.row] * graph.profile.z for step in layer_steps(env, job))
+        total += sum(degree[step.row] * graph.profile.z for step in layer_steps(job))
     return total
 
 
