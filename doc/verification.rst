@@ -210,7 +210,7 @@ Test plan
        the new tables or on a flooding image, a word whose only nonzero
        check is in the last layer's row on bring-up tables, so that phase 2
        at iteration 4 loads from the end of iteration 3 (``TABLE_WAIT``
-       between 1 and 132 cycles, four set loads), ABORT in the middle of
+       between 1 and 140 cycles, four set loads), ABORT in the middle of
        the layers of a default-size decode with a second job of the ring
        and a decode of another ring behind it, ABORT in the middle of set
        loads of a small code that waits at every phase (``TABLE_LOADS``
