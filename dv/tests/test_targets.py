@@ -242,10 +242,12 @@ def layered_default(env):
     A designed layered image is taken when the build has one, and otherwise
     the shipped default image with its schedule byte set to layered.
     """
-    data = kltb.designed_image("default_layered", env.msg_w)
-    if data is not None:
+    path = kltb.CASES / f"default_w{env.msg_w}_layered.img"
+    if env.gf_m_max == 4 and path.exists():
+        data = path.read_bytes()
         profile, phases, fe = image.read_profile_image(data, env.msg_w, env.gf_m_max)
-        return profile, phases, fe, data, "default_layered image"
+        check(profile.schedule == image.LAYERED, f"{path.name} is not a layered image")
+        return profile, phases, fe, data, path.name
     data = kltb.designed_image("default", env.msg_w)
     check(data is not None, "no designed tables for the default profile: the operating point "
                             "cannot be set")
