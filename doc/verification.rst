@@ -242,7 +242,8 @@ Test plan
        the layers of a default-size decode with a second job of the ring
        and a decode of another ring behind it, ABORT in the middle of set
        loads of a small code that waits at every phase (``TABLE_LOADS``
-       counts the loads that ended before it in a reference round), phase
+       counts the loads that ended before it in a reference round, and one
+       more may end while a running job's steps drain), phase
        switches on the last iteration with the next job queued, layered and
        flooding slots mixed, and GF(64) layered decodes whose 576-word
        phases wait at every switch

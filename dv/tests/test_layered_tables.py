@@ -379,9 +379,10 @@ async def abort_during_set_load(dut):
     phase's sets. A reference round without an abort gives the cycles at which
     the loads end, the memory has no random delays, and the same job before
     every round leaves the banks in the same state, so the rounds repeat its
-    timing. The load under way serves no job after the abort and is cancelled,
-    so TABLE_LOADS counts the loads that ended before the abort in the
-    reference round, and the next decode must run on correct tables.
+    timing. The load under way serves no job once the aborted job has ended
+    and is cancelled, so TABLE_LOADS counts the loads that ended before the
+    job's end in the reference round, and the next decode must run on
+    correct tables.
     """
     env = await kltb.start(dut, "layered_abort_set_load")
 
@@ -426,11 +427,20 @@ async def abort_during_set_load(dut):
         check(total == 8, f"{total} set loads in six iterations over four phases, expected 8")
         check(0 < wait <= wait_bound(env, total), f"TABLE_WAIT {wait}, expected 1 to "
                                                   f"{wait_bound(env, total)}")
-        # aim 20 cycles before a load ends, where the load under way is at least 40 words long
-        middles = [end - 20 for previous, end in zip([0] + ends, ends) if end - previous >= 40]
-        check(len(middles) >= 4, f"set loads ending at {ends} cycles after the doorbell")
+        # The loads end in the order CN and VN of phases 0, 1, 2 and 3. The
+        # first layer waits for phase 0, and the VN sets of phases 2 and 3,
+        # requested once layer 0 of the iteration before has drained, end
+        # after that iteration. An abort 20 cycles before those ends finds
+        # the job waiting, so the job ends at once and the load is cancelled.
+        # The VN set of phase 1 loads while the layers of iteration 1 run,
+        # and the job then ends only after its issued steps drain, which may
+        # come after the load ends, so there the load may count too.
+        aims = [(ends[1], 0), (ends[3], 1), (ends[5], 0), (ends[7], 0)]
+        check(all(later - earlier >= 40 for earlier, later in zip([0] + ends, ends)),
+              f"set loads ending at {ends} cycles after the doorbell, closer than 40")
 
-        for number, middle in enumerate(middles[1::2][:3]):
+        for number, (end, late) in enumerate(aims):
+            middle = end - 20
             await settle()
             before = await counters(env)
             job, rung = await decode(f"aborted {number}")
@@ -441,9 +451,11 @@ async def abort_during_set_load(dut):
             await kltraffic.poll(env, control, 0x3, 0)
             await ring.collect()
             loads, _ = await counted(env, before, f"aborted round {number}")
-            finished = len([end for end in ends if end < middle])
-            check(loads == finished, f"aborted round {number}: {loads} set loads counted, "
-                                     f"{finished} ended before the abort in the reference round")
+            finished = len([other for other in ends if other < middle])
+            check(finished <= loads <= finished + late,
+                  f"aborted round {number}: {loads} set loads counted, {finished} ended before "
+                  f"the abort in the reference round" + (" and one may end in the drain" if late
+                                                          else ""))
             await env.write(control, kltb.RING_ENABLE)
             await kltb.post_decode(env, ring, 0, code, kltraffic.samples(env, code), max_iter=6,
                                    label=f"decode after abort {number}")

@@ -254,7 +254,7 @@ def layered_default(env):
     profile, phases, fe = image.read_profile_image(data, env.msg_w, env.gf_m_max)
     profile = image.Profile(**{**profile.__dict__, "schedule": image.LAYERED})
     data = image.write_profile_image(profile, phases, fe, env.msg_w, env.gf_m_max)
-    return profile, phases, fe, data, "default image with the layered schedule"
+    return profile, phases, fe, data, "the default image with the layered schedule"
 
 
 def edge_steps(env, jobs):
@@ -284,7 +284,7 @@ async def layered_figures(dut):
 
     async def body():
         profile, phases, fe, data, source = layered_default(env)
-        report(env, f"layered figures of the {source}")
+        report(env, f"layered figures from {source}")
         ebn0 = OPERATING_EBN0
         mean = model_iterations(env, profile, phases, fe, ebn0)
         report(env, f"layered operating point: {ebn0:.2f} dB Eb/N0, model mean {mean:.2f} "
