@@ -1120,7 +1120,9 @@ slot is invalid or being rewritten.
 An abort of the ring of a running layered job stops its layer at the next
 row-group boundary, as it stops a flooding pass, and ends the job once the
 issued steps have drained. A job that waits for a set or for the decision
-release is ended at once.
+release is ended at once. A set load for the aborted job is cancelled once
+the job has ended, so a load that completes while the stopped layer drains
+still counts in ``TABLE_LOADS``.
 
 Loader
 ~~~~~~
