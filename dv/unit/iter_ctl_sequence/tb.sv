@@ -706,6 +706,10 @@ module tb;
         check(step_syn == (model_kind == STEP_CHECK || (model_kind == STEP_CN && model_iter >= 2)),
               "syn");
         check(!step_read_a && !step_read_b, "flooding step reads an other edge");
+        // The other edge bases are zero outside layered steps, which keeps the
+        // sequencer's base multipliers still in flooding jobs.
+        check(step_base_a == '0 && step_base_b == '0, $sformatf(
+              "other edge bases %0d %0d on a flooding step", step_base_a, step_base_b));
       end
       check(step_half == j.half, "half");
       check(step_base == EDGE_AW'(s.c * (p_z[j.slot] / LANES)), $sformatf(
