@@ -1021,6 +1021,9 @@ check-node step of the same circulant and row group.
    * - ``m_step_syn``
      - high, every layer computes its syndrome
 
+On every other step the four new fields are zero, so the base multipliers
+stay still in flooding jobs.
+
 ``kl_msgmem_perm`` presents the step on the variable-node bus with
 ``vn_in_layered`` high, ``vn_in_read_a`` and ``vn_in_read_b``, the channel
 index on ``vn_in_ch``, copy A's word on ``vn_in_msg`` and copy B's on

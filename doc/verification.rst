@@ -532,7 +532,7 @@ Mutants, proofs and coverage
 ----------------------------
 
 ``make mutants`` plants each of the one-line faults of
-``dv/mutants/mutants.tsv`` (37 rows) in a copy of the RTL and runs the unit
+``dv/mutants/mutants.tsv`` (45 rows) in a copy of the RTL and runs the unit
 test named for it. The faults are deliberate test bugs, drawn by
 ``dv/mutants/draw.py``, half in control logic: 30 in the first draw, and
 later draws on the lines of later changes. A survivor needs a new test,
@@ -606,6 +606,21 @@ burst covers in ``kl_dma_chk``, three set load cancels in
        ``c_limit_1``, ``c_limit_32``, ``c_max_iter_1``, ``c_max_iter_32``
      - ``kl_cnp_cov``, ``kl_vnp_cov``, ``kl_msgmem_perm_cov``,
        ``kl_iter_ctl_cov``, ``kl_regs_jobq_cov``
+   * - layered schedule
+     - ``c_layer_reads_neither``, ``c_layer_reads_a``, ``c_layer_reads_b``
+       and ``c_layer_reads_both`` (each first-iteration case),
+       ``c_window_across_iterations`` (a window of clean layers that closes
+       in the next iteration), ``c_window_reset_by_change`` (a window reset
+       by a changed decision alone), ``c_layer_set_wait``,
+       ``c_layer_next_phase_at_layer_0`` (the L1 trigger), the read
+       combinations of ``kl_msgmem_perm`` (``c_layer_read_*``,
+       ``c_layer_both_rotated``, ``c_layer_both_buses``), the layered lane
+       cases (``c_layered_a``, ``c_layered_b``, ``c_layered_both``,
+       ``c_layered_back_to_back``, ``c_layered_vdec``,
+       ``c_layered_changed``, ``c_layered_unchanged``,
+       ``c_layered_first_pass_mix``) and ``cg_read.cp_global.table_wait``
+     - ``kl_iter_ctl_chk``, ``kl_msgmem_perm_cov``, ``kl_vnp_cov``,
+       ``kl_cnp_cov``, ``kl_regs_jobq_cov``
    * - degree drops
      - ``c_row_drop_12_4``, ``c_col_drop_3_2``
      - ``kl_cnp_cov``, ``kl_vnp_cov``

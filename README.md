@@ -70,6 +70,18 @@ This is version 1.0, the first release. The `BUILD` register reads version 1.
   during the new phase's first check-node pass, so no table is loaded for a
   phase that a job does not enter, and a load that no job needs any longer
   is cancelled.
+- A layered schedule beside flooding, chosen per profile by a header byte
+  (version 3 images). An iteration runs the base rows as layers in the
+  row-order list's order, each layer forming its variable-to-check messages
+  from the channel index and the newest messages of the column's other
+  edges, with one message per edge in two edge memory copies (the second
+  one is idle in flooding jobs). A layer starts after the last write of the
+  one before it. The decoder stops after Mb consecutive clean layers (zero
+  syndrome, no decision changed) counted from iteration 2, and both table
+  sets of a phase load once the job is sure to enter it. Layered and
+  flooding jobs mix freely, and the table designer makes layered images of
+  the default, GF(16) rate-2/3 and GF(64) profiles by density evolution in
+  layer order. `TABLE_WAIT` counts the cycles the decoder waits for tables.
 - Result packing with a CRC-16 or CRC-24 check, and lane activity counters.
 - Jobs are dispatched only to a unit that can take them, so a long decode
   holds up no encode or profile load queued behind it.
