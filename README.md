@@ -170,7 +170,11 @@ commit 32bcbad, which this version keeps.
 | table set loads per job in steady state | 0 | 0 | `make test` (`top_targets`) |
 | GF(64) on the wide-field build (4 x 8, Z = 128, 2,560 edges, designed tables): latency at 20 iterations, with its check-node, variable-node and syndrome activity and set loads | 8,974 cycles; 1.044, 1.019 and 1.006 x edges x iterations; 8 set loads | none | `make test` (`top_targets_m6`) |
 | the same profile, 24 back-to-back decodes at 11.25 dB, the lowest point of the 0.25 dB grid where the model averages four iterations or fewer: throughput and set loads a job | 745.1 Mb/s (4.38 iterations a job); 1.33 set loads a job | none | `make test` (`top_targets_m6`), point from `make accuracy` |
-| clock gates | 18,495 at the default build and 25,804 at the wide-field build, and no other latch | | `make elab` |
+| layered default code (the layered image of the default profile, default build): model mean iterations at 5.75 dB, throughput of 12 back-to-back decodes there, latency at 20 iterations | 3.10 iterations (flooding 3.98); 550.8 Mb/s at 3.17 iterations a job (flooding 332.8 Mb/s); 11,232 cycles (flooding 14,708) | none, reported | `make test` (`top_targets`) |
+| the same: check-node and variable-node lane activity, against edges / lanes x layers run / Mb, and table set loads | 1.200 and 1.025; 8 set loads for a 20-iteration decode and 1.33 a job in the back-to-back run | none, reported (the activity target applies to the default flooding profile, known issues) | `make test` (`top_targets`) |
+| the default image with the layered schedule on the 32-lane build | 863.3 Mb/s; 8,485 cycles at 20 iterations; check-node activity 1.400 and variable-node 1.050 | none, reported | `make test` (`top_targets_l32`) |
+| layered table wait when only the last layer before a phase switch is not clean (default code, both sets of 118 words) | 134 cycles | none (the plan's budget is about 132) | `make test` (`top_layered_last_layer_wait`) |
+| clock gates | 25,393 at the default build and 32,702 at the wide-field build, and no other latch (6,544 of the 6,898 added at the default build gate the words of the second edge memory copy) | | `make elab` |
 | cells at the default build | 1,645,247, with 654,757 flops (477,605 of them in the lane tables), 18,494 clock gates, 28 SRAM macros and 16 register file macros (4 of them the buffers of the read fetch units of the samples and the encoder's information; the HARQ reader has none at 16 lanes) | | `make synth` |
 | worst setup slack at the slow corner, 2.60 ns, same run | +442 ps by the layout estimate; +155.2 ps with ideal clocks and wires by fan-out alone (from the encoder's state register to the read stage of an encoder buffer bank) | 0 or more | `make synth` |
 | the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by the layout estimate but the lane table copy, which misses by 185 ps between its own ports (in known issues); with ideal clocks every unit meets, `kl_cnp` by +580.2 ps, `kl_frontend` by +158.3 ps (+174 ps by the layout estimate, both from the start of a fill to a read fetch unit's credit count, and no endpoint of the rate de-matcher among the 50 worst), `kl_encoder` by +193.7 ps (+2 ps by the layout estimate) and `kl_frontend_chan` by +178.3 ps (+15 ps) | 0 or more | `make synth-wide` |
@@ -179,8 +183,8 @@ commit 32bcbad, which this version keeps.
 | the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
 | synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
-| planted faults (39 rows, six of them drawn on the lines of the wide-field change, two on those of the read fetch unit and two on those of the shared read buffer) | 34 killed, 3 proved equivalent, 2 waived | all killed, proved or waived (at most 2) | `make mutants` |
-| line and branch coverage of the unit tests (34 tests under Verilator) | every RTL file and header at 100% of lines and branches but `kl_regs_jobq.v` at 99.2% of lines (122 of 123), `kl_regs_jobq_check.v` at 98.0% of branches (49 of 50) and `kl_output.v` at 93.1% of lines (175 of 188) and 97.4% of branches (74 of 76), whose misses are all in the constant function that builds the CRC matrices at elaboration; 219 of 219 cover points hit | 90% of lines and branches in every file, every cover point hit | `make coverage` |
+| planted faults (45 rows, six of them drawn on the lines of the wide-field change, two on those of the read fetch unit, two on those of the shared read buffer and six on those of the layered schedule) | 40 killed, 3 proved equivalent, 2 waived | all killed, proved or waived (at most 2) | `make mutants` |
+| line and branch coverage of the unit tests (34 tests under Verilator) | every RTL file and header at 100% of lines and branches but `kl_regs_jobq.v` at 99.2% of lines (122 of 123), `kl_regs_jobq_check.v` at 98.0% of branches (49 of 50) and `kl_output.v` at 93.1% of lines (175 of 188) and 97.4% of branches (74 of 76), whose misses are all in the constant function that builds the CRC matrices at elaboration; 250 of 250 cover points hit | 90% of lines and branches in every file, every cover point hit | `make coverage` |
 
 Accuracy of the table decoder (reference model with the designed tables, 20
 iterations, at least 50 frame errors a point) against double-precision
@@ -192,11 +196,16 @@ sum-product decoding of the same 4-bit samples, as Eb/N0 at FER 1e-2:
 | GF(16) rate 2/3 | 5 bits | 2.21 dB | 5.49 dB | 3.28 dB | at most 0.8 dB, missed | `make accuracy` |
 | default | 6 bits | 1.72 dB | 2.57 dB | 0.85 dB | | `make accuracy` |
 | GF(16) rate 2/3 | 6 bits | 2.21 dB | 5.18 dB | 2.98 dB | | `make accuracy` |
+| default, layered tables and schedule | 5 bits | 1.72 dB | 2.57 dB | 0.85 dB (flooding 1.10 dB) | none for the layered schedule | `make accuracy` |
+| GF(16) rate 2/3, layered tables and schedule | 5 bits | 2.21 dB | 5.39 dB | 3.18 dB (flooding 3.28 dB) | none for the layered schedule | `make accuracy` |
 | GF(32) rate 1/2, 8 x 16 | 6 bits | above 1.2 dB (1.10e-1 there; the 1.4 dB point had not finished when stopped) | 6.70 dB | at most 5.50 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
 | GF(64) rate 1/2, 4 x 8 | 6 bits | above 1.4 dB (1.46e-2 there; the 1.5 dB point had not finished when stopped) | 11.02 dB | at most 9.62 dB | none | `make accuracy` (GF(32) and GF(64) alone) |
 
 The default and GF(16) figures come from one `make accuracy` run with its
-own sum-product curves. The GF(32) and GF(64) figures come from runs of
+own sum-product curves, and the layered rows from a later run of those two
+profiles, whose flooding and sum-product crossings repeated the earlier ones
+exactly. There the default code averaged 3.99 iterations at 5.75 dB with the
+flooding image and 3.12 with the layered one. The GF(32) and GF(64) figures come from runs of
 those two profiles alone, whose sum-product curves were stopped before they
 crossed FER 1e-2: the faster sum-product reference of this version (the same
 results, checked frame by frame by `accuracy_sumproduct`) still took 86
@@ -244,6 +253,26 @@ none corrupts data or hangs the block.
   within the image layout came near the targets, and meeting them would need
   wider messages and larger tables, a change of the image layout that was
   not made.
+- Layered jobs run the check-node lanes about 20% over edges / lanes (1.200
+  x edges x layers / Mb on the default build and 1.400 on the 32-lane build,
+  `top_targets`), because each layer waits for the last write of the one
+  before it and so ends with its last row group leaving alone. The activity
+  target is met and checked at the default flooding profile, where the
+  requirements' throughput conditions put it. A layer start under the tail
+  of the one before, allowed where its columns have no write pending, would
+  bring the figure down and is not built.
+- Layered images are designed only at 5-bit messages (the default and GF(16)
+  rate-2/3 profiles) and for the GF(64) profile of the wide-field build. The
+  GF(64) layered image was not scanned for its design points and has no FER
+  curve (400 frames by hand: FER 0.015 at 11 dB, none lost at 12 dB). On the
+  other builds, and in `top_layered`'s default code test on every build, the
+  layered runs use flooding-designed tables with the layered schedule byte,
+  which decode correctly but are not matched to the schedule.
+- A few layered tests rest on timing that the ports do not show: the
+  mid-layer abort lands at a random cycle of an eight-iteration decode, and
+  the decision-ownership cases set up their waits by holding the result
+  write. The model and its scalar self-check follow one reading of the
+  specification, so only the agreement with the RTL checks that reading.
 - The routed netlist of the layout with hold repaired at each corner was
   proved equal to its RTL only when the equivalence stage of `make pnr` ran
   again by itself. Four runs beside other work ended with no proof or were
