@@ -138,7 +138,9 @@ runs the other files too, but for the review cases of the narrow fields,
 which run on the default build, the read pacing tests, which run on the
 default, 8-lane and wide-field builds, and the requirements' targets, which
 need the default profile and so run where it fits (default, 32-lane and
-wide-field builds). `doc/verification.rst` lists them.
+wide-field builds). The layered schedule's tests run on the default build,
+but for its default code, which runs on every build, and its GF(64) case,
+which runs on the wide-field build. `doc/verification.rst` lists them.
 
 The phase table store and the table load time follow the message width and
 the field limit. A phase image is a check-node set and a variable-node set,
