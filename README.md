@@ -177,10 +177,10 @@ commit 32bcbad, which this version keeps.
 | the default image with the layered schedule on the 32-lane build | 863.3 Mb/s; 8,485 cycles at 20 iterations; check-node activity 1.400 and variable-node 1.050 | none, reported | `make test` (`top_targets_l32`) |
 | layered table wait when only the last layer before a phase switch is not clean (default code, both sets of 118 words) | 134 cycles | none (the plan's budget is about 132) | `make test` (`top_layered_last_layer_wait`) |
 | clock gates | 25,393 at the default build and 32,702 at the wide-field build, and no other latch (6,544 of the 6,898 added at the default build gate the words of the second edge memory copy) | | `make elab` |
-| cells at the default build | 1,645,247, with 654,757 flops (477,605 of them in the lane tables), 18,494 clock gates, 28 SRAM macros and 16 register file macros (4 of them the buffers of the read fetch units of the samples and the encoder's information; the HARQ reader has none at 16 lanes) | | `make synth` |
-| worst setup slack at the slow corner, 2.60 ns, same run | +442 ps by the layout estimate; +155.2 ps with ideal clocks and wires by fan-out alone (from the encoder's state register to the read stage of an encoder buffer bank) | 0 or more | `make synth` |
-| the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by the layout estimate but the lane table copy, which misses by 185 ps between its own ports (in known issues); with ideal clocks every unit meets, `kl_cnp` by +580.2 ps, `kl_frontend` by +158.3 ps (+174 ps by the layout estimate, both from the start of a fill to a read fetch unit's credit count, and no endpoint of the rate de-matcher among the 50 worst), `kl_encoder` by +193.7 ps (+2 ps by the layout estimate) and `kl_frontend_chan` by +178.3 ps (+15 ps) | 0 or more | `make synth-wide` |
-| the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (817,133 cells, 301,357 flops) | +476.5 ps with ideal clocks and +27 ps by the layout estimate, both from the bank select port through the copy to lane 0's backward chain; the lookups of lanes 0 and 1 meet register to register by +564.4 ps at the least (CN_CONV), and the check-node syndrome, now an AND-XOR with a registered label matrix, by +1,766.2 ps (it missed by 71.4 ps with the field decoded in every lane) | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
+| cells at the default build | 1,786,359, with 694,617 flops (477,605 of them in the lane tables and 30,800 in the second edge memory copy), 25,392 clock gates, 28 SRAM macros and 16 register file macros (4 of them the buffers of the read fetch units of the samples and the encoder's information; the HARQ reader has none at 16 lanes) | | `make synth` |
+| worst setup slack at the slow corner, 2.60 ns, same run | +507 ps by the layout estimate; +239.3 ps with ideal clocks and wires by fan-out alone (from a ring's completion producer index to its count of used records); the layered lookups from the message memory's layered flag through VN_A meet by +391.3 ps or more | 0 or more | `make synth` |
+| the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by the layout estimate but the lane table copy, which misses by 185 ps between its own ports (in known issues); with ideal clocks every unit meets, `kl_cnp` by +535.0 ps (+438 ps by the layout estimate), `kl_vnp` by +286.3 ps (+168 ps), `kl_msgmem_perm` by +635.6 ps (+74 ps), `kl_iter_ctl` by +573.0 ps (+756 ps) and `kl_profile_tbl` by +120.6 ps (+146 ps), these five run again on the layered RTL, `kl_frontend` by +158.3 ps (+174 ps by the layout estimate, both from the start of a fill to a read fetch unit's credit count, and no endpoint of the rate de-matcher among the 50 worst), `kl_encoder` by +193.7 ps (+2 ps by the layout estimate) and `kl_frontend_chan` by +178.3 ps (+15 ps) | 0 or more | `make synth-wide` |
+| the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (845,604 cells, 306,476 flops) | +104.9 ps with ideal clocks, from the layered flag's input port (given 780 ps of the period) through the VN_A lookup, and +25 ps by the layout estimate from the bank select port through the copy to lane 0's backward chain; register to register every path meets by +548.4 ps, and the lookups of lanes 0 and 1 by +549.3 ps at the least (the layered VN_DEC lookup of the check-node lane; CN_CONV +614.3 ps), and the check-node syndrome, now an AND-XOR with a registered label matrix, by +1,670.4 ps (it missed by 71.4 ps with the field decoded in every lane) | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
 | layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
 | the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
 | synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
@@ -286,15 +286,20 @@ none corrupts data or hangs the block.
   to its bit count that left the unit's own netlist the same, and the
   unpacker now decides a cycle ahead whether a group is whole. The layout
   estimate also splits its budget at the boundary of each kept lane table
-  copy, and there a variable-node lane's VN_B address misses the share
-  given to it by up to 28.1 ps (and check-node CN_CONV addresses by up to
-  27.7 ps), although the whole path meets the clock (`make synth`, whose
-  results give these shares as the estimate's register slack of -28.15 ps;
-  -7.09 ps on VN_A addresses in the run before, with the same lane and
-  table RTL).
-- The default build comes to 1.64 million cells against the plan's 1.3
+  copy, and there a check-node lane's CH2MSG address misses the share given
+  to it by 10.3 ps, although the whole path meets the clock (`make synth`,
+  whose results give these shares as the estimate's register slack of
+  -10.278 ps; -28.15 ps on VN_B addresses two runs before, and -22.30 ps in
+  a run of the commit before the layered RTL, whose only change was new
+  definitions). In the same way, the wide-field `kl_msgmem_perm` run alone
+  gives the decision memory's write data 34.9 ps less than its share, on
+  the layered write-back's rotation, while the unit meets the clock by
+  +74 ps by the layout estimate (`make synth-wide`).
+- The default build comes to 1.79 million cells against the plan's 1.3
   million, because each lane pair now holds its own copy of the tables
-  (480,000 table flops in all).
+  (480,000 table flops in all), and the layered schedule's second edge
+  memory copy is a flop RAM (30,800 flops), since its banks are below the
+  macro size.
 - The netlist decode check replays the ports of the RTL run, which the model
   checks, rather than running the cocotb test on the netlist, because the
   testbench's simulator interface is too slow on a netlist of this size. The
