@@ -575,6 +575,45 @@ module kl_iter_ctl_chk #(
   wire layered_stop = out_first && m_out_job_status == STATUS_OK && job_decoding_reg &&
       job_layered_reg && !check_ran_reg;
 
+  // row and iteration of every layer by our own count
+  wire layer_pass_start = pass_start && kind_reg == STEP_LAYER;
+  logic layer_any_reg;
+  logic [`KL_ROW_W-1:0] layer_row_reg;
+  logic [`KL_ITER_W-1:0] layer_iter_reg;
+
+  wire [`KL_MB_W-1:0] layer_row_next = `KL_MB_W'(layer_row_reg) + 1'b1;
+  wire row_wraps = (layer_row_next == job_mb_reg);
+  wire [`KL_ROW_W-1:0] expected_row = (!layer_any_reg || row_wraps) ? '0 :
+      layer_row_next[`KL_ROW_W-1:0];
+  wire [`KL_ITER_W-1:0] expected_iter = !layer_any_reg ? ITER_ONE :
+      row_wraps ? layer_iter_reg + 1'b1 : layer_iter_reg;
+
+  always @(posedge clk) begin
+    if (!checked_rst_n || fe_take) layer_any_reg <= 1'b0;
+    else if (layer_pass_start) layer_any_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (layer_pass_start) begin
+      layer_row_reg  <= expected_row;
+      layer_iter_reg <= expected_iter;
+    end
+  end
+
+  a_layer_order :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      layer_pass_start |-> layer == expected_row && iter_reg == expected_iter)
+  else
+    $error("kl_iter_ctl: layer %0d of iteration %0d started, expected layer %0d of %0d",
+           $sampled(layer), $sampled(iter_reg), $sampled(expected_row), $sampled(expected_iter));
+
+  a_layered_ok_iterations :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      layered_stop |-> m_out_job_iterations == layer_iter_reg)
+  else
+    $error("kl_iter_ctl: layered OK reports iteration %0d, last layer ran in %0d",
+           $sampled(m_out_job_iterations), $sampled(layer_iter_reg));
+
   a_layered_ok_window :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
       layered_stop |-> layer_close && window_now == job_mb_reg)
