@@ -16,7 +16,7 @@ BUILD = ROOT / "build" / "formal"
 # Tasks start longest first, by their time on a shared machine, so that the
 # long proofs do not wait behind short ones. A task missing here starts last.
 LONGEST_FIRST = [
-    "regs_jobq_order/prove", "regs_jobq_order/dispatch", "iter_ctl_syndrome/cover",
+    "iter_ctl_syndrome/layered_cover", "regs_jobq_order/prove", "regs_jobq_order/dispatch", "iter_ctl_syndrome/cover",
     "dma_bursts/cover", "lane_tbl_banks/cover", "regs_jobq_order/cover",
     "iter_ctl_syndrome/prove", "dma_bursts/prove", "dma_bursts/reset", "lane_tbl_banks/prove",
 ]
