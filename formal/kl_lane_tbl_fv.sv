@@ -1,5 +1,6 @@
 // Formal harness for the lane table banks under kl_iter_ctl: no lane of any
-// lane pair reads a bank of either table set while it is loaded
+// lane pair reads a bank of either table set while it is loaded, in flooding
+// passes and in layers, which read both sets
 `include "kl_defs.vh"
 
 module kl_lane_tbl_fv #(
@@ -33,6 +34,7 @@ module kl_lane_tbl_fv #(
     input logic [    `KL_SLOTS*`KL_NB_W-1:0] prof_nb,
     input logic [  `KL_SLOTS*`KL_CIRC_W-1:0] prof_ncirc,
     input logic [`KL_SLOTS*`KL_PHASES*8-1:0] prof_phase_start,
+    input logic [             `KL_SLOTS-1:0] prof_layered,
     input logic [       `KL_ROW_ENTRY_W-1:0] list_a_row_entry,
     input logic [       `KL_COL_ENTRY_W-1:0] list_a_col_entry,
 
@@ -46,6 +48,8 @@ module kl_lane_tbl_fv #(
     input logic             mm_idle,
     input logic             cn_syn_valid,
     input logic [LANES-1:0] cn_syn_nonzero,
+    input logic             cn_out_valid,
+    input logic             cn_out_changed,
     input logic             out_job_ready,
     input logic             dec_release_valid,
 
@@ -153,7 +157,7 @@ module kl_lane_tbl_fv #(
       .prof_nb             (prof_nb),
       .prof_ncirc          (prof_ncirc),
       .prof_phase_start    (prof_phase_start),
-      .prof_layered        ('0),
+      .prof_layered        (prof_layered),
       .list_a_slot         (list_a_slot),
       .list_a_index        (list_a_index),
       .list_a_row_entry    (list_a_row_entry),
@@ -193,8 +197,8 @@ module kl_lane_tbl_fv #(
       .gf_m                (gf_m),
       .cn_syn_valid        (cn_syn_valid),
       .cn_syn_nonzero      (cn_syn_nonzero),
-      .cn_out_valid        (1'b0),
-      .cn_out_changed      (1'b0),
+      .cn_out_valid        (cn_out_valid),
+      .cn_out_changed      (cn_out_changed),
       .m_out_job_valid     (out_job_valid),
       .m_out_job_ready     (out_job_ready),
       .m_out_job_tag       (out_job_tag),
@@ -297,6 +301,53 @@ module kl_lane_tbl_fv #(
                     tag_gen[pick_entry*`KL_GEN_W+:`KL_GEN_W] == u_iter_ctl.job_gen_reg &&
                     tag_phase[pick_entry*`KL_PHASE_W+:`KL_PHASE_W] == u_iter_ctl.phase_reg));
 
+  // a layer selects a bank of each set holding that set of its phase, and
+  // both stay loaded and tagged while its steps run
+  localparam [1:0] STEP_LAYER = 2'd3;
+
+  function automatic logic holds_job_phase(input logic [1:0] entry);
+    holds_job_phase = tag_valid[entry] && !loading[entry] &&
+        tag_slot[entry*`KL_SLOT_W+:`KL_SLOT_W] == u_iter_ctl.job_slot_reg &&
+        tag_gen[entry*`KL_GEN_W+:`KL_GEN_W] == u_iter_ctl.job_gen_reg &&
+        tag_phase[entry*`KL_PHASE_W+:`KL_PHASE_W] == u_iter_ctl.phase_reg;
+  endfunction
+
+  wire layer_selecting = u_iter_ctl.selecting && u_iter_ctl.layer_pass;
+  wire layer_step = step_valid && step_kind == STEP_LAYER;
+
+  // The jobs queue starts a load of a slot only once no job on it is active,
+  // and a load clears the tags of its slot. We note a load of the job's own
+  // slot rather than rule it out, so that the other properties keep a free
+  // prof_busy.
+  logic slot_rewritten_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (fe_job_valid && u_iter_ctl.s_fe_job_ready)) slot_rewritten_reg <= 1'b0;
+    else if (prof_busy[u_iter_ctl.job_slot_reg]) slot_rewritten_reg <= 1'b1;
+  end
+
+  // A layer's banks, from its selection until the pass or its abort ends
+  wire in_pass = (u_iter_ctl.state_reg == 3'd4 || u_iter_ctl.state_reg == 3'd5);
+  logic layer_armed_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) layer_armed_reg <= 1'b0;
+    else if (layer_selecting) layer_armed_reg <= 1'b1;
+    else if (!in_pass) layer_armed_reg <= 1'b0;
+  end
+
+  p_layer_selects_both :
+  assert property (@(posedge clk) !(live && layer_selecting) ||
+                   (holds_job_phase({1'b0, u_iter_ctl.pick_bank}) &&
+                    holds_job_phase({1'b1, u_iter_ctl.pick_vn})));
+
+  p_layer_sets_kept :
+  assert property (@(posedge clk) !(live && layer_armed_reg && !slot_rewritten_reg) ||
+                   (holds_job_phase({1'b0, sel_bank[0]}) && holds_job_phase({1'b1, sel_bank[1]})));
+
+  p_layer_steps_armed :
+  assert property (@(posedge clk) !(live && layer_step) || layer_armed_reg);
+
   // a cancelled load leaves its bank untagged
   logic [3:0] cancelled_reg = 4'b0000;
   always_ff @(posedge clk) begin
@@ -350,6 +401,15 @@ module kl_lane_tbl_fv #(
 
   c_copy_write_during_pass :
   cover property (@(posedge clk) live && g_pair[LANES/2-1].write_valid && step_valid);
+
+  c_load_during_layer :
+  cover property (@(posedge clk) live && u_lane_tbl.word_valid_reg && layer_step &&
+                  !slot_rewritten_reg);
+
+  c_layer_next_phase_load :
+  cover property (@(posedge clk) live && load_valid && u_iter_ctl.layer_pass &&
+                  u_iter_ctl.job_in_pass && load_slot == u_iter_ctl.job_slot_reg &&
+                  load_phase != u_iter_ctl.phase_reg);
 
   c_done_with_last_word :
   cover property (@(posedge clk) live && u_lane_tbl.state_reg == 2'd3 && u_lane_tbl.word_valid_reg);
