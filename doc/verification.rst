@@ -540,8 +540,9 @@ or an eqy proof that it cannot change behaviour (``equivalent.tsv``, proved
 again in every run), or one of at most two waivers (``waivers.tsv``).
 
 ``make formal`` runs the SymbiYosys jobs of ``formal/`` on single units at
-small parameters: success only with a zero syndrome, exactly one completion
-per job in ring order, no lane reading a bank that is being loaded, the AXI
+small parameters: success only with a zero syndrome (for a layered job, only
+after Mb clean layers in a row, with layers in row order and each after the
+one before has drained), exactly one completion per job in ring order, no lane reading a bank that is being loaded, the AXI
 burst rules of the DMA, and FIFO order. ``formal/README.rst`` lists each
 property, its engine and whether it is unbounded.
 
