@@ -119,10 +119,10 @@ make accuracy-split  # the default and GF(16) profiles' loss by message width an
 `make elab`, `make mutants`, `make formal` and `make coverage`. The tools
 that run each step, and their versions, are listed in `tools/README.rst`.
 The last clean run of `.ci/run` (a fresh clone, an empty HOME, 8 cores)
-took 28 minutes. `make test` took 1,012 s for 280 tests and one known
-failure, and then `make coverage` (293 s) ran beside `make lint` (438 s),
-`make elab` (7 s), `make formal` (144 s) and `make mutants` (72 s), which
-take half the cores once the last test has started. The test runner prints
+took 36 minutes. `make test` took 1,128 s for 301 tests and one known
+failure, and then `make coverage` (436 s) ran beside `make lint` (585 s),
+`make elab` (7 s), `make formal` (372 s) and `make mutants` (78 s), which
+take half the cores, one after the other, once the last test has started. The test runner prints
 each test's wall, CPU and simulated time and starts the tests with the most
 CPU time first, from the measured times in `dv/test_times.txt`.
 Build parameters select the shipped builds in `rtl/build_*.f`: the default
