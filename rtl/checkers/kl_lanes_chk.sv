@@ -26,19 +26,3 @@ bind kl_top kl_lanes_chk u_kl_lanes_chk (
     .cn_in_valid  (u_cnp.cn_in_valid),
     .cn_in_layered(u_cnp.cn_in_layered)
 );
-
-// Enables of the layered stages, held to the quiescing rule like the lanes'
-// other enables (see kl_top_chk)
-bind kl_cnp_lane kl_quiet_chk #(
-    .ENABLES(2)
-) u_kl_layered_quiet_chk (
-    .quiet_required(kl_top.u_kl_top_chk.quiet_required),
-    .enables       ({used_read_en, late_en})
-);
-
-bind kl_vnp_lane kl_quiet_chk #(
-    .ENABLES(2)
-) u_kl_layered_quiet_chk (
-    .quiet_required(kl_top.u_kl_top_chk.quiet_required),
-    .enables       ({layer_en, layer_b_en})
-);

@@ -147,10 +147,12 @@ bind kl_ram_dp kl_quiet_chk #(
 );
 
 bind kl_cnp_lane kl_quiet_chk #(
-    .ENABLES(11)
+    .ENABLES(13)
 ) u_kl_quiet_chk (
     .quiet_required(kl_top.u_kl_top_chk.quiet_required),
     .enables({
+      used_read_en,
+      late_en,
       in_msg_en,
       in_dec_en,
       y_en,
@@ -166,8 +168,8 @@ bind kl_cnp_lane kl_quiet_chk #(
 );
 
 bind kl_vnp_lane kl_quiet_chk #(
-    .ENABLES(4)
+    .ENABLES(6)
 ) u_kl_quiet_chk (
     .quiet_required(kl_top.u_kl_top_chk.quiet_required),
-    .enables       ({in_en, store_en, out_en, dec_en})
+    .enables       ({layer_en, layer_b_en, in_en, store_en, out_en, dec_en})
 );
