@@ -1170,6 +1170,241 @@ flooding profile. Under the plain rule each layer ends with its last row
 group leaving alone, so the check-node lanes of a layered job run about 20%
 over edges / lanes a layer, and the figures are reported as measured.
 
+Two short codewords in the lane array
+-------------------------------------
+
+A short code leaves most of the decoder idle. In a flooding job only one
+lane array works at a time, and every pass ends with a drain of about 20
+cycles, a large share of a 160-cycle pass. A layered job uses both arrays
+but waits out the drain of every layer. So the decoder holds two short decodes
+of one profile at once, a pair, and interleaves them: in flooding one runs a
+check-node pass while the other runs a variable-node pass, and in a layered
+pair the two take layers in turn, each covering the other's drain. Each
+decode runs exactly the passes and layers it would run alone, on its own
+messages, decisions and channel indices, so only the timing changes.
+
+Contexts and regions
+~~~~~~~~~~~~~~~~~~~~
+
+A decode in the decoder has a region, 0 or 1, which is also the number of its
+context in ``kl_iter_ctl``. A pair's first decode has region 0 and its second
+region 1. A decode filled alone has region 0 and uses both regions as one
+memory, as before.
+
+Every bank of the edge memory (both copies), of the decision memory and of
+each channel-memory half is built as two arrays, the lower and the upper half
+of its depth, each with its own read and write port (``kl_ram_1r1w``). A unit
+forms the full word address as before and adds the region's offset, half the
+bank depth, for a region-1 decode. The array is then chosen by comparing the
+full address with half the depth, and the word within it is the address less
+that half where it is above. At the default build an edge bank has 384 words,
+so its arrays have 192, and a bank of the decision memory or of a channel
+half has 128 words and arrays of 64. The split is by comparison rather than
+by the top address bit, because 384 is no power of two: with the top bit,
+region 0 would be 256 words and a short code of 160 words a bank placed at
+word 192 would share its port. A short code fits one region, because its
+words a bank are at most ``EDGES`` / 2 / ``LANES`` for edges and 1,024 /
+``LANES`` for symbols. A decode alone addresses across both arrays, and each
+bank of a wrapped check-node read chooses its array on its own.
+
+Bit counts, widths and banking stay as they are. Only the ports double, and
+each array's enables are high only on its own accesses.
+
+.. list-table:: Region offsets
+   :header-rows: 1
+
+   * - memory
+     - words a bank at the default build
+     - region-1 offset
+   * - edge memory, copies A and B
+     - 384
+     - ``EDGES`` / ``LANES`` / 2 (192)
+   * - decision memory
+     - 128
+     - 1,024 / ``LANES`` (64)
+   * - channel-memory half
+     - 128
+     - 1,024 / ``LANES`` (64)
+
+Pairing at the frontend
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``kl_profile_tbl`` records a short flag per slot at load (``prof_short``). The
+frontend reads ``CTRL.PAIR`` (``pair_enable`` from ``kl_regs_jobq``) when it
+starts the fill of a half with a decode. If it was set, the decode's slot is
+short and the fill ends, the frontend compares the next decode at its input
+with the first one (same slot and generation of that slot) before taking it.
+A decode that pairs is filled into symbols 1,024 to 2,047 of the same half,
+HARQ bytes and erasure initialisation included. If no decode is at its
+input, the frontend holds the half while ``kl_iter_ctl`` is busy with the
+other half (``dec_waiting`` low), and hands it over alone once
+``dec_waiting`` is high and still no decode is at its input, or as soon as a
+decode arrives that does not pair. The frontend keeps at most one decode
+waiting for a half, so a decode that ends the wait is filled into the other
+half when that is free.
+
+A half goes to ``kl_iter_ctl`` as one transfer on ``s_fe_job`` for a decode
+alone, or two transfers back to back for a pair, region 0 first, each with
+``region`` and ``pair`` set. A member whose fill failed or was aborted is
+handed over in its place with its status. With HARQ output the half is handed
+over after the HARQ writes of both members are acknowledged.
+
+Two step streams
+~~~~~~~~~~~~~~~~
+
+``kl_iter_ctl`` drives two step streams into ``kl_msgmem_perm``. The
+check-node stream (``m_cn_step``) carries check-node, final-check and
+layered steps through the wrap-and-rotate path to the check-node lanes, and a
+layered step also to the variable-node lanes, as before. The variable-node
+stream (``m_vn_step``) carries variable-node steps through the aligned path
+to the variable-node lanes. Each step names its region. The streams have
+their own pipelines and write-back records, and each result is written back
+by its own stream into its own region, so in a flooding pair the check-node
+pass of one decode and the variable-node pass of the other read and write in
+the same cycles on different arrays. A decode alone uses one stream at a
+time, because its next pass starts only after the last write of the previous
+one.
+
+A stream issues the steps of one pass or layer at a time and takes the next
+pass or layer, of either context, as soon as the last step of the previous
+one has been issued. The lanes then hold the last row groups of one decode
+and the first of the other, as they held two groups of one decode before, and
+the degree-drop bubbles apply across the boundary. ``kl_msgmem_perm`` reports
+per stream and per step region whether any step is in flight
+(``mm_cn_busy``, ``mm_vn_busy``), from the step's acceptance until its last
+write, and the
+check-node lanes return the region of each syndrome flag and of each layered
+change flag.
+
+.. list-table:: Which stream and arrays a step uses
+   :header-rows: 1
+
+   * - step
+     - stream
+     - lanes
+     - reads
+     - writes
+   * - check-node pass
+     - check-node
+     - check-node
+     - edge copy A (or channel in iteration 1), decisions
+     - edge copy A
+   * - final check
+     - check-node
+     - check-node (syndrome only)
+     - decisions
+     - nothing
+   * - layered
+     - check-node
+     - both
+     - channel, both edge copies, decisions
+     - both edge copies, decisions
+   * - variable-node pass
+     - variable-node
+     - variable-node
+     - edge copy A, channel
+     - edge copy A, decisions
+
+Alternation
+~~~~~~~~~~~
+
+Each context counts the passes (or layers) it has started, the final check
+included. Context c may start its pass or layer n + 1 when:
+
+* its pass or layer n has finished its last write (``mm_*_busy`` of its
+  region low on both streams),
+* the other context has ended, or has started its pass or layer n,
+* its stream has issued every step of the pass or layer before, and, when
+  the pass needs a bank select of a set to change, the lanes using that set
+  are empty (both streams for a layered step, the stream's own lanes
+  otherwise),
+* its table sets are loaded, and for its first variable-node pass or first
+  layer its decision region has been released by ``kl_output``.
+
+When both contexts can start on one stream in the same cycle, the one with
+fewer passes started goes first, and on a tie context 0. The first decode
+thus leads by at most one pass. In a flooding pair with equal counts the
+check-node pass of one decode runs beside the variable-node pass of the
+other, and the pair takes about 2 E[max(X_A, X_B)] passes for iteration
+counts X.
+
+Each context keeps the state that one decode had: iteration, phase, pass or
+layer, the syndrome weight of its pass, the stop window of clean layers, the
+iteration limit, the final check, status and abort. A context's syndrome
+and change flags are those tagged with its region. A decode that ends (zero
+syndrome, window closed, final check or abort) leaves the alternation, and
+the other runs on alone. ``kl_iter_ctl`` takes the next half only when both
+contexts have ended and pulses ``ch_release`` for the half then. It pulses
+``pair_start`` when it starts a half that holds two decodes that both run,
+and ``kl_regs_jobq`` adds two to ``PAIRED``.
+
+An abort of a ring ends every context whose decode belongs to it. Such a
+context issues no further step, and its steps in flight finish their writes
+in its own region, which no other decode reads.
+
+Tables of a pair
+~~~~~~~~~~~~~~~~
+
+Both decodes use one slot and generation, so the tags of the lane table
+banks need no change. The two may be in different phases, one iteration
+apart at most. A stream changes a set's bank select only when its lanes hold
+no step, so a stream that crosses into a new phase first drains the other
+decode's steps of the old one, and each set is in use in one phase at a time.
+The set of a phase is needed when either context is in that phase, or will
+enter it within its own iteration limit by the rules of one decode (the
+variable-node pass before a flooding switch, or the layered triggers). The
+idle bank of a set is loaded with a needed phase that neither bank holds. The
+next half's first phase is loaded only once neither context needs another
+phase of that set. A load is cancelled, when its decode ends or its ring is
+aborted, only if no context left in the decoder, nor the decode waiting next
+at ``s_fe_job``, needs it.
+
+Decisions and output
+~~~~~~~~~~~~~~~~~~~~
+
+The decision memory has one ownership flag per region. A context's first
+variable-node pass or first layer waits for the release of its region, and a
+decode alone waits for both. ``kl_output`` takes decodes in the order the
+frontend filled them, with ``region`` and ``pair``, reads a region-1 decode's
+decisions at the region offset and releases its own region (``pair`` set) or
+both regions (a decode alone) on ``dec_release``. A region-1 decode that ends
+first keeps its decisions in its region until its result has been read.
+
+A pair member whose fill failed or was aborted passes through to
+``kl_output`` with its status, in its place. Its partner decodes alone but
+keeps its region, offsets and region flag, because the other region of the
+half may hold an older codeword that it must never read.
+
+Budgets of a pair
+~~~~~~~~~~~~~~~~~
+
+.. list-table:: Short default code (GF(4), rate 1/2, 8 x 16, Z = 64, 1,024 symbols, 2,560 edges)
+   :header-rows: 1
+
+   * - item
+     - figure
+   * - flooding pass
+     - 160 step cycles and a drain of about 20
+   * - flooding iteration
+     - about 360 cycles for one decode, and about 360 for both decodes of a
+       pair
+   * - layered layer
+     - about 20 step cycles and a drain of about 17, which the other
+       decode's layer covers
+   * - pair fill
+     - about 512 cycles, inside the decode of the pair before
+   * - back-to-back throughput with ``CTRL.PAIR`` set
+     - about 1.75 times that with it clear at equal iteration counts, about
+       1.4 to 1.5 times at the four-iteration point, from 2 E[max(X_A, X_B)]
+       passes a pair
+
+The targets stay those of the default profile, which is not short and
+never pairs. For the short default code the project reports, with
+``CTRL.PAIR`` clear and set, flooding and layered, the throughput of
+back-to-back decodes at the lowest point where the model averages four
+iterations or fewer, the latency of a pair at 20 iterations, the lane
+activity and the set loads a job, beside the model's estimate.
+
 Budgets as measured
 -------------------
 

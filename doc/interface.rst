@@ -143,10 +143,12 @@ clear, W1S write one to set (reads return the current state), WO write-only
      - build parameters
    * - 0x008
      - ``CTRL``
-     - 0 ``HALT``
+     - 0 ``HALT``, 1 ``PAIR``
      - RW
      - 0
-     - stop dispatch and new bursts (see HALT and reset)
+     - ``HALT`` stops dispatch and new bursts (see HALT and reset).
+       ``PAIR`` lets two short decodes share the decoder (see Pairs of short
+       codewords)
    * - 0x00C
      - ``STATUS``
      - 0 ``IDLE``, 1 ``BUSY``, 2 ``QUIET``
@@ -210,7 +212,8 @@ clear, W1S write one to set (reads return the current state), WO write-only
      - 0
      - WO
      - 0
-     - writing 1 clears the four counters above and ``TABLE_WAIT``
+     - writing 1 clears the four counters above, ``TABLE_WAIT`` and
+       ``PAIRED``
    * - 0x034
      - ``TABLE_WAIT``
      - 31:0
@@ -218,6 +221,12 @@ clear, W1S write one to set (reads return the current state), WO write-only
      - 0
      - cycles in which the decoder waits for a table set (see Activity
        counters)
+   * - 0x038
+     - ``PAIRED``
+     - 31:0
+     - RO
+     - 0
+     - decodes that ran as members of a pair (see Pairs of short codewords)
 
 Each ring r (0 to 3) has a block of registers at 0x100 + 0x40 r.
 
@@ -933,6 +942,56 @@ NOT_CONVERGED otherwise, with ``SYNDROME_WEIGHT`` the number of nonzero
 checks. The decisions held after iteration 1 depend only on this job, so the
 result never depends on an earlier job.
 
+Pairs of short codewords
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A short code leaves most of the decoder idle, so two decodes of a short
+profile can share it. A profile is short when its codeword has at most 1,024
+symbols (Nb Z) and at most ``EDGES`` / 2 edges (C Z), for example 3,072 edges
+at the default build and 1,024 at a 2,048-edge build. The loader decides this
+once per load.
+
+While ``CTRL.PAIR`` is 1, two decodes pair when they reach the frontend one
+after the other and both use the same slot and generation of a short
+profile. Only decodes reach the frontend, so an ENCODE or a LOAD_PROFILE of
+another slot accepted between them does not keep them apart, while a
+completed LOAD_PROFILE of their own slot between them does, because it
+changes the generation. Rings, priorities, ``MAX_ITER``, the HARQ flags and
+rate matching play no part, and neither does the outcome of the first
+decode's sample read. ``CTRL.PAIR`` is read when the frontend starts filling
+a channel-memory half with a decode, so a write takes effect from the next
+half whose fill starts after it, and a half whose fill has started keeps the
+value it read.
+
+The first decode of a pair is filled as usual. When its fill ends and the
+next decode at the frontend pairs with it, that decode is filled into the
+same half. If no decode is waiting yet, the half waits for one while the
+decoder is busy with the other half, and goes to the decoder alone once the
+decoder waits for it and no decode is waiting at the frontend. A decode that
+does not pair ends the wait, and the half goes alone. Pairing therefore adds
+no wait while the decoder is busy, and at most the second decode's fill to
+the first one's latency when the decoder is idle.
+
+Each decode of a pair is decoded exactly as it would be alone: every decoded
+symbol, ``STATUS``, ``ITERATIONS``, ``SYNDROME_WEIGHT`` and CRC field is the
+one given above for that decode alone, whatever its partner does. Only the
+timing changes. The two decodes run their passes (or layers) interleaved,
+and each stops on its own. Their results are written in the order in which
+they were filled, so a second decode that ends first waits for the first
+one's result write. Completion records keep their ring order, and across
+rings their order stays free, as for any two decodes.
+
+A decode whose fill ends with an error or an abort completes with that
+status as it would alone, and its partner decodes on alone to its own result.
+An abort of one member's ring during the decode ends that member with
+``ABORTED`` and leaves the other member's decode and result unchanged, and
+the same holds for a result write error of one member. A reset clears
+``CTRL.PAIR``.
+
+``PAIRED`` adds two each time the decoder starts a half that holds two
+decodes whose fills both ended without error or abort. It wraps at 2^32 and
+is cleared by ``COUNTER_CLEAR``. With ``CTRL.PAIR`` at 0 it does not change.
+
 Results
 ~~~~~~~
 
@@ -999,7 +1058,15 @@ in which the first step of a pass or a layer of either schedule is held only
 because a table set of its phase is not yet loaded, plus one cycle per wait
 for the load's completion to be seen. A cycle in which the decoder also waits
 for the previous job's decisions to be read out does not count. It wraps at
-2^32 like the other counters.
+2^32 like the other counters. With a pair in the decoder a cycle counts once,
+also when both decodes wait for tables.
+
+A pair uses the same sets. A set of a phase is loaded when either decode of
+the pair will enter that phase within its own ``MAX_ITER``, by the rules
+above, and a load that has started is cancelled, when its decode ends or its
+ring is aborted, only if neither decode left in the decoder nor the decode
+waiting next at the decoder needs that set. Two decodes of a pair that end
+in the first phase load no set, as for one decode.
 
 For a run of decodes of the default profile, ``CN_ACTIVE`` must stay within
 1.05 × (edges of the code) × (iterations run), and ``VN_ACTIVE`` the same.
