@@ -1246,8 +1246,19 @@ half when that is free.
 A half goes to ``kl_iter_ctl`` as one transfer on ``s_fe_job`` for a decode
 alone, or two transfers back to back for a pair, region 0 first, each with
 ``region`` and ``pair`` set. A member whose fill failed or was aborted is
-handed over in its place with its status. With HARQ output the half is handed
-over after the HARQ writes of both members are acknowledged.
+handed over in its place with its status. The first member's HARQ write is
+issued from its region as soon as its fill ends, and every HARQ read, the
+partner's included, waits for the write responses of all earlier HARQ
+writes, as before. With HARQ output the half is handed over after the HARQ
+writes of both members are acknowledged.
+
+``kl_iter_ctl`` completes the transfers of a half only when both contexts
+are free. A context is free once its decode has ended and has been handed to
+``kl_output``. ``dec_waiting`` is high exactly while both contexts are free
+and no half is being taken. For the table rules the decode waiting next is
+the whole half at ``s_fe_job``. Both members of a pair share its slot and
+generation, so a first transfer with an error status still names the phase
+that its partner needs.
 
 Two step streams
 ~~~~~~~~~~~~~~~~
@@ -1338,9 +1349,18 @@ contexts have ended and pulses ``ch_release`` for the half then. It pulses
 ``pair_start`` when it starts a half that holds two decodes that both run,
 and ``kl_regs_jobq`` adds two to ``PAIRED``.
 
-An abort of a ring ends every context whose decode belongs to it. Such a
-context issues no further step, and its steps in flight finish their writes
-in its own region, which no other decode reads.
+Each stream has its own step generator. List port A of ``kl_profile_tbl``
+takes a row index and a column index, so the check-node stream reads a
+row-order entry and the variable-node stream a column-order entry in the
+same cycle.
+
+An abort of a ring ends every context whose decode belongs to it, at the
+boundary where a decode alone would stop: a flooding pass runs to its end
+and a layered decode stops at the next row-group boundary, so no node is
+left open in the lanes. The context ends once its issued steps have made
+their last writes in its own region, which no other decode reads. A
+context's first pass or layer also waits until no step of its regions is in
+flight on either stream (both regions for a decode alone).
 
 Tables of a pair
 ~~~~~~~~~~~~~~~~
@@ -1362,9 +1382,14 @@ at ``s_fe_job``, needs it.
 Decisions and output
 ~~~~~~~~~~~~~~~~~~~~
 
-The decision memory has one ownership flag per region. A context's first
-variable-node pass or first layer waits for the release of its region, and a
-decode alone waits for both. ``kl_output`` takes decodes in the order the
+The decision memory has one ownership flag per region. A region's flag is
+raised when a decode in it starts its first variable-node pass or first
+layer, and it drops only with ``kl_output``'s release of that region, which
+``kl_output`` gives for every decode that it takes, with or without a result
+write. A context's first variable-node pass or first layer waits until its
+region's flag is down, and a decode alone waits for both. A region-1 decode
+that ends first and waits for its partner's result so keeps its decisions
+however long the result writes take. ``kl_output`` takes decodes in the order the
 frontend filled them, with ``region`` and ``pair``, reads a region-1 decode's
 decisions at the region offset and releases its own region (``pair`` set) or
 both regions (a decode alone) on ``dec_release``. A region-1 decode that ends
@@ -1389,14 +1414,19 @@ Budgets of a pair
      - about 360 cycles for one decode, and about 360 for both decodes of a
        pair
    * - layered layer
-     - about 20 step cycles and a drain of about 17, which the other
-       decode's layer covers
+     - about 20 step cycles
+   * - layered drain
+     - d + 14 cycles, 19 at the code's row degree of 5, inside the other
+       decode's layer of 20 step cycles
    * - pair fill
-     - about 512 cycles, inside the decode of the pair before
+     - about 700 cycles (about 360 a member at E = 1,024 and m = 2), hidden
+       behind the decode of the pair before from about two iterations on
    * - back-to-back throughput with ``CTRL.PAIR`` set
-     - about 1.75 times that with it clear at equal iteration counts, about
-       1.4 to 1.5 times at the four-iteration point, from 2 E[max(X_A, X_B)]
-       passes a pair
+     - (2X - 1) / X times that with it clear when both decodes run X
+       iterations (1.5 at two, 1.75 at four, 1.95 at twenty), and about 1.4
+       to 1.5 times at the four-iteration point, where the counts differ,
+       from 2 E[max(X_A, X_B)] passes a pair against 2 (2 E[X] - 1) for two
+       decodes alone
 
 The targets stay those of the default profile, which is not short and
 never pairs. For the short default code the project reports, with

@@ -970,7 +970,16 @@ decoder is busy with the other half, and goes to the decoder alone once the
 decoder waits for it and no decode is waiting at the frontend. A decode that
 does not pair ends the wait, and the half goes alone. Pairing therefore adds
 no wait while the decoder is busy, and at most the second decode's fill to
-the first one's latency when the decoder is idle.
+the first one's latency when the decoder is idle. Whether a decode pairs can
+so depend on the cycle in which it is dispatched. Two decodes of one short
+slot and generation always pair when ``CTRL.PAIR`` is 1 before the first
+one's fill starts, the second is dispatched before that fill ends, and the
+decoder is busy with the other half until both fills have ended.
+
+The HARQ rule below holds inside a pair too. The first decode's HARQ write
+is issued as soon as its fill ends, and a later decode's HARQ read, its
+partner's included, waits for the write responses of every earlier HARQ
+write, so a pair can hold two transmissions of one codeword.
 
 Each decode of a pair is decoded exactly as it would be alone: every decoded
 symbol, ``STATUS``, ``ITERATIONS``, ``SYNDROME_WEIGHT`` and CRC field is the
@@ -988,9 +997,11 @@ An abort of one member's ring during the decode ends that member with
 the same holds for a result write error of one member. A reset clears
 ``CTRL.PAIR``.
 
-``PAIRED`` adds two each time the decoder starts a half that holds two
-decodes whose fills both ended without error or abort. It wraps at 2^32 and
-is cleared by ``COUNTER_CLEAR``. With ``CTRL.PAIR`` at 0 it does not change.
+``PAIRED`` adds two each time a half that holds two decodes whose fills both
+ended without error or abort goes to the decoder, also when one of them is
+aborted before it decodes. It wraps at 2^32 and is cleared by
+``COUNTER_CLEAR``. A half whose fill started with ``CTRL.PAIR`` at 0 never
+adds to it.
 
 Results
 ~~~~~~~
@@ -1059,7 +1070,8 @@ because a table set of its phase is not yet loaded, plus one cycle per wait
 for the load's completion to be seen. A cycle in which the decoder also waits
 for the previous job's decisions to be read out does not count. It wraps at
 2^32 like the other counters. With a pair in the decoder a cycle counts once,
-also when both decodes wait for tables.
+also when both decodes wait for tables, and it does not count while the
+waiting decode's stream still issues the other decode's pass or layer.
 
 A pair uses the same sets. A set of a phase is loaded when either decode of
 the pair will enter that phase within its own ``MAX_ITER``, by the rules
