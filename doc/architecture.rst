@@ -421,8 +421,14 @@ first and then requests of at most 32 beats, and it issues a request only
 when the buffer has a free place for each of its words, so every image beat
 is taken in the cycle it arrives and a broadcast never holds the shared read
 channel. Four requests fill the buffer, which keeps as many beats in flight
-as the DMA's eight bursts. After a read error or an abort no new request is
-issued. A broadcast word leaves two cycles after its read.
+as the DMA's eight bursts. After a read error, an abort or a refusal no new
+request is issued, and the beats already requested are taken and dropped
+before the completion. A header rule is decided before the first table beat
+arrives, so no credit has come back by then, and a load refused on its
+header has asked for the header and at most the four requests that fill the
+buffer. This gives the bound on the beats that such a load reads in the
+interface specification (Profile image). A broadcast word leaves two cycles
+after its read.
 
 The column links of the layered schedule come from the column pass. Its
 entries pass through a window of five, and an entry is linked when it sits in

@@ -710,6 +710,17 @@ table above fails, or when:
 A refused load leaves its slot invalid, so jobs on the slot complete with
 ``PROFILE_INVALID`` until a later load of it succeeds.
 
+The rules of the header table and the range rules of the row-order entries
+are decided as the header arrives. Once one of them fails, the block
+requests no more of the image, takes and drops the beats it has already
+requested, and writes the completion after the last of them. Such a load
+reads at most 146 beats (2,336 bytes) of its image, which is the 18 header
+beats and 128 beats requested ahead. The other list rules are decided up to
+about 150 cycles after the header. A load refused by one of them stops
+reading in the same way, but it may have read more of the image by then, or
+all of it. A read error on a beat that a refused load never requests is not
+seen, and the load completes with ``PROFILE_REFUSED``.
+
 After the header come the four phase images, phase 0 first, and then the
 frontend image, each a whole number of 256-bit words. A 256-bit word is two
 16-byte beats, low beat first, and bit b of a word is bit b mod 8 of byte

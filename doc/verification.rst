@@ -72,9 +72,11 @@ Test plan
        ``profile_tbl_*``
      - load then decode on one slot, a load between decodes, loads on two
        rings for one slot, a decode on an invalid slot, one refused image per
-       validation rule, a held job after a refused load, profiles at the Z
-       and C Z limits of the build, decodes after sixteen loads of another
-       profile into one slot, a load that starts in the cycle a set
+       validation rule (in the unit test at four read latencies, with the
+       beats asked for by a header refusal held to the bound of the
+       interface specification), a held job after a refused load, profiles
+       at the Z and C Z limits of the build, decodes after sixteen loads of
+       another profile into one slot, a load that starts in the cycle a set
        broadcast of its own slot starts, with the broadcast cut short or
        whole (unit), schedule bytes 2 and 255 refused, the schedule of
        flooding and layered slots, and the column links of every row-order

@@ -261,7 +261,7 @@ module kl_profile_tbl #(
   wire in_header = (header_count_reg < HDR_BEATS_ID);
   wire header_beat = beat_accept && in_header;
   wire table_beat = beat_accept && !in_header;
-  wire drop = error_reg || abort_reg;
+  wire drop = error_reg || abort_reg || refuse_reg;
 
   wire check_done;
   wire load_pop;
@@ -275,8 +275,8 @@ module kl_profile_tbl #(
   reg [CREDIT_W-1:0] credit_reg;
   reg [DUE_W-1:0] due_reg;
 
-  // After an error or an abort no further request is issued, and the load
-  // ends once the beats already asked for have arrived.
+  // After an error, an abort or a refusal no further request is issued, and
+  // the load ends once the beats already asked for have arrived.
   wire read_end = (due_reg == {DUE_W{1'b0}}) && ((unasked_reg == {`KL_LEN_W{1'b0}}) || drop);
 
   always @(posedge clk) begin
@@ -587,7 +587,7 @@ module kl_profile_tbl #(
       .rst_n          (rst_n),
       .clear          (job_accept),
       .start          (header_done),
-      .skip           (refuse_reg || drop),
+      .skip           (drop),
       .image_m        (image_m_reg[`KL_GF_M_W-1:0]),
       .image_mb       (image_mb_reg),
       .image_nb       (image_nb_reg),

@@ -86,6 +86,10 @@ module kl_profile_tbl_chk #(
     input wire [STORE_AW-1:0] head_addr,
     input wire [PH_STORE_AW-1:0] tl_rd_addr,
     input wire [7:0] image_m_reg,
+    input wire refuse_reg,
+    input wire scalar_beat,
+    input wire scalar_bad,
+    input wire [3:0] entry_bad,
     input wire layout_beat,
     input wire layout_bad,
     input wire schedule_bad,
@@ -175,6 +179,25 @@ module kl_profile_tbl_chk #(
   assert property (m_prof_rdata_valid |-> m_prof_rdata_ready);
   assert_rdata_asked :
   assert property (m_prof_rdata_valid |-> due_reg != '0);
+  assert_done_after_beats :
+  assert property (m_done_valid |-> due_reg == '0);
+
+  // A refused load asks for nothing more. Refused in its header, it has asked
+  // for the header and at most the 64 words that the buffer's credit allows.
+  reg header_refused_reg;
+
+  always @(posedge clk) begin
+    if (s_job_valid && s_job_ready) header_refused_reg <= 1'b0;
+    else if ((scalar_beat && scalar_bad) || entry_bad != '0 ||
+             (layout_beat && (layout_bad || schedule_bad)))
+      header_refused_reg <= 1'b1;
+  end
+
+  assert_refused_no_ask :
+  assert property (refuse_reg |-> !ask);
+  assert_refused_header_reads :
+  assert property (m_done_valid && header_refused_reg |->
+                   int'(asked) <= `KL_PROF_HDR_BEATS + 2 * LOAD_DEPTH);
 
   // Credit: the buffer room not yet promised. The words promised are those
   // of table requests issued (charged at issue) less the words that left the

@@ -270,6 +270,10 @@ module tb;
 
   localparam int HDR = `KL_PROF_HDR_BEATS;
 
+  // A load refused in its header reads the header and at most the 64 words
+  // of two beats that the loader may have asked for ahead.
+  localparam int REFUSED_BEATS_MAX = HDR + 2 * 64;
+
   function automatic void build_image(kl_profile profile);
     for (int b = 0; b < HDR; b++) begin
       for (int k = 0; k < 16; k++) image[b][8*k+:8] = profile.header[16*b+k];
@@ -466,6 +470,10 @@ module tb;
 
   longint load_cycles = 0;
 
+  // set by the caller for an image refused on a header rule
+  bit header_refusal = 0;
+  int refused_asked_most[2] = '{0, 0};
+
   task automatic run_load(input int slot, input kl_profile profile, input int expected_status);
     int old_gen = model_gen[slot];
     int tag = $urandom_range(0, 3);
@@ -521,8 +529,17 @@ module tb;
     end
     load_cycles = model_cycle - start_cycle;
     expect_value("image beats held by the unit", beats_held, 0);
-    if (expected_status == `KL_ST_OK || expected_status == `KL_ST_PROFILE_REFUSED)
-      expect_value("image beats asked for", asked, IMAGE_BEATS);
+    if (expected_status == `KL_ST_OK) expect_value("image beats asked for", asked, IMAGE_BEATS);
+    if (expected_status == `KL_ST_PROFILE_REFUSED) begin
+      int limit = header_refusal ? REFUSED_BEATS_MAX : IMAGE_BEATS;
+      expect_value("refused image: header asked for", asked >= HDR, 1);
+      checks++;
+      if (asked > limit) begin
+        errors++;
+        $error("refused image: %0d beats asked for, at most %0d allowed", asked, limit);
+      end
+      if (asked > refused_asked_most[header_refusal]) refused_asked_most[header_refusal] = asked;
+    end
     // an error or abort in the header stops the reads well before the tables
     if ((error_beat >= 0 && error_beat < HDR) || (abort_beat >= 0 && abort_beat < HDR))
       expect_value("reads stopped early", asked < IMAGE_BEATS, 1);
@@ -537,6 +554,7 @@ module tb;
     expect_value("done tag", done_tag, tag);
     expect_value("done status", done_status, expected_status);
     @(posedge clk);
+    expect_value("image beats still due after the completion", asked - sent, 0);
 
     // a completion that waited through an abort is rewritten as ABORTED by
     // the job queue, so the slot must not become valid
@@ -620,6 +638,12 @@ module tb;
   // Refused images, one per rule
 
   localparam integer RULES = 52;
+
+  // rules decided on the header beats: scalars, row-order entry ranges and
+  // the layout and schedule bytes
+  function automatic bit header_rule(input int rule);
+    return (rule <= 25) || (rule >= 40 && rule <= 46) || (rule >= 49 && rule <= 51);
+  endfunction
 
   function automatic string refused_image(input int rule, inout kl_profile p);
     int z = (LANES > 16) ? LANES : 16;
@@ -1014,15 +1038,24 @@ module tb;
       check_slot(0);
     end
 
-    // refused images
+    // Refused images, at each read latency and with stalls. The rules found
+    // in the header must stop the reads within the bound, and the list rules
+    // within the image.
     for (int rule = 0; rule < RULES; rule++) begin
       string name;
       profile = new();
       name = refused_image(rule, profile);
       if (name == "") continue;
       slot = $urandom_range(0, 3);
+      read_latency = latency_list[rule%4];
+      stall_percent = (rule % 3 == 0) ? 0 : $urandom_range(5, 60);
+      header_refusal = header_rule(rule);
       run_load(slot, profile, `KL_ST_PROFILE_REFUSED);
-      $display("refused: %s", name);
+      $display("refused: %s, %0d of %0d image beats asked for, read latency %0d", name, asked,
+               IMAGE_BEATS, read_latency);
+      header_refusal = 0;
+      read_latency = 2;
+      stall_percent = 0;
       profile = new();
       profile.make_random(LANES, EDGES);
       run_load(slot, profile, `KL_ST_OK);
@@ -1089,6 +1122,9 @@ module tb;
              links_seen[0][1]);
     $display("entries of degree-3 columns with none, a, b, both earlier: %0d, %0d, %0d, %0d",
              links_seen[1][0], links_seen[1][1], links_seen[1][2], links_seen[1][3]);
+    $display("beats asked for by a refused load: at most %0d for a header rule (bound %0d),",
+             refused_asked_most[1], REFUSED_BEATS_MAX);
+    $display("  %0d for a list rule, of %0d image beats", refused_asked_most[0], IMAGE_BEATS);
     expect_value("flooding slots checked", layered_seen[0] > 0, 1);
     expect_value("layered slots checked", layered_seen[1] > 0, 1);
     for (int degree = 0; degree < 2; degree++) begin
