@@ -239,7 +239,8 @@ Test plan
        3, an iteration limit of 1 that loads no set of phase 1, the first
        decode of a slot counted in ``TABLE_WAIT``, the schedule byte read
        only in a version 3 image and versions 1 and 4 and schedule bytes 2
-       and 255 refused, and a layered decode behind a flooding decode of 64
+       and 255 refused within the read bound of a header refusal, and a
+       layered decode behind a flooding decode of 64
        symbols that stops on a zero syndrome
    * - layered table sets
      - top ``layered_tables`` (the GF(64) case on the wide-field build only)
@@ -268,8 +269,9 @@ Test plan
        m = 1 refused, images in the layout of every other shipped build
        and the build's own image with its message width or field limit
        byte changed refused, each refusal followed by a DECODE and an
-       ENCODE that answer ``PROFILE_INVALID``, then a good load and a
-       decode
+       ENCODE that answer ``PROFILE_INVALID`` and its image beats read
+       counted against the bound of a header refusal, then a good load and
+       a decode
    * - targets
      - top ``targets``
      - latency at 20 iterations, throughput on back-to-back jobs, lane

@@ -890,6 +890,36 @@ async def load_profile(env, ring, slot, data, label="load", **options):
     return await ring.post(descriptor, label=label, **options)
 
 
+# A load refused on its header reads the header and at most the 64 table words
+# that the loader has asked for ahead, in beats of 16 bytes.
+REFUSED_HEADER_BEATS = (image.HEADER_BYTES + 64 * image.WORD_BYTES) // 16
+
+
+def image_beats_read(env, job):
+    """Beats of a LOAD_PROFILE job's image that the memory was asked for, from the AR bursts.
+
+    The loader's ID is the one of the burst at the image's first address.
+    """
+    start = job.descriptor.src
+    end = start + image.image_size(env.msg_w, env.gf_m_max)
+    first = next(((cycle, identifier) for cycle, address, _, identifier in env.reads_seen
+                  if address == start and cycle >= job.cycle_posted), None)
+    check(first is not None, f"{job.label}: no read of the image at 0x{start:08x}")
+    begin, loader = first
+    return sum(beats for cycle, address, beats, identifier in env.reads_seen
+               if identifier == loader and cycle >= begin and start <= address < end)
+
+
+def check_refused_reads(env, job):
+    """A load refused on its header read no more of its image than the bound; returns the beats."""
+    beats = image_beats_read(env, job)
+    check(beats <= REFUSED_HEADER_BEATS,
+          f"{job.label}: {beats} image beats read by a load refused on its header, at most "
+          f"{REFUSED_HEADER_BEATS} allowed")
+    env.log.info("%s: %d image beats read", job.label, beats)
+    return beats
+
+
 async def post_decode(env, ring, slot, profile, samples, max_iter=20, s=0, p=0, k0=0, e=None,
                       harq_in=False, harq_out=False, harq=None, label="decode", cross_4k=False,
                       **options):

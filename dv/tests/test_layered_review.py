@@ -333,13 +333,15 @@ async def header_versions(dut):
             samples = kltraffic.samples(env, profile)
             if schedule is None:
                 await load(env, ring, slot, good, f"good image before {label}")
-                await load(env, ring, slot, data, label, status=formats.PROFILE_REFUSED)
+                refused = await load(env, ring, slot, data, label, status=formats.PROFILE_REFUSED)
                 for when in ("held behind the load", "after the load"):
                     job = await kltb.post_decode(env, ring, slot, profile, samples,
                                                  max_iter=max_iter, label=f"decode {when}, {label}")
                     check(job.expected.record.status == formats.PROFILE_INVALID,
                           f"model: {job.label} gives {job.expected.record.describe()}")
                     await env.wait_all()
+                # the version and schedule bytes are header rules
+                kltb.check_refused_reads(env, refused)
             else:
                 schedules_differ(profile, phases, fe, samples, max_iter, label)
                 await load(env, ring, slot, data, label)

@@ -15,10 +15,12 @@ async def refused_then_invalid(env, ring, slot, profile, data, label, valid_firs
     """A refused load, then a DECODE and an ENCODE on the slot that answer PROFILE_INVALID.
 
     With valid_first the slot holds a good profile when the refused load comes.
+    Every refusal here is decided on the header, so the load must stop reading
+    its image within the bound of the interface specification.
     """
     if valid_first:
         await good_load(env, ring, slot)
-    await klwide.load(env, ring, slot, data, label=label, status=formats.PROFILE_REFUSED)
+    load = await klwide.load(env, ring, slot, data, label=label, status=formats.PROFILE_REFUSED)
     decode = await kltb.post_decode(env, ring, slot, profile,
                                     kltb.random_samples(env.rng, profile.n, profile.m),
                                     max_iter=4, label=f"decode after {label}")
@@ -29,6 +31,7 @@ async def refused_then_invalid(env, ring, slot, profile, data, label, valid_firs
         check(job.expected.record.status == formats.PROFILE_INVALID,
               f"model: {job.label} gives {job.expected.record.status}, expected PROFILE_INVALID")
     await ring.collect()
+    kltb.check_refused_reads(env, load)
     status = await kltb.profile_status(env, slot)
     check(status & 0x7 == 0, f"PROFILE_STATUS of slot {slot} is 0x{status:02x} after {label}")
 
