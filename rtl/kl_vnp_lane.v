@@ -65,7 +65,7 @@ module kl_vnp_lane #(
   reg [MSG_W-1:0] out_reg;
   reg [GF_M_MAX-1:0] dec_reg;
   reg [2*MSG_W-1:0] b_addr_reg;
-  reg [MSG_W-1:0] dec_y0_reg;
+  reg [2*MSG_W-1:0] dec_addr_reg;
 
   // message stores of the next cycle
   wire [MSG_W-1:0] y0_next[0:1];
@@ -146,8 +146,11 @@ module kl_vnp_lane #(
   // Decision from output 0 and y_0. The whole VN_DEC entry is kept. The
   // syndrome multiply and the output packer read only its low m bits, so the
   // lane needs no field mask for m below GF_M_MAX.
+  // The address has its own register, loaded only in a node's first step,
+  // because the output register also carries layered v2c and would otherwise
+  // toggle the VN_DEC read trees while the check-node lanes use that port.
   always @(posedge clk) begin
-    if (out_en) dec_y0_reg <= y0_next[read_group];
+    if (step_first) dec_addr_reg <= {out_next, y0_next[read_group]};
   end
 
   always @(posedge clk) begin
@@ -160,7 +163,7 @@ module kl_vnp_lane #(
 
   assign a_addr = layer_en ? {in_ch, layer_msg} : {in_ch_reg, in_msg_reg};
   assign b_addr = b_addr_reg;
-  assign dec_addr = {out_reg, dec_y0_reg};
+  assign dec_addr = dec_addr_reg;
 
   assign out_msg = out_reg;
   assign dec = dec_reg;

@@ -1,6 +1,7 @@
 // Assertions for kl_vnp
 module kl_vnp_chk #(
     parameter integer LANES = 16,
+    parameter integer MSG_W = 5,
     parameter integer LANE_CNT_W = 5
 ) (
     input logic                  clk,
@@ -27,7 +28,8 @@ module kl_vnp_chk #(
     input logic                  held,
     input logic                  dec_lookup,
     input logic                  layer_b_valid,
-    input logic                  flood_held
+    input logic                  flood_held,
+    input logic [LANES*2*MSG_W-1:0] own_dec_addr
 );
 
   `include "kl_chk_start.svh"
@@ -146,6 +148,15 @@ module kl_vnp_chk #(
   assert property (@(posedge clk) disable iff (!checked_rst_n) cn_vdec_en |-> !dec_lookup)
   else $error("kl_vnp: VN_DEC looked up by both lane units in one cycle");
 
+  // The own VN_DEC addresses hold while layered edges pass, so that only the
+  // check-node lanes' lookups move the VN_DEC read trees.
+  wire layer_in_lanes = layer_valid || layer_b_valid || vn_v2c_valid;
+
+  a_own_vdec_held :
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      layer_in_lanes |=> $stable(own_dec_addr))
+  else $error("kl_vnp: own VN_DEC address changed while a layered edge was in the lanes");
+
   // outputs in edge order, one decision per node after its output 0
   logic out_seen_reg;
   logic [1:0] out_edge_reg;
@@ -204,6 +215,7 @@ endmodule
 
 bind kl_vnp kl_vnp_chk #(
     .LANES     (LANES),
+    .MSG_W     (MSG_W),
     .LANE_CNT_W(LANE_CNT_W)
 ) u_kl_vnp_chk (
     .clk             (clk),
@@ -230,5 +242,6 @@ bind kl_vnp kl_vnp_chk #(
     .dec_lookup      (dec_en),
     .layer_b_valid   (layer_b_valid_reg),
     .flood_held      (in_valid_reg || depart_active_reg || group_open_reg || out_valid_reg
-                      || dec_valid_reg)
+                      || dec_valid_reg),
+    .own_dec_addr    (own_dec_addr)
 );
