@@ -165,21 +165,30 @@ module kl_dma_chk (
   a_wr_open :
   assert property (@(posedge clk) !checked_rst_n || wr_open_reg + OPEN_W'(m_axi_awvalid) <= 5'd8);
 
-  // RREADY is high while any read burst is open, from the cycle after its AR
-  // handshake to its last beat, because every reader takes each beat in the
-  // cycle it arrives (the checkers of the fetch units, the profile loader and
-  // the descriptor fetch assert that). The check ends at the first beat that
-  // a reader holds back, which only a unit testbench with stand-in readers
-  // does.
-  logic beat_held_reg;
+  // RREADY is a flop set a cycle ahead from the fill of the four-place read
+  // buffer, which counts the beat taken at the edge but not the one leaving.
+  // We count the buffer from the R and reader handshakes, and after every cycle
+  // in which that fill leaves a place free, RREADY must be high. Readers that
+  // take each beat as it arrives keep one beat in the buffer, so at the top
+  // level RREADY stays high while read bursts are open. The stand-in readers
+  // of the unit testbench hold beats back, and the rule is checked there too.
+  localparam logic [2:0] R_BUF_PLACES = 3'd4;
+
+  wire r_in = m_axi_rvalid && m_axi_rready;
+  wire r_out = (s_rdata_valid & s_rdata_ready) != '0;
+  logic [2:0] r_held_reg;
+  logic r_room_reg;
 
   always_ff @(posedge clk) begin
-    if (!checked_rst_n) beat_held_reg <= 1'b0;
-    else if ((s_rdata_valid & ~s_rdata_ready) != '0) beat_held_reg <= 1'b1;
+    if (!rst_n) r_held_reg <= '0;
+    else r_held_reg <= r_held_reg + 3'(r_in) - 3'(r_out);
+    r_room_reg <= bus_rst_n && (!rst_n || r_held_reg + 3'(r_in) < R_BUF_PLACES);
   end
 
   a_rready_open :
-  assert property (rd_open_reg != '0 && !beat_held_reg |-> m_axi_rready);
+  assert property (r_room_reg |-> m_axi_rready)
+  else $error("kl_dma: RREADY low after a cycle with %0d beats held and %0d arriving",
+              $past(r_held_reg), $past(r_in));
 
   // W beats against the burst lengths of the AW requests, in order. A W beat
   // may come before its AW handshake, so bursts are tracked from the first
