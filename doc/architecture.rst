@@ -1050,7 +1050,10 @@ v2c and c2v through the ``VN_DEC`` port of its own lane. ``kl_cnp`` drives
 that port through ``kl_vnp`` (``cn_vdec_en``, ``cn_vdec_addr``), which
 forwards the address when the enable is high and its own otherwise, and both
 units see ``vn_dec_data``. ``kl_vnp`` never looks up ``VN_DEC`` in a layered
-job. The output then carries c2v on ``cn_out_msg`` and the new decision on
+job. Each variable-node lane keeps its own ``VN_DEC`` address in a register
+that loads only at a node's first step, because the output register that
+used to give the address also carries a layered edge's v2c. So the lane's
+own address holds while layered edges pass, and ``kl_vnp_chk`` asserts it. The output then carries c2v on ``cn_out_msg`` and the new decision on
 ``cn_out_dec`` in the same cycle, one cycle later than a check-node pass's
 output, with ``cn_out_layered`` high. ``cn_out_changed`` is high when any
 lane's new decision differs from the one it read. Only the low m bits of a

@@ -718,3 +718,162 @@ could build different things, and each is now settled in the specification
      - low
      - Document fixed: the request is made once the layer has drained.
      - ``top_layered_last_layer_wait`` and ``iter_ctl_sequence``.
+
+Pairs of short codewords
+------------------------
+
+Pairs of short codewords were planned with a review of their own, whose rows
+are P1 to P4. The specification of pairs then had one more reviewer with the
+requirements and the changed architecture and interface only, whose faults
+are P5 to P10. That reviewer also named five places where two readers could
+build different things (rows P11 to P15), and each is now settled in the
+specification. The feature is not built yet, so no row is covered by a run
+yet, and the last column names the tests written for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - At the default build an edge bank has 384 words and the short default
+       code 160 a bank. Splitting the bank by its top address bit makes
+       region 0 256 words, so the second decode placed at word 192 shares a
+       port with the first, and placed at 256 it overflows the bank. The
+       32-lane and 12,288-edge builds have the same depth.
+     - high
+     - Each bank is built as two arrays, the lower and upper half of its
+       depth, each with its own ports. The array is chosen by comparing the
+       full address with half the depth.
+     - Not yet run. Written for it: ``top_pairs``, ``top_pairs_l8``, ``top_pairs_l32``, ``top_pairs_m4``
+       and ``top_pairs_m6`` decode the largest short code of each build in
+       both regions, and ``top_pairs_review_largest`` (default, 8 and 32
+       lanes) also a code that fills every word of a region. The message
+       memory's checker asserts that no array port takes two accesses in a
+       cycle.
+   * - P2
+     - A pair's first decode fails its sample read and the second fills region
+       1. If the survivor then addressed the half from symbol 0 as a decode
+       alone, it would read the first decode's partial fill over an older
+       complete codeword and could complete OK with another job's data.
+     - medium
+     - A surviving member keeps its region, offsets and region flag and only
+       leaves the alternation.
+     - Not yet run. Written for it: ``top_pairs_review_failed_first`` (a read error and an abort on the
+       first fill, with an older codeword in region 0) and
+       ``top_pairs_errors``.
+   * - P3
+     - The gain of a pair was first put at 1.6 to 1.8. Recomputed, it is
+       (2X - 1) / X for X iterations each, and lower where the two counts
+       differ, because a half is held until its slower decode ends.
+     - medium
+     - The budget gives the gain from 2 E[max(X_A, X_B)] passes a pair.
+     - Not yet run. Written for it: ``top_targets_pairs`` reports the throughput with ``CTRL.PAIR`` clear
+       and set, flooding and layered, beside the model's estimate.
+   * - P4
+     - A flooding pair of two rings loads the variable-node set of a new
+       phase. The first decode's ring is aborted, the one-decode rule cancels
+       the load, and the second decode waits for a second load of the same
+       set.
+     - low
+     - A load is cancelled, when its decode ends or its ring is aborted, only
+       if no decode left in the decoder, nor the half waiting next, needs it.
+     - Not yet run. Written for it: ``top_pairs_abort_set_load`` and ``top_pairs_review_shared_set`` count
+       the set loads and the wait cycles. The bank proof covers two contexts.
+   * - P5
+     - Two transmissions of one codeword pair. The second member's HARQ read
+       used to wait until the first decode was handed to the decoder after
+       its HARQ write, but a pair's half is handed over only after both fills,
+       so the read would combine with the old buffer, or wait for ever.
+     - high
+     - The first member's HARQ write is issued as soon as its fill ends, and
+       every HARQ read waits for the write responses of all earlier HARQ
+       writes.
+     - Not yet run. Written for it: ``top_pairs_review_harq`` (three transmissions, slow write responses)
+       and ``top_pairs_harq``.
+   * - P6
+     - A pair's second decode converges first and is handed to the output
+       only after the first one's result. With its region flag set at
+       hand-over, the next half's region-1 decode could overwrite its
+       decisions while HALT holds the first result back.
+     - high
+     - A region's flag is raised when a decode in it starts its first
+       variable-node pass or first layer and drops only with the output
+       stage's release of that region, which comes for every decode it takes.
+     - Not yet run. Written for it: ``top_pairs_review_held_result`` sets HALT between the two result
+       writes with the next pair behind them.
+   * - P7
+     - In a flooding pair the check-node stream needs a row-order entry and
+       the variable-node stream a column-order entry in the same cycle, which
+       one list index cannot give, so the streams would take turns.
+     - medium
+     - List port A takes a row index and a column index, and each stream has
+       its own step generator.
+     - Not yet run. Written for it: ``profile_tbl_load`` reads both entries at different indices, and
+       ``top_targets_pairs`` measures the pair throughput.
+   * - P8
+     - An aborted context that stops at once leaves an open node in the
+       variable-node lanes, so the partner's groups chain onto it or the
+       region's write-backs never retire.
+     - medium
+     - An aborted context stops where a decode alone would (a flooding pass
+       at its end, a layer at the next row-group boundary) and ends once its
+       steps have drained.
+     - Not yet run. Written for it: ``top_pairs_review_abort_sweep_flooding`` and
+       ``top_pairs_review_abort_sweep_layered`` sweep the abort over many
+       cycles of a pass and of a layer, and ``top_pairs_abort_decode``.
+   * - P9
+     - ``PAIRED`` was defined by decodes that run, while ``CTRL.PAIR`` may be
+       cleared during a fill that still pairs, and a member may be aborted
+       before the decoder takes the half.
+     - low
+     - ``PAIRED`` counts halves whose two fills ended without error or
+       abort.
+     - Not yet run. Written for it: ``top_pairs_review_paired_count`` and ``top_pairs_control``.
+   * - P10
+     - The budget gave a pair fill of 512 cycles and a layered drain of 17.
+       Scaled from the fill of 2,048 symbols it is about 700 cycles, and the
+       drain is d + 14.
+     - low
+     - Budgets corrected, with the gain as a function of the iteration
+       count.
+     - Not yet run. Written for it: ``top_targets_pairs``.
+   * - P11
+     - Whether two decodes pair depends on when the second is dispatched,
+       which the ports do not show.
+     - low
+     - Specified: results and order never depend on it, and one named case
+       always pairs.
+     - Not yet run. Written for it: ``top_pairs_review_forced`` checks ``PAIRED`` in that case.
+   * - P12
+     - Whether ``TABLE_WAIT`` counts a cycle in which the stream also still
+       issues the other decode's pass.
+     - low
+     - Specified: it does not.
+     - Not yet run. Written for it: ``top_pairs_phase_loads`` bounds the count.
+   * - P13
+     - When the transfers of the next half complete, which changes what
+       ``dec_waiting`` and the table rules see.
+     - low
+     - Specified: only when both contexts are free, and the waiting half is
+       the decode waiting next.
+     - Not yet run. Written for it: ``iter_ctl_sequence`` and ``frontend_fill``.
+   * - P14
+     - Whether a decode's first pass waits for steps of an aborted decode of
+       the half before still in flight in its regions.
+     - low
+     - Specified: it does, and a context ends only once its steps have
+       drained.
+     - Not yet run. Written for it: ``top_pairs_review_abort_sweep_flooding`` runs the next pair behind
+       each abort.
+   * - P15
+     - Whether "the decode waiting next" is only the first transfer of a half,
+       which may carry an error.
+     - low
+     - Specified: it is the whole half, whose members share slot and
+       generation.
+     - Not yet run. Written for it: ``top_pairs_review_failed_first``.

@@ -956,6 +956,10 @@ result never depends on an earlier job.
 Pairs of short codewords
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+This section specifies a feature that the present RTL does not build yet:
+``CTRL.PAIR`` reads 0 whatever is written, ``PAIRED`` reads 0, and every
+decode runs alone.
+
 A short code leaves most of the decoder idle, so two decodes of a short
 profile can share it. A profile is short when its codeword has at most 1,024
 symbols (Nb Z) and at most ``EDGES`` / 2 edges (C Z), for example 3,072 edges

@@ -356,11 +356,12 @@ the bound of ``top_review_read_channel_m6``, and reports the longest wait.
 Each reader is held to
 taking every beat at once by its checker (``kl_dma_fetch_chk`` and
 ``kl_profile_tbl_chk``) and by the frontend and encoder unit testbenches, and
-``a_rready_open`` in ``kl_dma_chk`` holds ``RREADY`` high at the block's
-port from the cycle after each AR handshake to the burst's last beat. That
-assertion stops at the first beat a reader holds back, which only the
-stand-in readers of the ``dma_axi`` unit testbench do, so it checks the
-top-level tests and little of ``dma_axi``.
+``a_rready_open`` in ``kl_dma_chk`` counts the R buffer from the R and
+reader handshakes and requires ``RREADY`` high after every cycle in which the
+buffer and the arriving beat come to fewer than four. It holds in every
+cycle, also while the stand-in readers of the ``dma_axi`` unit testbench hold
+beats back. Two copies of ``kl_dma`` with ``RREADY`` dropped, one a place
+early and one after a held beat, each failed it in ``dma_axi``.
 The waits are counted on each offered beat and, for each burst, from its AR
 to its last beat, so a beat queued behind a slowly taken burst counts too.
 On the default and 8-lane builds, eight back-to-back decodes with HARQ input

@@ -242,6 +242,13 @@ the split of the loss and what was tried.
 Each line is a known weakness, with its reason. None of them fails CI, and
 none corrupts data or hangs the block.
 
+- Pairs of short codewords (two short decodes of one profile sharing the
+  lane array) are specified in `doc/interface.rst` ("Pairs of short
+  codewords", `CTRL.PAIR`, `PAIRED`) and `doc/architecture.rst`, and the
+  specification's review is in `doc/design_review.rst`, but the feature is
+  not built yet. In this RTL `CTRL.PAIR` reads 0 whatever is written,
+  `PAIRED` reads 0, and every decode runs alone.
+
 - Accuracy targets missed: the default profile is 1.10 dB from sum-product
   at FER 1e-2 (target 0.4 dB) and the GF(16) rate-2/3 profile 3.28 dB
   (target 0.8 dB), at 5-bit messages (`make accuracy`). About 0.6 dB of the
