@@ -90,7 +90,7 @@ stops at elaboration. The shipped wide-field build has 16 lanes, 6,144 edges,
    * - ``irq``
      - out
      - 1
-     - level interrupt, high while any enabled interrupt status bit is set
+     - level interrupt from a flop, see Interrupts
 
 The master issues INCR bursts of 16-byte beats (``size`` 4) with ``len`` at
 most 15, never crossing a 4 KB boundary, with ``lock``, ``cache`` and ``prot``
@@ -172,7 +172,7 @@ clear, W1S write one to set (reads return the current state), WO write-only
    * - 0x018
      - ``PROFILE_STATUS``
      - per slot s, bits 8s+7:8s: 0 valid, 1 load pending, 2 held job, 7:4
-       generation
+       generation (0 after reset, plus one (mod 16) at each completed load)
      - RO
      - 0
      - profile slot state
@@ -244,7 +244,8 @@ Each ring r (0 to 3) has a block of registers at 0x100 + 0x40 r.
      - 0 ``ENABLE``, 1 ``ABORT``
      - RW, W1S
      - 0
-     - ``ENABLE`` lets the ring fetch. ``ABORT`` aborts the ring, see Abort
+     - ``ENABLE`` lets the ring fetch. A write with ``ABORT`` = 1 aborts the
+       ring, and its ``ENABLE`` bit is ignored (see Abort)
    * - 0x04
      - ``RING_STATUS``
      - 0 ``HALTED``, 1 ``ABORTING``, 15:8 halt cause, 23:16 jobs in flight
@@ -318,7 +319,8 @@ in flight. Writes to them at other times are ignored. ``DESC_PROD`` and
 ``CPL_CONS`` can be written at any time. Indices count entries and wrap from
 SIZE - 1 to 0. A ring is empty when ``DESC_CONS`` equals ``DESC_PROD``, so
 software keeps at most SIZE - 1 descriptors posted. Enabling a ring with a
-SIZE outside 2 to 4096 halts it at once with halt cause ``DESC_INVALID``.
+``DESC_SIZE`` or ``CPL_SIZE`` outside 2 to 4096 halts it at once with halt
+cause ``DESC_INVALID``.
 
 Writing ``ENABLE`` from 0 to 1 clears ``HALTED``, the halt cause,
 ``DROP_COUNT`` and ``DROP_COOKIE``. The block clears ``ENABLE`` itself when
@@ -332,11 +334,13 @@ when its ring is enabled, not empty, not halted, not aborting, the global
 ``HALT`` is 0, fewer than four jobs are active over all rings, the ring has
 fewer than four jobs in flight, and the completion ring has room for one
 more record than the ring has jobs in flight (room is
-``CPL_SIZE`` - 1 - ((``CPL_PROD`` - ``CPL_CONS``) mod ``CPL_SIZE``)). Among
-rings that can fetch, the lowest ring number wins at every fetch (strict
-priority). A ring that can fetch has its fetch issued within 32
-cycles, not counting cycles in which an AR request waits for ``ARREADY``,
-eight read bursts are outstanding or a descriptor read waits for its last
+``CPL_SIZE`` - 1 - ((``CPL_PROD`` - ``CPL_CONS``) mod ``CPL_SIZE``)), and its
+next descriptor is not a LOAD_PROFILE that was refused at its last fetch
+because its slot has a load pending or a held job. That descriptor is read
+again once the slot has neither. Among rings that can fetch, the lowest ring
+number wins at every fetch (strict priority). The lowest-numbered ring that
+can fetch has its fetch issued within 32 cycles, not counting cycles in
+which an AR request waits for ``ARREADY``, eight read bursts are outstanding or a descriptor read waits for its last
 beat. For this rule a job stops being active at the write response of its
 last data write, or of its record for a job that writes no data, and a
 register write takes effect at its handshake. A fetched descriptor is accepted, and ``DESC_CONS`` advanced, when
@@ -459,7 +463,10 @@ are written in the order in which the ring's descriptors were accepted.
      - ``CRC_OK``
      - DECODE: the CRC matched
 
-Fields that do not apply are 0.
+Fields that do not apply are 0. An ``ABORTED`` record has ``ITERATIONS``,
+``SYNDROME_WEIGHT`` and the CRC fields 0. A ``DMA_WRITE_ERR`` decode has the
+CRC fields 0 and the ``ITERATIONS`` and ``SYNDROME_WEIGHT`` of its decode,
+both 0 if it was not decoded.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -512,6 +519,8 @@ A job is in flight from its acceptance until its completion record is
 written or dropped. It is active from its acceptance until its outcome is
 known: its unit has finished it, or its status was decided without a unit
 (for example ``DESC_INVALID``, ``PROFILE_INVALID`` or ``DESC_FETCH_ERR``).
+A job of an aborted ring that a unit has taken stays active until the unit
+has stopped it.
 At most four jobs are active at once over all rings, and a ring has at most
 four jobs in flight. ``RING_STATUS`` counts the jobs in flight, ``STATUS.BUSY``
 is 1 while any ring has one, and a ring's protected registers stay locked
@@ -536,7 +545,8 @@ acceptance order, whatever order the units finish in.
 
 A job is dispatched to its unit once its fields have been checked. Each unit
 takes its own jobs in acceptance order over all rings, except that later jobs
-pass a job held by a profile load (below). There is no order between units: a
+pass a job held by a profile load (below). A decode with ``HARQ_IN`` does not
+pass a held decode with ``HARQ_OUT``. There is no order between units: a
 job waits for its unit, for earlier jobs of the same unit and for the profile
 rules below, never for a job of another unit. For example, while a long decode
 runs and the next decode waits for the decoder, encodes and a LOAD_PROFILE for
@@ -718,8 +728,10 @@ reads at most 146 beats (2,336 bytes) of its image, which is the 18 header
 beats and 128 beats requested ahead. The other list rules are decided up to
 about 150 cycles after the header. A load refused by one of them stops
 reading in the same way, but it may have read more of the image by then, or
-all of it. A read error on a beat that a refused load never requests is not
-seen, and the load completes with ``PROFILE_REFUSED``.
+all of it. A read error on a beat that the load requested gives
+``DMA_READ_ERR``, also when the image is refused. A read error on a beat
+that a refused load never requests is not seen, and the load completes
+with ``PROFILE_REFUSED``.
 
 After the header come the four phase images, phase 0 first, and then the
 frontend image, each a whole number of 256-bit words. A 256-bit word is two
@@ -1134,8 +1146,10 @@ written. Bit 4 + r is set when ring r halts (descriptor fetch error,
 completion write error, or a SIZE out of range). Bit 8 is set when ``STATUS.IDLE``
 rises while ``CTRL.HALT`` is 1, and by every write of 1 to ``CTRL.HALT``
 that finds ``STATUS.IDLE`` at 1, whether ``HALT`` was 0 or 1 before. So
-software can wait for bit 8 after every ``HALT`` write. ``irq`` is the OR of the bits that are also set in
-``IRQ_ENABLE``.
+software can wait for bit 8 after every ``HALT`` write. ``irq`` is
+registered. It is high from the cycle after a status bit that is also set in
+``IRQ_ENABLE`` is set, and low from the cycle after the last such bit
+clears.
 
 Errors
 ------
@@ -1180,6 +1194,11 @@ that has started leaves its slot invalid and its held jobs complete with
 slot as it was, and its held jobs then run on the slot's current profile, or
 complete with ``PROFILE_INVALID`` if the slot is invalid.
 
+``ABORT``, and a write that clears ``ENABLE``, act at the edge after the
+write's handshake. A descriptor fetch started before then still reads its
+descriptor, however late its AR request appears, and the job is accepted
+(with ``ABORTED`` after an abort).
+
 HALT and reset
 --------------
 
@@ -1209,8 +1228,9 @@ leave the interconnect waiting for beats. The interconnect and the memory
 must therefore be reset together with the block, or the block must first
 reach IDLE:
 
-1. Software sets ``CTRL.HALT``. No descriptor is fetched, no job is
-   dispatched, and the master issues no new AR or AW request.
+1. Software sets ``CTRL.HALT``. No descriptor is fetched and no job is
+   dispatched. An AR or AW request can still appear at the edge after the
+   handshake of the ``HALT`` write, and none appears later.
 2. Bursts already issued finish, with every W beat sent and every response
    taken.
 3. ``STATUS.IDLE`` then reads 1 (and ``IRQ_STATUS`` bit 8 is set). No burst
@@ -1227,6 +1247,15 @@ Where requests meet
    * - case
      - outcome
      - covering test
+   * - a register read and a write of the same register
+     - a read whose AR handshake is at or before the later of the write's AW
+       and W handshakes returns the value before the write, and a later read
+       the new value
+     - none aims at these cycles
+   * - an event that sets an ``IRQ_STATUS`` bit in the cycle in which a write
+       of 1 clears it
+     - the bit stays set
+     - none aims at this cycle
    * - ``DESC_PROD`` written while a descriptor of the ring is being fetched
      - the fetch completes; the new index is seen at the next fetch decision
      - ``top_races`` (``prod_during_fetch``)

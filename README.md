@@ -89,7 +89,7 @@ This is version 1.0, the first release. The `BUILD` register reads version 1.
   valid and ready output straight from a flop.
 - Every register bank that keeps its contents over many cycles is clocked
   through an integrated clock gate whose enable is the write enable it
-  replaces (18,495 gates at the default build). A scan test enable
+  replaces (the count is under Measured results). A scan test enable
   (`test_en`) opens every gate. Lanes, memories and table banks are quiet
   within 16 cycles of the queue going empty, and a bound checker holds every
   top-level test to that.
