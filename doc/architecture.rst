@@ -324,7 +324,11 @@ other rings.
 Dispatch looks at the oldest waiting job of each unit, taken from the age
 matrix of the entries. A unit may get a job when that job is checked, the
 unit is ready and is not taking a job in the same cycle, and, for a profile
-load, no earlier job on its slot is still active. One job is launched a
+load, no earlier job on its slot is still active. Held jobs are not waiting
+jobs, so later jobs pass them, except that a decode with HARQ_IN does not go
+while an earlier decode with HARQ_OUT is held. That decode stays the
+decoder's oldest waiting job, so the decodes behind it wait too, until the
+held decode is released by the load's end or aborted. One job is launched a
 cycle into the shared dispatch register, which the unit empties in the next
 cycle, so a decode waiting for a busy decoder never holds up an encode or a
 load behind it.

@@ -523,9 +523,23 @@ module kl_regs_jobq #(
   wire [JOBS-1:0] enc_head = oldest(enc_waiting, e_older);
   wire [JOBS-1:0] dec_head = oldest(dec_waiting, e_older);
 
+  // Later jobs pass a held job, but a decode with HARQ_IN does not pass a
+  // held decode with HARQ_OUT, whose HARQ write it must read after. Held jobs
+  // are not waiting, so the decode waits at the head and the decodes behind
+  // it wait too. An aborted held job is done one cycle after its abort.
+  reg [JOBS-1:0] harq_write_held;
+  reg [JOBS-1:0] harq_read_blocked;
+  always @(*) begin
+    for (i = 0; i < JOBS; i = i + 1)
+      harq_write_held[i] = in_held[i] && e_harq_out[i] && (e_unit[i] == U_DEC);
+    for (i = 0; i < JOBS; i = i + 1)
+      harq_read_blocked[i] = e_harq_in[i] &&
+          ((e_older[i*JOBS+:JOBS] & harq_write_held) != {JOBS{1'b0}});
+  end
+
   // dispatchable per unit: bit 0 load, 1 encoder, 2 decoder
   wire [2:0] unit_go = {
-    (dec_head & in_ready) != {JOBS{1'b0}},
+    (dec_head & in_ready & ~harq_read_blocked) != {JOBS{1'b0}},
     (enc_head & in_ready) != {JOBS{1'b0}},
     (load_head & in_ready & ~slot_users_before) != {JOBS{1'b0}}
   };

@@ -76,6 +76,9 @@ module kl_regs_jobq_chk (
     input logic [                `KL_SLOTS-1:0] held_job,
     input logic [                          8:0] irq_status_reg,
     input logic [                          8:0] irq_enable_reg,
+    input logic [             `KL_JOBS_MAX-1:0] e_harq_in,
+    input logic [             `KL_JOBS_MAX-1:0] e_harq_out,
+    input logic [                          1:0] e_unit       [`KL_JOBS_MAX],
 
     // dispatch
     input logic [2:0] unit_go,
@@ -234,6 +237,17 @@ module kl_regs_jobq_chk (
   a_launch_ready :
   assert property (@(posedge clk)
       !checked_rst_n || !disp_launch || ((launch_entry & in_ready) != '0));
+
+  // HARQ reads wait for HARQ writes: a decode with HARQ_IN is not launched
+  // while an earlier decode with HARQ_OUT is held by a profile load.
+  logic [JOBS-1:0] harq_out_held;
+  always_comb begin
+    for (int tag = 0; tag < JOBS; tag++)
+    harq_out_held[tag] = in_held[tag] && e_harq_out[tag] && e_unit[tag] == 2'd3;
+  end
+  a_harq_in_after_held_out :
+  assert property (disp_launch && unit_choice[2] && e_harq_in[launch_tag] |->
+                   (e_older[launch_tag*JOBS+:JOBS] & harq_out_held) == '0);
 
   // A unit keeps ready until it takes a job, and a job goes only to a unit
   // that is ready, so the unit takes it in the cycle it is offered.

@@ -59,6 +59,8 @@ module kl_regs_jobq_cov (
     input logic                    accept_cycle,
     input logic                    load_blocked,
     input logic [   `KL_SLOTS-1:0] held_job,
+    input logic [`KL_JOBS_MAX-1:0] dec_head,
+    input logic [`KL_JOBS_MAX-1:0] harq_read_blocked,
     input logic [             8:0] irq_status_reg,
 
     // record stores
@@ -206,6 +208,9 @@ module kl_regs_jobq_cov (
   c_held_after_refused :
   cover property (s_load_done_valid && s_load_done_ready && held_job != '0 &&
       s_load_done_status == `KL_ST_PROFILE_REFUSED);
+  // a checked decode with HARQ_IN waits for a held decode with HARQ_OUT
+  c_harq_in_waits_for_held :
+  cover property ((dec_head & in_ready & harq_read_blocked) != '0);
 
   // Units finishing a job of a ring before an older job of the same ring.
   // Dispatch follows acceptance within a ring, so dispatch order stands in

@@ -1842,6 +1842,144 @@ module tb;
     expect_reg(R_IRQ_STATUS, 32'h1FF, 0, "writing HALT = 0 sets nothing");
   endtask
 
+  // HARQ reads wait for HARQ writes. Ring 0's decode A with HARQ_OUT is held
+  // behind ring 1's slow load. A decode and an encode of ring 0 accepted after
+  // A pass it. Ring 2's decode B with HARQ_IN does not pass A, and ring 3's
+  // decode C without HARQ_IN, accepted after B, does not pass B, which is not
+  // held. Once the load ends, the decoder takes A, B and C in that order.
+  task automatic scenario_harq_held();
+    job_desc_t load;
+    job_desc_t a;
+    job_desc_t b;
+    job_desc_t c;
+    job_desc_t d;
+    job_desc_t e;
+    logic [31:0] data;
+    longint load_end;
+    reset_block();
+    for (int ring = 0; ring < 4; ring++) begin
+      setup_ring(ring, 8, 8);
+      enable_ring(ring);
+    end
+    load = make_job(1, OP_LOAD, 1);
+    load.status = `KL_ST_OK;
+    load.delay = 2000;
+    post(load);
+    do reg_read(ring_reg(1, DESC_CONS), data); while (data != 1);
+    a = make_job(0, OP_DECODE, 1);
+    a.harq_in = 0;
+    a.harq_out = 1;
+    order_exempt[a.cookie] = 1;
+    post(a);
+    d = make_job(0, OP_DECODE, 0);
+    d.harq_in = 0;
+    d.delay = 20;
+    post(d);
+    e = make_job(0, OP_ENCODE, 2);
+    e.harq_in = 1;
+    e.delay = 20;
+    post(e);
+    do reg_read(ring_reg(0, DESC_CONS), data); while (data != 3);
+    b = make_job(2, OP_DECODE, 0);
+    b.harq_in = 1;
+    post(b);
+    do reg_read(ring_reg(2, DESC_CONS), data); while (data != 1);
+    c = make_job(3, OP_DECODE, 3);
+    c.harq_in = 0;
+    post(c);
+    do reg_read(ring_reg(3, DESC_CONS), data); while (data != 1);
+    repeat (300) tick();
+    expect_reg(R_PROFILE_STATUS, 32'h0000_0F00, 32'h0000_0600, "slot 1 pending with a held job");
+    if (!dispatch_cycle.exists(load.cookie)) fail("load not dispatched");
+    else if (cycle >= dispatch_cycle[load.cookie] + load.delay) fail("load ended too early");
+    if (!dispatch_cycle.exists(d.cookie)) fail("decode without HARQ_IN did not pass the held one");
+    if (!dispatch_cycle.exists(e.cookie)) fail("encode did not pass the held decode");
+    if (dispatch_cycle.exists(a.cookie)) fail("held decode dispatched during the load");
+    if (dispatch_cycle.exists(b.cookie))
+      fail("decode with HARQ_IN passed a held decode with HARQ_OUT");
+    if (dispatch_cycle.exists(c.cookie)) fail("decode passed a waiting decode with HARQ_IN");
+    run_ring(1);
+    run_ring(0);
+    run_ring(2);
+    run_ring(3);
+    load_end = dispatch_cycle[load.cookie] + load.delay;
+    if (dispatch_cycle[a.cookie] < load_end) fail("held decode dispatched before the load ended");
+    if (dispatch_cycle[b.cookie] <= dispatch_cycle[a.cookie])
+      fail("decode with HARQ_IN dispatched before the held decode with HARQ_OUT");
+    if (dispatch_cycle[c.cookie] <= dispatch_cycle[b.cookie])
+      fail("decode dispatched before the earlier decode with HARQ_IN");
+  endtask
+
+  // Aborts around a decode with HARQ_IN that waits for a held decode with
+  // HARQ_OUT. Aborting the waiting decode lets the decode behind it go, and
+  // aborting the held one lets a second waiting decode go, both while the
+  // load still runs.
+  task automatic scenario_harq_abort();
+    job_desc_t load;
+    job_desc_t a;
+    job_desc_t b1;
+    job_desc_t b2;
+    job_desc_t c;
+    logic [31:0] data;
+    longint load_end;
+    reset_block();
+    for (int ring = 0; ring < 4; ring++) begin
+      setup_ring(ring, 8, 8);
+      enable_ring(ring);
+    end
+    load = make_job(1, OP_LOAD, 1);
+    load.status = `KL_ST_OK;
+    load.delay = 4000;
+    post(load);
+    do reg_read(ring_reg(1, DESC_CONS), data); while (data != 1);
+    a = make_job(0, OP_DECODE, 1);
+    a.harq_out = 1;
+    post(a, 1, `KL_ST_ABORTED);
+    do reg_read(ring_reg(0, DESC_CONS), data); while (data != 1);
+    b1 = make_job(3, OP_DECODE, 0);
+    b1.harq_in = 1;
+    post(b1, 1, `KL_ST_ABORTED);
+    do reg_read(ring_reg(3, DESC_CONS), data); while (data != 1);
+    c = make_job(2, OP_DECODE, 2);
+    c.harq_in = 0;
+    c.delay = 20;
+    post(c);
+    do reg_read(ring_reg(2, DESC_CONS), data); while (data != 1);
+    repeat (200) tick();
+    expect_reg(R_PROFILE_STATUS, 32'h0000_0F00, 32'h0000_0600, "slot 1 pending with a held job");
+    if (dispatch_cycle.exists(b1.cookie))
+      fail("decode with HARQ_IN passed a held decode with HARQ_OUT");
+    if (dispatch_cycle.exists(c.cookie)) fail("decode passed a waiting decode with HARQ_IN");
+
+    // abort the waiting decode, the one behind it goes
+    reg_write(ring_reg(3, RING_CTRL), 32'h2);
+    run_ring(3);
+    wait_records(2, 1);
+    check_records(2, 1);
+    if (dispatch_cycle.exists(b1.cookie)) fail("aborted decode dispatched");
+
+    // a second decode with HARQ_IN waits until the held decode is aborted
+    b2 = make_job(2, OP_DECODE, 0);
+    b2.harq_in = 1;
+    b2.delay = 20;
+    post(b2);
+    do reg_read(ring_reg(2, DESC_CONS), data); while (data != 2);
+    repeat (200) tick();
+    if (dispatch_cycle.exists(b2.cookie))
+      fail("decode with HARQ_IN passed a held decode with HARQ_OUT");
+    reg_write(ring_reg(0, RING_CTRL), 32'h2);
+    run_ring(0);
+    wait_records(2, 2);
+    check_records(2, 1);
+    if (dispatch_cycle.exists(a.cookie)) fail("aborted held decode dispatched");
+    load_end = dispatch_cycle[load.cookie] + load.delay;
+    if (dispatch_cycle[c.cookie] >= load_end || dispatch_cycle[b2.cookie] >= load_end)
+      fail("a decode waited for the load after the blocking decode was aborted");
+    expect_reg(R_PROFILE_STATUS, 32'h0000_0F00, 32'h0000_0200, "slot 1 pending, nothing held");
+    run_ring(1);
+    expect_reg(R_PROFILE_STATUS, 32'h0000_FF00, 32'h0000_1100, "slot 1 loaded, generation 1");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
 
@@ -1900,6 +2038,10 @@ module tb;
     $display("abort of a blocked profile load done");
     scenario_halt_while_idle();
     $display("halt while idle done");
+    scenario_harq_held();
+    $display("HARQ_IN behind a held HARQ_OUT done");
+    scenario_harq_abort();
+    $display("aborts around a waiting HARQ_IN done");
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
