@@ -175,8 +175,9 @@ module kl_regs_jobq_chk (
   assert property (s_axil_awvalid |-> !$isunknown({s_axil_awaddr, s_axil_awprot}));
   a_ar_known :
   assert property (s_axil_arvalid |-> !$isunknown({s_axil_araddr, s_axil_arprot}));
+  // irq is registered, and the reset edge before this one cleared it
   a_irq :
-  assert property (irq == $past((irq_status_reg & irq_enable_reg) != 9'd0));
+  assert property (irq == ($past(rst_n) && $past((irq_status_reg & irq_enable_reg) != 9'd0)));
 
   // descriptor fetch and completion record clients
   a_desc_hold :

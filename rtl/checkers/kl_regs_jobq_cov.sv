@@ -204,7 +204,7 @@ module kl_regs_jobq_cov (
   c_held_job :
   cover property (held_job != '0);
   c_held_released_valid :
-  cover property ((($past(held_job) & ~held_job) & prof_valid) != '0);
+  cover property ($past(rst_n) && (($past(held_job) & ~held_job) & prof_valid) != '0);
   c_held_after_refused :
   cover property (s_load_done_valid && s_load_done_ready && held_job != '0 &&
       s_load_done_status == `KL_ST_PROFILE_REFUSED);

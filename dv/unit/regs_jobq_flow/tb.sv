@@ -1980,6 +1980,29 @@ module tb;
     expect_reg(R_PROFILE_STATUS, 32'h0000_FF00, 32'h0000_1100, "slot 1 loaded, generation 1");
   endtask
 
+  // A reset at one edge while an enabled interrupt is pending. irq is low
+  // from the logic's reset edge, one edge after rst_n's, and the interrupt
+  // and control registers read their reset values.
+  task automatic scenario_reset_irq();
+    reset_block();
+    reg_write(R_IRQ_ENABLE, 32'h100);
+    reg_write(R_CTRL, 32'h1);
+    expect_reg(R_IRQ_STATUS, 32'h1FF, 32'h100, "idle interrupt pending");
+    if (!irq) fail("no idle interrupt before the reset");
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    tick();
+    repeat (20) begin
+      if (irq) fail("irq high after the logic's reset edge");
+      tick();
+    end
+    expect_reg(R_IRQ_STATUS, 32'hFFFF_FFFF, 0, "IRQ_STATUS after a reset");
+    expect_reg(R_IRQ_ENABLE, 32'hFFFF_FFFF, 0, "IRQ_ENABLE after a reset");
+    expect_reg(R_CTRL, 32'hFFFF_FFFF, 0, "CTRL after a reset");
+    if (irq) fail("irq high after a reset");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
 
@@ -2042,6 +2065,8 @@ module tb;
     $display("HARQ_IN behind a held HARQ_OUT done");
     scenario_harq_abort();
     $display("aborts around a waiting HARQ_IN done");
+    scenario_reset_irq();
+    $display("reset with an interrupt pending done");
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
