@@ -488,7 +488,9 @@ the register, because on a register it also keeps the output net, and
 synthesis then puts an inverter behind every flop of the inverting flop cell.
 
 A job with HARQ_OUT is handed to the decoder only after its HARQ write has
-been acknowledged, which also keeps the HARQ read-after-write order. A fill
+been acknowledged. With the dispatch rule above, which keeps a HARQ_IN
+decode behind a held HARQ_OUT decode, this keeps the HARQ read-after-write
+order. A fill
 of 2,048 symbols at m = 2 takes 522 cycles of sample processing and 680
 cycles in all.
 
