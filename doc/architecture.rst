@@ -505,6 +505,11 @@ takes each beat as it arrives although it uses one only as its groups leave
 read error stops further requests, and the job completes once the beats
 already asked for have arrived.
 
+The walk starts at the end of setup and runs beside the information read,
+so a job that ends early may leave it offering a segment. Every job leaves
+through the done state, and there the walk returns to idle and the solve is
+cleared, so the next job finds both idle when it loads its Z.
+
 Both writers of the buffer go through one more register stage (enable,
 address and data) in front of the banks. Every data bit fans out to all the
 words of its bank (128 at the default build), and without that stage the

@@ -156,6 +156,12 @@ module kl_encoder #(
   wire parity_done;
   wire out_done;
 
+  // Every job leaves through ST_DONE, also one that an abort or a read error
+  // ends before its output, so the walk and the parity solve are stopped
+  // there. Otherwise the walk would still offer a segment of the old job
+  // while the next one loads its sizes.
+  wire job_end = (state_reg == ST_DONE);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_IDLE;
@@ -486,7 +492,7 @@ module kl_encoder #(
       .clk         (clk),
       .rst_n       (rst_n),
       .test_en     (test_en),
-      .clear       (state_reg == ST_SYND),
+      .clear       (state_reg == ST_SYND || job_end),
       .run         (state_reg == ST_PARITY),
       .field_m     (gf_m_reg),
       .mb_last     (mb_last_reg),
@@ -544,6 +550,7 @@ module kl_encoder #(
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (setup_done_reg),
+      .stop      (job_end),
       .z         (z_reg),
       .nb        (nb_reg),
       .info_cols (info_cols_reg),

@@ -14,6 +14,7 @@ module kl_encoder_walk #(
     input wire rst_n,
 
     input wire                     start,
+    input wire                     stop,
     input wire [      `KL_Z_W-1:0] z,
     input wire [     `KL_NB_W-1:0] nb,
     input wire [     `KL_NB_W-1:0] info_cols,
@@ -87,7 +88,7 @@ module kl_encoder_walk #(
   wire [`KL_SHIFT_W-1:0] start_offset = k0[`KL_SHIFT_W-1:0] - cum_reg[`KL_SHIFT_W-1:0];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || stop) begin
       state_reg <= W_IDLE;
       len_valid_reg <= 1'b0;
     end else begin
