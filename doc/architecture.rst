@@ -509,6 +509,8 @@ The walk starts at the end of setup and runs beside the information read,
 so a job that ends early may leave it offering a segment. Every job leaves
 through the done state, and there the walk returns to idle and the solve is
 cleared, so the next job finds both idle when it loads its Z.
+``kl_encoder_chk`` asserts that in idle and setup the walk is idle and no
+unit still runs or holds a result.
 
 Both writers of the buffer go through one more register stage (enable,
 address and data) in front of the banks. Every data bit fans out to all the

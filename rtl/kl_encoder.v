@@ -543,6 +543,7 @@ module kl_encoder #(
   wire [LANE_CNT_W-1:0] seg_count;
   wire seg_last;
   wire walk_done;
+  wire walk_idle;
 
   kl_encoder_walk #(
       .LANES(LANES)
@@ -565,7 +566,8 @@ module kl_encoder #(
       .seg_offset(seg_offset),
       .seg_count (seg_count),
       .seg_last  (seg_last),
-      .done      (walk_done)
+      .done      (walk_done),
+      .idle      (walk_idle)
   );
 
   // A segment in the read stage, one in the pack stage, the pack output

@@ -30,7 +30,8 @@ module kl_encoder_walk #(
     output wire [      `KL_SHIFT_W-1:0] seg_offset,
     output wire [$clog2(LANES + 1)-1:0] seg_count,
     output wire                         seg_last,
-    output wire                         done
+    output wire                         done,
+    output wire                         idle
 );
 
   localparam integer COLS = `KL_NB_MAX;
@@ -202,5 +203,6 @@ module kl_encoder_walk #(
   assign seg_count = count;
   assign seg_last = (left_reg == count_len);
   assign done = (state_reg == W_GEN) && (left_reg == {`KL_LEN_W{1'b0}});
+  assign idle = (state_reg == W_IDLE);
 
 endmodule

@@ -5,6 +5,7 @@ module kl_encoder_chk #(
     parameter integer LANES = 16,
     parameter integer GF_M_MAX = 4,
     parameter [3:0] ST_IDLE = 4'd0,
+    parameter [3:0] ST_REQ = 4'd5,
     parameter [3:0] ST_UNPACK = 4'd6,
     parameter [3:0] ST_OUT = 4'd10
 ) (
@@ -57,11 +58,17 @@ module kl_encoder_chk #(
     input wire synd_read,
     input wire buf_rd_en,
     input wire buf_wr_en_reg,
+    input wire synd_busy,
+    input wire parity_done,
+    input wire walk_idle,
     input wire seg_valid,
     input wire seg_accept,
     input wire [`KL_SHIFT_W-1:0] seg_offset,
     input wire [$clog2(LANES + 1)-1:0] seg_count,
     input wire [`KL_Z_W-1:0] z_reg,
+    input wire out_read_reg,
+    input wire pack_valid_reg,
+    input wire pack_flush,
     input wire pack_out_valid,
     input wire out_s_ready,
     input wire info_valid,
@@ -146,6 +153,18 @@ module kl_encoder_chk #(
       {1'b0, seg_offset} + {{(`KL_Z_W - LANE_CNT_W) {1'b0}}, seg_count} <= z_reg);
   assert_segments_in_out :
   assert property (seg_accept |-> state_reg == ST_OUT);
+
+  // Between jobs, in idle and setup, no unit still runs or holds a result of
+  // the last job, whether it ended after its output or early. Setup loads the
+  // new Z before the walk restarts.
+  wire between_jobs = (state_reg < ST_REQ);
+
+  assert_walk_idle_between_jobs :
+  assert property (between_jobs |-> walk_idle && !seg_valid);
+  assert_units_idle_between_jobs :
+  assert property (between_jobs |-> !synd_busy && !parity_done && !out_read_reg &&
+                   !pack_valid_reg && !pack_flush && !pack_out_valid && !m_enco_wdata_valid);
+
   assert_beat_room :
   assert property (pack_out_valid |-> out_s_ready);
 
@@ -203,6 +222,8 @@ module kl_encoder_chk #(
   assert property (@(posedge clk) !checked_rst_n || !(buf_rd_en && buf_wr_en_reg));
   formal_beat_room :
   assert property (@(posedge clk) !checked_rst_n || !pack_out_valid || out_s_ready);
+  formal_walk_idle_between_jobs :
+  assert property (@(posedge clk) !checked_rst_n || !between_jobs || (walk_idle && !seg_valid));
   formal_idle_quiet :
   assert property (@(posedge clk) !checked_rst_n || state_reg != ST_IDLE || !m_enco_wdata_valid);
 
@@ -212,6 +233,7 @@ bind kl_encoder kl_encoder_chk #(
     .LANES    (LANES),
     .GF_M_MAX (GF_M_MAX),
     .ST_IDLE  (ST_IDLE),
+    .ST_REQ   (ST_REQ),
     .ST_UNPACK(ST_UNPACK),
     .ST_OUT   (ST_OUT)
 ) u_kl_encoder_chk (.*);
