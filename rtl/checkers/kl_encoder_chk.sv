@@ -86,32 +86,30 @@ module kl_encoder_chk #(
   endclocking
   default disable iff (!checked_rst_n);
 
-  // handshakes hold until taken
+  // Handshakes hold until taken. A reset drops every offer, and the default
+  // disable leaves out only the cycle in which reset is low, so each rule
+  // starts in a cycle out of reset.
   assert_job_hold :
-  assert property (s_job_valid && !s_job_ready |=> s_job_valid && $stable(
+  assert property (checked_rst_n && s_job_valid && !s_job_ready |=> s_job_valid && $stable(
       {s_job_tag, s_job_ring, s_job_slot, s_job_e, s_job_k0, s_job_s, s_job_p, s_job_t, s_job_src,
        s_job_dst}
   ));
   assert_done_hold :
-  assert property (m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+  assert property (checked_rst_n && m_done_valid && !m_done_ready |=> m_done_valid && $stable(
       {m_done_tag, m_done_status}
   ));
   assert_rreq_hold :
-  assert property (m_enci_rreq_valid && !m_enci_rreq_ready |=> m_enci_rreq_valid && $stable(
-      {m_enci_rreq_addr, m_enci_rreq_beats}
-  ));
+  assert property (checked_rst_n && m_enci_rreq_valid && !m_enci_rreq_ready |=>
+      m_enci_rreq_valid && $stable({m_enci_rreq_addr, m_enci_rreq_beats}));
   assert_rdata_hold :
-  assert property (m_enci_rdata_valid && !m_enci_rdata_ready |=> m_enci_rdata_valid && $stable(
-      {m_enci_rdata, m_enci_rdata_last, m_enci_rdata_err}
-  ));
+  assert property (checked_rst_n && m_enci_rdata_valid && !m_enci_rdata_ready |=>
+      m_enci_rdata_valid && $stable({m_enci_rdata, m_enci_rdata_last, m_enci_rdata_err}));
   assert_wreq_hold :
-  assert property (m_enco_wreq_valid && !m_enco_wreq_ready |=> m_enco_wreq_valid && $stable(
-      {m_enco_wreq_addr, m_enco_wreq_beats}
-  ));
+  assert property (checked_rst_n && m_enco_wreq_valid && !m_enco_wreq_ready |=>
+      m_enco_wreq_valid && $stable({m_enco_wreq_addr, m_enco_wreq_beats}));
   assert_wdata_hold :
-  assert property (m_enco_wdata_valid && !m_enco_wdata_ready |=> m_enco_wdata_valid && $stable(
-      {m_enco_wdata, m_enco_wstrb}
-  ));
+  assert property (checked_rst_n && m_enco_wdata_valid && !m_enco_wdata_ready |=>
+      m_enco_wdata_valid && $stable({m_enco_wdata, m_enco_wstrb}));
 
   // requests carry at least one beat
   assert_rreq_beats :
