@@ -155,7 +155,7 @@ Test plan
        against the result, and an ENCODE at the largest refused K - S
    * - errors
      - top ``errors``, ``halts``; unit ``dma_*``, ``regs_jobq_*``,
-       ``frontend_*``
+       ``frontend_*``, ``encoder_random*``
      - SLVERR on samples, results, descriptors and completion records,
        SLVERR and DECERR on a HARQ buffer read, after which later
        transmissions combine with the last good buffer, abort with jobs in
@@ -164,8 +164,11 @@ Test plan
        one ring and a descriptor fetch error of another swept into one
        cycle, a fetch error whose record write fails too, an abort of jobs
        that wait for dispatch or behind a load, an abort before a HARQ read,
-       ``HALT`` written while the block is idle, after reset and after a job,
-       and written again while it is already set
+       an encode aborted during its information read or failing its last
+       information beat, followed by an encode of a smaller Z, a reset of
+       one edge while an encode's done waits, ``HALT`` written while the
+       block is idle, after reset and after a job, and written again while
+       it is already set
    * - aborts that meet other requests
      - top ``record_race``, ``entry_reuse``, ``races``
      - ABORT swept across the build and AW request of a completion record,

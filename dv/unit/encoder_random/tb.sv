@@ -188,6 +188,40 @@ module tb;
     end while (lower == diag);
   endfunction
 
+  // A code of the given field and sizes. Each information column sits on two
+  // or three distinct rows, and the parity part is the staircase.
+  function automatic kl_profile sized_profile(int m, int z, int mb, int nb);
+    kl_profile p = new();
+    int ninfo = nb - mb;
+    int entries = 0;
+    int rows[$];
+    p.z  = z;
+    p.mb = mb;
+    p.nb = nb;
+    for (int r = 0; r < mb; r++) rows.push_back(r);
+    rows.shuffle();
+    foreach (rows[index]) begin
+      automatic int r = rows[index];
+      int cols[$];
+      for (int j = 0; j < ninfo; j++) begin
+        if (r == j % mb || r == (j + 1) % mb || (mb > 3 && r == (j + 3) % mb && j % 2 == 0))
+          cols.push_back(j);
+      end
+      cols.push_back(ninfo + r);
+      cols.push_back(ninfo + (r + mb - 1) % mb);
+      cols.shuffle();
+      foreach (cols[q]) begin
+        p.row[entries]   = r;
+        p.col[entries]   = cols[q];
+        p.shift[entries] = (cols[q] >= ninfo) ? 0 : $urandom_range(0, z - 1);
+        entries++;
+      end
+    end
+    p.c = entries;
+    set_field(p, m);
+    return p;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Profile records and list port B, served from the slot's profile
 
@@ -419,10 +453,28 @@ module tb;
   // One job
 
   int abort_cycle = -1;
+  int abort_after_request = -1;
+  int abort_after_beat = -1;
   int aborts = 0;
   int reset_cycle = -1;
+  bit reset_in_done = 0;
   bit after_reset = 0;
   int resets = 0;
+
+  // A reset of the given number of edges, with the memory models reset
+  // alongside, and the caller's next job in the first cycle after it
+  task automatic pulse_reset(input int edges);
+    rst_n <= 1'b0;
+    repeat (edges) @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    expect_value("not busy after reset", busy, 0);
+    expect_value("no request after reset", m_enci_rreq_valid || m_enco_wreq_valid, 0);
+    expect_value("no beat after reset", m_enco_wdata_valid, 0);
+    expect_value("no done after reset", done_valid, 0);
+    after_reset = 1;
+    resets++;
+  endtask
 
   task automatic run_job(input kl_profile p, input int slot, input int s, input int pt,
                          input int punct, input int k0, input int e, input int expected_status,
@@ -436,6 +488,9 @@ module tb;
     int tag = $urandom_range(0, 3);
     int ring = $urandom_range(0, 3);
     int cycles = 0;
+    int request_cycle = -1;
+    int beats_taken = 0;
+    bit beat_taken;
     int errors_before = errors;
     bit abort_check = 0;
     bit aborted = 0;
@@ -495,25 +550,31 @@ module tb;
         aborted = !done_valid;
         abort_check = 0;
       end
-      if (cycles == abort_cycle) begin
+      if (request_cycle < 0 && m_enci_rreq_valid && m_enci_rreq_ready) request_cycle = cycles;
+      beat_taken = m_enci_rdata_valid && m_enci_rdata_ready;
+      if (beat_taken) beats_taken++;
+      if (cycles == abort_cycle ||
+          (abort_after_request >= 0 && cycles == request_cycle + abort_after_request) ||
+          (beat_taken && beats_taken == abort_after_beat + 1)) begin
         abort_ring[ring] <= 1'b1;
         abort_check = 1;
       end
 
-      // a reset in mid-job, with the memory models reset alongside, and the
-      // caller's next job in the first cycle after it
+      // a reset in mid-job
       if (cycles == reset_cycle) begin
-        rst_n <= 1'b0;
-        repeat (3) @(posedge clk);
-        expect_value("not busy in reset", busy, 0);
-        expect_value("no request in reset", m_enci_rreq_valid || m_enco_wreq_valid, 0);
-        expect_value("no beat in reset", m_enco_wdata_valid, 0);
-        after_reset = 1;
-        resets++;
-        rst_n <= 1'b1;
+        pulse_reset(3);
         return;
       end
     end
+
+    // a reset of one edge while the done waits to be taken
+    if (reset_in_done) begin
+      @(posedge clk);
+      pulse_reset(1);
+      abort_ring <= '0;
+      return;
+    end
+
     if (aborted) begin
       expected_status = `KL_ST_ABORTED;
       aborts++;
@@ -683,6 +744,58 @@ module tb;
       reset_cycle = -1;
       run_job(p, 2, 0, 0, 0, 0, p.nb * p.z, `KL_ST_OK, 1);
     end
+
+    // Jobs that end during their information read, by an abort 4 to 20 cycles
+    // after the read request, by an abort after a random beat before the last
+    // or by a read error on the last beat, each followed by a code of a
+    // smaller Z. K0 lies in column 0 at or past the next code's Z, so a
+    // segment left over from the first job would cross the end of a column of
+    // the second.
+    begin
+      automatic int z_next = (LANES > 16) ? LANES : 16;
+      kl_profile first_code;
+      kl_profile next_code;
+      for (int round = 0; round < 10; round++) begin
+        automatic int m = (round % 2 == 0) ? 2 : $urandom_range(2, GF_M_MAX);
+        automatic int z = (round < 4) ? 2 * z_next : 4 * z_next;
+        automatic int k;
+        automatic int n;
+        automatic int s;
+        automatic int info_beat_count;
+        automatic int k0 = $urandom_range(z_next, z - 1);
+        automatic int status = `KL_ST_ABORTED;
+        first_code = sized_profile(m, z, 2, 6);
+        k = (first_code.nb - first_code.mb) * first_code.z;
+        n = first_code.nb * first_code.z;
+        stall_percent = $urandom_range(0, 30);
+        info_beat_count = (k * first_code.m + 127) / 128;
+        if (round < 4) begin
+          abort_after_request = $urandom_range(4, 20);
+        end else if (round < 8) begin
+          abort_after_beat = $urandom_range(0, info_beat_count - 2);
+        end else begin
+          read_error_beat = info_beat_count - 1;
+          status = `KL_ST_DMA_READ_ERR;
+        end
+        run_job(first_code, 0, 0, 0, 0, k0, n, status, 0);
+        abort_after_request = -1;
+        abort_after_beat = -1;
+        read_error_beat = -1;
+
+        next_code = sized_profile($urandom_range(2, GF_M_MAX), z_next, 6, 10);
+        k = (next_code.nb - next_code.mb) * next_code.z;
+        n = next_code.nb * next_code.z;
+        s = pick_shortening(k);
+        run_job(next_code, 1, s, 0, 0, $urandom_range(0, n - s - 1), n - s, `KL_ST_OK, 1);
+        jobs_done += 2;
+      end
+    end
+
+    // a reset while a done waits, then a whole job
+    reset_in_done = 1;
+    run_job(p, 2, 0, 0, 0, 0, 100, `KL_ST_OK, 0);
+    reset_in_done = 0;
+    run_job(p, 2, 0, 0, 0, 0, p.nb * p.z, `KL_ST_OK, 1);
 
     repeat (5) @(posedge clk);
     expect_value("idle at the end", busy, 0);
