@@ -138,6 +138,17 @@ Test plan
        a fully punctured parity column, a third HARQ transmission, m = 3
        with E = 9 and 41, where the last beat holds fewer samples than a
        group
+   * - HARQ order behind profile loads
+     - top ``harq_order``
+     - a decode with ``HARQ_IN`` posted on ring 1 while a decode of ring 0
+       that writes the same buffer with ``HARQ_OUT`` is held by a slow
+       reload of its slot, whose HARQ read must come after the write
+       responses of the held decode's HARQ write and whose record and HARQ
+       output must match the model, a decode without ``HARQ_IN`` and an
+       encode that read their inputs before the held decode reads its
+       samples, and an abort of ring 0 while its decode is held, after which
+       the waiting decode reads the buffer only once the abort is taken and
+       finds it as the first transmission left it
    * - output and CRC
      - unit ``output_basic``; top ``load_decode``, ``write_error_fields``
      - m = 2, 3 and 4, CRC-16 and CRC-24 passing and failing, a result that
