@@ -55,6 +55,16 @@ Test plan
        logic is in reset, and in the units the reset value of every
        register, byte strobes, unmapped pages, set-up writes ignored while a
        disabled ring still has jobs and a reset that then drops them
+   * - resets with an interrupt pending
+     - top ``cut_short``
+     - a reset of one edge and one of six edges while ``IRQ_STATUS`` bit 8
+       is set and enabled, so ``irq`` is high, and resets of one edge with
+       the bit set but not enabled and with it enabled but clear, each
+       followed by ``irq`` low at every edge from the logic's first reset
+       edge on, the reset values of ``IRQ_STATUS``, ``IRQ_ENABLE``,
+       ``CTRL``, ``STATUS`` and ``PROFILE_STATUS``, a read or a write
+       presented in the first cycle after reset, and a load and an encode
+       checked against the model
    * - rings and ordering
      - top ``back_to_back``, ``ring_priority``; unit ``regs_jobq_*``
      - two rings ready at one fetch, completion ring full, four jobs in
@@ -166,6 +176,17 @@ Test plan
        that wait for dispatch or behind a load, an abort before a HARQ read,
        ``HALT`` written while the block is idle, after reset and after a job,
        and written again while it is already set
+   * - encodes cut short
+     - top ``cut_short``
+     - ABORT of an encode of a 2 x 6 GF(4) code at Z = 32 taken at each
+       cycle from 4 to 20 after its information read request, and SLVERR
+       and DECERR on the last information beat of an encode of that shape
+       at Z = 64, each with the whole codeword, with K0 inside a column and
+       with random S, P, K0 and E, then an encode of a 6 x 10 GF(4) code at
+       Z = 16 queued behind it or posted after its record, with the
+       ``ABORTED`` and ``DMA_READ_ERR`` records, the failed encode's
+       transmission buffer left unwritten and every other transmission
+       checked against the model
    * - aborts that meet other requests
      - top ``record_race``, ``entry_reuse``, ``races``
      - ABORT swept across the build and AW request of a completion record,
@@ -439,16 +460,17 @@ Builds
 Every top-level file runs on the default build, except ``wide_fields``,
 ``wide_tables`` and the GF(64) tests of ``review_cases``, which need the
 wide-field build. Each of them but ``review_rates``, ``read_pacing``,
-``random_codes`` and ``layered_review`` runs there once more from a random
-register state, and of ``layered`` the default profile and the earliest
+``random_codes``, ``layered_review`` and ``cut_short`` runs there once more
+from a random register state, and of ``layered`` the default profile and the earliest
 success, where a layered job is the first after reset. The
 ``_rs`` runs in
 ``dv/tests.txt`` start every register of ``kl_top`` from a random two-state
 value (``KL_RANDOM_STATE``), so logic that relies on a value it was never
 reset to shows up as a mismatch with the model.
 
-Every other shipped build runs every top-level file too, with five
+Every other shipped build runs every top-level file too, with six
 exceptions. ``layered`` runs only its default-profile test there.
+``cut_short`` runs on the default and m6 builds only.
 ``wide_fields`` and ``wide_tables`` need the wide-field build,
 and the narrow-field cases of ``review_cases`` and ``review_rates`` run on
 the default build only, as does ``layered_review``, whose codes need 4,096
@@ -473,17 +495,19 @@ tables.
      - 16, 6,144, 5
      - every file but ``wide_fields`` and ``wide_tables``, and
        ``review_cases`` without its GF(64) tests, each of them but
-       ``review_rates``, ``read_pacing``, ``random_codes`` and
-       ``layered_review`` again from a random register state
+       ``review_rates``, ``read_pacing``, ``random_codes``,
+       ``layered_review`` and ``cut_short`` again from a random register
+       state
    * - l8
      - 8, 2,048, 4
      - every file but ``targets``, ``wide_fields``, ``wide_tables``,
-       ``review_cases``, ``review_rates`` and ``layered_review``
+       ``review_cases``, ``review_rates``, ``layered_review`` and
+       ``cut_short``
    * - m4
      - 16, 2,048, 4
      - every file but ``targets``, ``wide_fields``, ``wide_tables``,
-       ``review_cases``, ``review_rates``, ``read_pacing`` and
-       ``layered_review``
+       ``review_cases``, ``review_rates``, ``read_pacing``,
+       ``layered_review`` and ``cut_short``
    * - m6
      - 16, 6,144, 6
      - every file but ``layered_review``, with ``crc_rule`` and
@@ -493,7 +517,8 @@ tables.
    * - l32
      - 32, 12,288, 6
      - every file but ``wide_fields``, ``wide_tables``, ``review_cases``,
-       ``review_rates``, ``read_pacing`` and ``layered_review``
+       ``review_rates``, ``read_pacing``, ``layered_review`` and
+       ``cut_short``
 
 ``wide_refusals`` runs on every shipped build. The m6 build is the
 wide-field build (``GF_M_MAX`` = 6), and every other build has

@@ -343,31 +343,35 @@ class WriteChannel:
 
 
 class AddressIssue:
-    """First edge at which AWVALID is seen with an address inside a byte range.
+    """First edge at which AWVALID (or ARVALID) is seen with an address inside a byte range.
 
     The address of a valid request cannot change before it is taken, so this
-    is the cycle in which the block issued the request, whatever AWREADY does.
+    is the cycle in which the block issued the request, whatever the ready
+    signal does.
     """
 
-    def __init__(self, env, start, length):
+    def __init__(self, env, start, length, channel="aw"):
         self.env = env
         self.start = start
         self.end = start + length
+        self.channel = channel
         self.cycle = None
         self.task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
         dut = self.env.dut
+        valid = getattr(dut, f"m_axi_{self.channel}valid")
+        address_bus = getattr(dut, f"m_axi_{self.channel}addr")
         while self.cycle is None:
             await RisingEdge(dut.clk)
-            if str(dut.m_axi_awvalid.value) == "1":
-                address = int(dut.m_axi_awaddr.value)
+            if str(valid.value) == "1":
+                address = int(address_bus.value)
                 if self.start <= address < self.end:
                     self.cycle = self.env.cycle()
 
     async def wait(self, limit=40000):
         await wait_until(self.env, lambda: self.cycle is not None, limit,
-                         f"AW request at 0x{self.start:08x}")
+                         f"{self.channel.upper()} request at 0x{self.start:08x}")
 
 
 def record_cycles(env, ring):
