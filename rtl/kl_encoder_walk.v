@@ -14,6 +14,7 @@ module kl_encoder_walk #(
     input wire rst_n,
 
     input wire                     start,
+    input wire                     stop,
     input wire [      `KL_Z_W-1:0] z,
     input wire [     `KL_NB_W-1:0] nb,
     input wire [     `KL_NB_W-1:0] info_cols,
@@ -29,7 +30,8 @@ module kl_encoder_walk #(
     output wire [      `KL_SHIFT_W-1:0] seg_offset,
     output wire [$clog2(LANES + 1)-1:0] seg_count,
     output wire                         seg_last,
-    output wire                         done
+    output wire                         done,
+    output wire                         idle
 );
 
   localparam integer COLS = `KL_NB_MAX;
@@ -87,7 +89,7 @@ module kl_encoder_walk #(
   wire [`KL_SHIFT_W-1:0] start_offset = k0[`KL_SHIFT_W-1:0] - cum_reg[`KL_SHIFT_W-1:0];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || stop) begin
       state_reg <= W_IDLE;
       len_valid_reg <= 1'b0;
     end else begin
@@ -201,5 +203,6 @@ module kl_encoder_walk #(
   assign seg_count = count;
   assign seg_last = (left_reg == count_len);
   assign done = (state_reg == W_GEN) && (left_reg == {`KL_LEN_W{1'b0}});
+  assign idle = (state_reg == W_IDLE);
 
 endmodule
