@@ -630,6 +630,8 @@ burst covers in ``kl_dma_chk``, three set load cancels in
      - ``kl_regs_jobq_cov``, ``kl_regs_jobq_ring_cov``
    * - profile loads
      - ``c_held_job``, ``c_held_released_valid``, ``c_held_after_refused``,
+       ``c_harq_in_waits_for_held`` (a checked decode with HARQ_IN at the
+       decoder's head behind a held decode with HARQ_OUT),
        ``c_load_on_pending_slot`` (a LOAD_PROFILE waiting for a load of its
        slot from another ring), ``c_aborted_load_on_busy_slot``,
        ``cg_record.cp_status.profile_invalid``,
