@@ -34,7 +34,12 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+
+# The read fetch buffers are register files with every pin on one edge, and
+# at a 2 um halo the placer set two of them 4.9 um apart with their pin edges
+# facing, where the router could not clear its last spacing faults. A 5 um
+# halo keeps every channel between macros at least 10 um wide.
+export MACRO_PLACE_HALO = 5 5
 
 # Repairs keep 20 ps of hold slack and a tenth of the slew and load limits in
 # hand. The flow's own hold repair sees both corners, but it leaves BC at
