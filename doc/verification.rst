@@ -474,8 +474,8 @@ Builds
 Every top-level file runs on the default build, except ``wide_fields``,
 ``wide_tables`` and the GF(64) tests of ``review_cases``, which need the
 wide-field build. Each of them but ``review_rates``, ``read_pacing``,
-``random_codes``, ``layered_review`` and ``cut_short`` runs there once more
-from a random register state, and of ``layered`` the default profile and the earliest
+``random_codes`` and ``layered_review`` runs there once more from a random
+register state, and of ``layered`` the default profile and the earliest
 success, where a layered job is the first after reset. The
 ``_rs`` runs in
 ``dv/tests.txt`` start every register of ``kl_top`` from a random two-state
@@ -484,7 +484,7 @@ reset to shows up as a mismatch with the model.
 
 Every other shipped build runs every top-level file too, with six
 exceptions. ``layered`` runs only its default-profile test there.
-``cut_short`` runs on the default and m6 builds only.
+``cut_short`` does not run on l32, whose lanes take no code of Z = 16.
 ``wide_fields`` and ``wide_tables`` need the wide-field build,
 and the narrow-field cases of ``review_cases`` and ``review_rates`` run on
 the default build only, as does ``layered_review``, whose codes need 4,096
@@ -509,19 +509,17 @@ tables.
      - 16, 6,144, 5
      - every file but ``wide_fields`` and ``wide_tables``, and
        ``review_cases`` without its GF(64) tests, each of them but
-       ``review_rates``, ``read_pacing``, ``random_codes``,
-       ``layered_review`` and ``cut_short`` again from a random register
-       state
+       ``review_rates``, ``read_pacing``, ``random_codes`` and
+       ``layered_review`` again from a random register state
    * - l8
      - 8, 2,048, 4
      - every file but ``targets``, ``wide_fields``, ``wide_tables``,
-       ``review_cases``, ``review_rates``, ``layered_review`` and
-       ``cut_short``
+       ``review_cases``, ``review_rates`` and ``layered_review``
    * - m4
      - 16, 2,048, 4
      - every file but ``targets``, ``wide_fields``, ``wide_tables``,
-       ``review_cases``, ``review_rates``, ``read_pacing``,
-       ``layered_review`` and ``cut_short``
+       ``review_cases``, ``review_rates``, ``read_pacing`` and
+       ``layered_review``
    * - m6
      - 16, 6,144, 6
      - every file but ``layered_review``, with ``crc_rule`` and

@@ -138,7 +138,8 @@ runs the other files too, but for the review cases of the narrow fields,
 which run on the default build, the read pacing tests, which run on the
 default, 8-lane and wide-field builds, and the requirements' targets, which
 need the default profile and so run where it fits (default, 32-lane and
-wide-field builds). The layered schedule's tests run on the default build,
+wide-field builds), and the tests of encodes cut short, whose Z = 16 code
+does not fit the 32-lane build. The layered schedule's tests run on the default build,
 but for its default code, which runs on every build, and its GF(64) case,
 which runs on the wide-field build. `doc/verification.rst` lists them.
 
