@@ -35,7 +35,7 @@
   wire m_axi_rready;
   wire irq;
 
-  kl_top #(.GF_M_MAX(GF_M_MAX)) dut (
+  kl_top dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .test_en       (test_en),
