@@ -156,10 +156,8 @@ loaded apart:
 
 ## Measured results
 
-The decoder and synthesis figures were measured on the RTL of this version.
-The netlist and layout figures are those of the release RTL (commit af7e837,
-and 34ae319 for the layout, whose RTL is the same), because `make netlist`
-and `make pnr` have not run since. The accuracy figures of the default and
+The decoder, synthesis, netlist and layout figures were measured on the RTL
+of this version. The accuracy figures of the default and
 GF(16) profiles come from the reference model and the table images of
 commit 32bcbad, which this version keeps.
 
@@ -178,13 +176,13 @@ commit 32bcbad, which this version keeps.
 | the default image with the layered schedule on the 32-lane build | 863.3 Mb/s; 8,485 cycles at 20 iterations; check-node activity 1.400 and variable-node 1.050 | none, reported | `make test` (`top_targets_l32`) |
 | layered table wait when only the last layer before a phase switch is not clean (default code, both sets of 118 words) | 134 cycles | none (the plan's budget is about 132) | `make test` (`top_layered_last_layer_wait`) |
 | clock gates | 25,393 at the default build and 32,702 at the wide-field build, and no other latch (6,544 of the 6,898 added at the default build gate the words of the second edge memory copy) | | `make elab` |
-| cells at the default build | 1,786,359, with 694,617 flops (477,605 of them in the lane tables and 30,800 in the second edge memory copy), 25,392 clock gates, 28 SRAM macros and 16 register file macros (4 of them the buffers of the read fetch units of the samples and the encoder's information; the HARQ reader has none at 16 lanes) | | `make synth` |
-| worst setup slack at the slow corner, 2.60 ns, same run | +507 ps by the layout estimate; +239.3 ps with ideal clocks and wires by fan-out alone (from a ring's completion producer index to its count of used records); the layered lookups from the message memory's layered flag through VN_A meet by +391.3 ps or more | 0 or more | `make synth` |
+| cells at the default build | 1,789,386, with 694,697 flops (477,605 of them in the lane tables), 25,392 clock gates, 28 SRAM macros and 16 register file macros (4 of them the buffers of the read fetch units of the samples and the encoder's information; the HARQ reader has none at 16 lanes) | | `make synth` |
+| worst setup slack at the slow corner, 2.60 ns, same run | +138 ps by the layout estimate (from the registered reset to `m_axi_bready`); +247.6 ps with ideal clocks and wires by fan-out alone (from a ring's completion producer index to its count of used records) | 0 or more | `make synth` |
 | the wide-field build, unit by unit (a lane table copy of 717,932 cells standing for the eight) | every unit meets the clock by the layout estimate but the lane table copy, which misses by 185 ps between its own ports (in known issues); with ideal clocks every unit meets, `kl_cnp` by +535.0 ps (+438 ps by the layout estimate), `kl_vnp` by +286.3 ps (+168 ps), `kl_msgmem_perm` by +635.6 ps (+74 ps), `kl_iter_ctl` by +573.0 ps (+756 ps) and `kl_profile_tbl` by +120.6 ps (+146 ps), these five run again on the layered RTL, `kl_frontend` by +158.3 ps (+174 ps by the layout estimate, both from the start of a fill to a read fetch unit's credit count, and no endpoint of the rate de-matcher among the 50 worst), `kl_encoder` by +193.7 ps (+2 ps by the layout estimate) and `kl_frontend_chan` by +178.3 ps (+15 ps) | 0 or more | `make synth-wide` |
 | the check-node and variable-node units of the wide-field build with one lane table copy serving lanes 0 and 1 (845,604 cells, 306,476 flops) | +104.9 ps with ideal clocks, from the layered flag's input port (given 780 ps of the period) through the VN_A lookup, and +25 ps by the layout estimate from the bank select port through the copy to lane 0's backward chain; register to register every path meets by +548.4 ps, and the lookups of lanes 0 and 1 by +549.3 ps at the least (the layered VN_DEC lookup of the check-node lane; CN_CONV +614.3 ps), and the check-node syndrome, now an AND-XOR with a registered label matrix, by +1,670.4 ps (it missed by 71.4 ps with the field decoded in every lane) | 0 or more | `make synth-wide` (`kl_syn_lanes`) |
-| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), release RTL, hold repaired at each corner | 727,247 cells, every net routed, 0 router violations; setup +398.5 ps at WC and +1,193.4 ps at BC; hold +63.8 ps at WC and +10.1 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
-| the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` (its equivalence stage, run again alone) |
-| synthesized netlist of the reduced build, release RTL: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
+| layout of the reduced build (8 lanes, 2,048 edges, 4-bit messages), hold repaired at each corner | 778,795 cells and 42 macros, every net routed, 0 router violations; setup +249.2 ps at WC and +1,128.9 ps at BC; hold +54.6 ps at WC and +11.8 ps at BC; no slew, load or fanout violation | routed and clean, no negative slack at WC and BC | `make pnr` |
+| the routed netlist of that layout against its RTL | proved equal | equal | `make pnr` |
+| synthesized netlist of the reduced build: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
 | planted faults (45 rows, six of them drawn on the lines of the wide-field change, two on those of the read fetch unit, two on those of the shared read buffer and six on those of the layered schedule) | 40 killed, 3 proved equivalent, 2 waived | all killed, proved or waived (at most 2) | `make mutants` |
 | line and branch coverage of the unit tests (34 tests under Verilator) | every RTL file and header at 100% of lines and branches but `kl_regs_jobq.v` at 99.2% of lines (122 of 123), `kl_regs_jobq_check.v` at 98.0% of branches (49 of 50) and `kl_output.v` at 93.1% of lines (175 of 188) and 97.4% of branches (74 of 76), whose misses are all in the constant function that builds the CRC matrices at elaboration; 250 of 250 cover points hit | 90% of lines and branches in every file, every cover point hit | `make coverage` |
@@ -283,11 +281,6 @@ none corrupts data or hangs the block.
   the decision-ownership cases set up their waits by holding the result
   write. The model and its scalar self-check follow one reading of the
   specification, so only the agreement with the RTL checks that reading.
-- The routed netlist of the layout with hold repaired at each corner was
-  proved equal to its RTL only when the equivalence stage of `make pnr` ran
-  again by itself. Four runs beside other work ended with no proof or were
-  stopped, because the check gives up its guided search once it has used
-  its share of time or memory (`tools/README.rst`).
 - The synthesis estimate with ideal clocks moves from run to run by more
   than 100 ps on paths that the RTL did not change (`make synth`). The
   encoder unpacker's group path went from +208.6 ps to -28.2 ps with a change
@@ -295,11 +288,11 @@ none corrupts data or hangs the block.
   unpacker now decides a cycle ahead whether a group is whole. The layout
   estimate also splits its budget at the boundary of each kept lane table
   copy, and there a check-node lane's CH2MSG address misses the share given
-  to it by 10.3 ps, although the whole path meets the clock (`make synth`,
+  to it by 0.9 ps, although the whole path meets the clock (`make synth`,
   whose results give these shares as the estimate's register slack of
-  -10.278 ps; -28.15 ps on VN_B addresses two runs before, and -22.30 ps in
-  a run of the commit before the layered RTL, whose only change was new
-  definitions). In the same way, the wide-field `kl_msgmem_perm` run alone
+  -0.897 ps; -10.278 ps in the run before, -28.15 ps on VN_B addresses two
+  runs before that, and -22.30 ps in a run of the commit before the layered
+  RTL, whose only change was new definitions). In the same way, the wide-field `kl_msgmem_perm` run alone
   gives the decision memory's write data 34.9 ps less than its share, on
   the layered write-back's rotation, while the unit meets the clock by
   +74 ps by the layout estimate (`make synth-wide`).
