@@ -90,14 +90,14 @@ module kl_fifo_chk #(
   // handshake stability on both sides
   a_m_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (m_valid && !m_ready) |=> (m_valid && m_data == $past(
+      (checked_rst_n && m_valid && !m_ready) |=> (m_valid && m_data == $past(
       m_data
   )))
   else $error("kl_fifo: output changed while stalled");
 
   a_s_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (s_valid && !s_ready) |=> (s_valid && s_data == $past(
+      (checked_rst_n && s_valid && !s_ready) |=> (s_valid && s_data == $past(
       s_data
   )))
   else $error("kl_fifo: sender changed its word while stalled");
