@@ -269,13 +269,15 @@ module kl_dma_chk (
       $past(bus_rst_n) === 1'b0 && bus_rst_n === 1'b1 |=>
       m_axi_rready && m_axi_bready && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
 
-  // client side
+  // Client side. The request readies are low at every edge at which the unit
+  // is reset, and the clients drop their requests there, so the holds start
+  // only at edges out of reset.
   a_rdata_one :
   assert property (@(posedge clk) !checked_rst_n || $onehot0(s_rdata_valid));
   a_wdone_one :
   assert property (@(posedge clk) !checked_rst_n || $onehot0(s_wdone_valid));
   a_rdata_hold :
-  assert property ((s_rdata_valid & ~s_rdata_ready) != '0 |=> $stable(
+  assert property (checked_rst_n && (s_rdata_valid & ~s_rdata_ready) != '0 |=> $stable(
       s_rdata_valid
   ) && $stable(
       {s_rdata, s_rdata_last, s_rdata_err}
@@ -284,7 +286,8 @@ module kl_dma_chk (
   generate
     for (genvar c = 0; c < RD; c++) begin : g_rd
       a_req_hold :
-      assert property (s_rreq_valid[c] && !s_rreq_ready[c] |=> s_rreq_valid[c] && $stable(
+      assert property (checked_rst_n && s_rreq_valid[c] && !s_rreq_ready[c] |=>
+          s_rreq_valid[c] && $stable(
           s_rreq_addr[c*`KL_ADDR_W+:`KL_ADDR_W]
       ) && $stable(
           s_rreq_beats[c*`KL_LEN_W+:`KL_LEN_W]
@@ -301,7 +304,8 @@ module kl_dma_chk (
     end
     for (genvar c = 0; c < WR; c++) begin : g_wr
       a_req_hold :
-      assert property (s_wreq_valid[c] && !s_wreq_ready[c] |=> s_wreq_valid[c] && $stable(
+      assert property (checked_rst_n && s_wreq_valid[c] && !s_wreq_ready[c] |=>
+          s_wreq_valid[c] && $stable(
           s_wreq_addr[c*`KL_ADDR_W+:`KL_ADDR_W]
       ) && $stable(
           s_wreq_beats[c*`KL_LEN_W+:`KL_LEN_W]
