@@ -46,7 +46,7 @@ module kl_dma_fetch_chk #(
 
   // requests hold until taken, and never ask for more than ASK beats
   a_rreq_hold :
-  assert property (m_rreq_valid && !m_rreq_ready |=> m_rreq_valid && $stable(
+  assert property (checked_rst_n && m_rreq_valid && !m_rreq_ready |=> m_rreq_valid && $stable(
       {m_rreq_addr, m_rreq_beats}
   ));
   a_rreq_size :
