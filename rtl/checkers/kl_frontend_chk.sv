@@ -84,29 +84,34 @@ module kl_frontend_chk #(
 
   // handshakes hold until taken
   a_job_hold :
-  assert property (s_job_valid && !s_job_ready |=> s_job_valid && $stable(
+  assert property (checked_rst_n && s_job_valid && !s_job_ready |=> s_job_valid && $stable(
       {s_job_tag, s_job_slot, s_job_e, s_job_src}
   ));
   a_ft_req_hold :
-  assert property (m_ft_req_valid && !m_ft_req_ready |=> m_ft_req_valid && $stable(m_ft_req_slot));
+  assert property (checked_rst_n && m_ft_req_valid && !m_ft_req_ready |=>
+                   m_ft_req_valid && $stable(m_ft_req_slot));
   a_smp_req_hold :
-  assert property (m_smp_rreq_valid && !m_smp_rreq_ready |=> m_smp_rreq_valid && $stable(
+  assert property (checked_rst_n && m_smp_rreq_valid && !m_smp_rreq_ready |=>
+                   m_smp_rreq_valid && $stable(
       {m_smp_rreq_addr, m_smp_rreq_beats}
   ));
   a_hrd_req_hold :
-  assert property (m_hrd_rreq_valid && !m_hrd_rreq_ready |=> m_hrd_rreq_valid && $stable(
+  assert property (checked_rst_n && m_hrd_rreq_valid && !m_hrd_rreq_ready |=>
+                   m_hrd_rreq_valid && $stable(
       {m_hrd_rreq_addr, m_hrd_rreq_beats}
   ));
   a_hwr_req_hold :
-  assert property (m_hwr_wreq_valid && !m_hwr_wreq_ready |=> m_hwr_wreq_valid && $stable(
+  assert property (checked_rst_n && m_hwr_wreq_valid && !m_hwr_wreq_ready |=>
+                   m_hwr_wreq_valid && $stable(
       {m_hwr_wreq_addr, m_hwr_wreq_beats}
   ));
   a_hwr_data_hold :
-  assert property (m_hwr_wdata_valid && !m_hwr_wdata_ready |=> m_hwr_wdata_valid && $stable(
+  assert property (checked_rst_n && m_hwr_wdata_valid && !m_hwr_wdata_ready |=>
+                   m_hwr_wdata_valid && $stable(
       m_hwr_wdata
   ));
   a_fe_job_hold :
-  assert property (m_fe_job_valid && !m_fe_job_ready |=> m_fe_job_valid && $stable(
+  assert property (checked_rst_n && m_fe_job_valid && !m_fe_job_ready |=> m_fe_job_valid && $stable(
       {m_fe_job_tag, m_fe_job_half, m_fe_job_status}
   ));
 
