@@ -58,7 +58,7 @@ module kl_output_chk (
   // handshakes
   a_job_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (s_out_job_valid && !s_out_job_ready) |=> (s_out_job_valid && $stable(
+      (checked_rst_n && s_out_job_valid && !s_out_job_ready) |=> (s_out_job_valid && $stable(
       s_out_job_tag
   ) && $stable(
       s_out_job_status
@@ -67,7 +67,7 @@ module kl_output_chk (
 
   a_wreq_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (m_res_wreq_valid && !m_res_wreq_ready) |=> (m_res_wreq_valid && $stable(
+      (checked_rst_n && m_res_wreq_valid && !m_res_wreq_ready) |=> (m_res_wreq_valid && $stable(
       m_res_wreq_addr
   ) && $stable(
       m_res_wreq_beats
@@ -76,7 +76,7 @@ module kl_output_chk (
 
   a_wdata_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (m_res_wdata_valid && !m_res_wdata_ready) |=> (m_res_wdata_valid && $stable(
+      (checked_rst_n && m_res_wdata_valid && !m_res_wdata_ready) |=> (m_res_wdata_valid && $stable(
       m_res_wdata
   ) && $stable(
       m_res_wstrb
@@ -85,7 +85,7 @@ module kl_output_chk (
 
   a_done_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (m_done_valid && !m_done_ready) |=> (m_done_valid && $stable(
+      (checked_rst_n && m_done_valid && !m_done_ready) |=> (m_done_valid && $stable(
       m_done_tag
   ) && $stable(
       m_done_status
