@@ -120,7 +120,7 @@ module kl_iter_ctl_chk #(
   // handshakes
   a_fe_job_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (s_fe_job_valid && !s_fe_job_ready) |=> s_fe_job_valid &&
+      (checked_rst_n && s_fe_job_valid && !s_fe_job_ready) |=> s_fe_job_valid &&
       $stable(
       {s_fe_job_tag, s_fe_job_slot, s_fe_job_max_iter, s_fe_job_half, s_fe_job_status}
   ))
@@ -128,7 +128,7 @@ module kl_iter_ctl_chk #(
 
   a_out_job_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (m_out_job_valid && !m_out_job_ready) |=> m_out_job_valid &&
+      (checked_rst_n && m_out_job_valid && !m_out_job_ready) |=> m_out_job_valid &&
       $stable(
       {m_out_job_tag, m_out_job_status, m_out_job_iterations, m_out_job_weight}
   ))
@@ -136,7 +136,7 @@ module kl_iter_ctl_chk #(
 
   a_load_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (m_tbl_load_valid && !m_tbl_load_ready) |=> m_tbl_load_valid &&
+      (checked_rst_n && m_tbl_load_valid && !m_tbl_load_ready) |=> m_tbl_load_valid &&
       $stable(
       {m_tbl_load_set, m_tbl_load_bank, m_tbl_load_slot, m_tbl_load_gen, m_tbl_load_phase}
   ))
@@ -144,7 +144,7 @@ module kl_iter_ctl_chk #(
 
   a_step_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (m_step_valid && !m_step_ready) |=> m_step_valid && $stable(
+      (checked_rst_n && m_step_valid && !m_step_ready) |=> m_step_valid && $stable(
       {
     m_step_kind,
     m_step_first_pass,
@@ -232,9 +232,8 @@ module kl_iter_ctl_chk #(
   else $error("kl_iter_ctl: cancel with no load running");
 
   a_bank_stable_in_pass :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) state_reg == ST_RUN |=> $stable(
-      tbl_sel_bank
-  ))
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      checked_rst_n && state_reg == ST_RUN |=> $stable(tbl_sel_bank))
   else $error("kl_iter_ctl: bank select changed during a pass");
 
   // A load made for the waiting job stops only for its own ring's abort or
