@@ -174,14 +174,20 @@ module kl_iter_ctl_chk #(
   wire [1:0] pick_entry = {pass_set, pick_bank};
   wire [1:0] pick_vn_entry = {1'b1, pick_vn};
 
-  function automatic logic bank_holds(input logic [1:0] entry, input logic [`KL_SLOT_W-1:0] slot,
-                                      input logic [`KL_GEN_W-1:0] gen,
-                                      input logic [`KL_PHASE_W-1:0] phase);
-    bank_holds = tbl_tag_valid[entry] && !tbl_loading[entry] &&
-        tbl_tag_slot[entry*`KL_SLOT_W+:`KL_SLOT_W] == slot &&
-        tbl_tag_gen[entry*`KL_GEN_W+:`KL_GEN_W] == gen &&
-        tbl_tag_phase[entry*`KL_PHASE_W+:`KL_PHASE_W] == phase;
-  endfunction
+  // Banks that hold the job's set of its phase, by set and bank. The
+  // properties index this vector instead of calling a function of the tags,
+  // because a function reads the signals it names itself at their current
+  // values, and at a reset edge those are already the reset ones.
+  logic [3:0] job_banks;
+
+  always_comb begin
+    for (int entry = 0; entry < 4; entry++) begin
+      job_banks[entry] = tbl_tag_valid[entry] && !tbl_loading[entry] &&
+          tbl_tag_slot[entry*`KL_SLOT_W+:`KL_SLOT_W] == job_slot_reg &&
+          tbl_tag_gen[entry*`KL_GEN_W+:`KL_GEN_W] == job_gen_reg &&
+          tbl_tag_phase[entry*`KL_PHASE_W+:`KL_PHASE_W] == phase_reg;
+    end
+  end
 
   a_load_not_selected :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
@@ -205,15 +211,12 @@ module kl_iter_ctl_chk #(
   // a layer selects the banks of both sets, which stay valid through its steps
   a_layer_selects_both :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      selecting && kind_reg == STEP_LAYER |->
-      bank_holds(pick_entry, job_slot_reg, job_gen_reg, phase_reg) &&
-      bank_holds(pick_vn_entry, job_slot_reg, job_gen_reg, phase_reg))
+      selecting && kind_reg == STEP_LAYER |-> job_banks[pick_entry] && job_banks[pick_vn_entry])
   else $error("kl_iter_ctl: layer started without both sets of phase %0d", phase_reg);
 
   a_layer_sets_valid :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      step_layer |-> bank_holds({1'b0, tbl_sel_bank[0]}, job_slot_reg, job_gen_reg, phase_reg) &&
-      bank_holds({1'b1, tbl_sel_bank[1]}, job_slot_reg, job_gen_reg, phase_reg))
+      step_layer |-> job_banks[{1'b0, tbl_sel_bank[0]}] && job_banks[{1'b1, tbl_sel_bank[1]}])
   else $error("kl_iter_ctl: layered step without both selected sets of phase %0d", phase_reg);
 
   a_load_slot_usable :
@@ -381,10 +384,8 @@ module kl_iter_ctl_chk #(
   wire job_slot_usable = prof_valid[job_slot_reg] && !prof_busy[job_slot_reg];
   wire broadcast_busy = m_tbl_load_valid || load_open_reg;
   wire layer_set_wait = set_wait && kind_reg == STEP_LAYER;
-  wire cn_missing = !bank_holds(2'b00, job_slot_reg, job_gen_reg, phase_reg) &&
-      !bank_holds(2'b01, job_slot_reg, job_gen_reg, phase_reg);
-  wire vn_missing = !bank_holds(2'b10, job_slot_reg, job_gen_reg, phase_reg) &&
-      !bank_holds(2'b11, job_slot_reg, job_gen_reg, phase_reg);
+  wire cn_missing = !job_banks[0] && !job_banks[1];
+  wire vn_missing = !job_banks[2] && !job_banks[3];
   wire layer_load_due = layer_set_wait && (cn_missing || vn_missing) && !broadcast_busy &&
       job_slot_usable;
   wire load_for_layer = m_tbl_load_valid && m_tbl_load_slot == job_slot_reg &&
