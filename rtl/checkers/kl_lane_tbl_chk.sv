@@ -80,7 +80,7 @@ module kl_lane_tbl_chk (
   // load request handshake
   a_load_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      s_load_valid && !s_load_ready |=> s_load_valid && $stable(
+      checked_rst_n && s_load_valid && !s_load_ready |=> s_load_valid && $stable(
       {s_load_set, s_load_bank, s_load_slot, s_load_gen, s_load_phase}
   ))
   else $error("kl_lane_tbl: load request dropped or changed while waiting");
@@ -88,7 +88,8 @@ module kl_lane_tbl_chk (
   // broadcast request, withdrawn only by a cancel
   a_tl_req_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      m_tl_req_valid && !m_tl_req_ready |=> m_tl_cancel || (m_tl_req_valid && $stable(
+      checked_rst_n && m_tl_req_valid && !m_tl_req_ready |=>
+      m_tl_cancel || (m_tl_req_valid && $stable(
       {m_tl_req_set, m_tl_req_slot, m_tl_req_phase}
   )))
   else $error("kl_lane_tbl: broadcast request dropped or changed while waiting");
