@@ -120,27 +120,31 @@ module kl_profile_tbl_chk #(
 
   // handshakes hold until taken
   assert_job_hold :
-  assert property (s_job_valid && !s_job_ready |=> s_job_valid && $stable(
+  assert property (checked_rst_n && s_job_valid && !s_job_ready |=> s_job_valid && $stable(
       {s_job_tag, s_job_ring, s_job_slot, s_job_src}
   ));
   assert_done_hold :
-  assert property (m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+  assert property (checked_rst_n && m_done_valid && !m_done_ready |=> m_done_valid && $stable(
       {m_done_tag, m_done_status}
   ));
   assert_rreq_hold :
-  assert property (m_prof_rreq_valid && !m_prof_rreq_ready |=> m_prof_rreq_valid && $stable(
+  assert property (checked_rst_n && m_prof_rreq_valid && !m_prof_rreq_ready |=>
+                   m_prof_rreq_valid && $stable(
       {m_prof_rreq_addr, m_prof_rreq_beats}
   ));
   assert_rdata_hold :
-  assert property (m_prof_rdata_valid && !m_prof_rdata_ready |=> m_prof_rdata_valid && $stable(
+  assert property (checked_rst_n && m_prof_rdata_valid && !m_prof_rdata_ready |=>
+                   m_prof_rdata_valid && $stable(
       {m_prof_rdata, m_prof_rdata_last, m_prof_rdata_err}
   ));
   assert_tl_req_hold :
-  assert property (s_tl_req_valid && !s_tl_req_ready && !s_tl_cancel |=> s_tl_req_valid && $stable(
+  assert property (checked_rst_n && s_tl_req_valid && !s_tl_req_ready && !s_tl_cancel |=>
+                   s_tl_req_valid && $stable(
       {s_tl_req_slot, s_tl_req_phase, s_tl_req_set}
   ));
   assert_ft_req_hold :
-  assert property (s_ft_req_valid && !s_ft_req_ready |=> s_ft_req_valid && $stable(s_ft_req_slot));
+  assert property (checked_rst_n && s_ft_req_valid && !s_ft_req_ready |=>
+                   s_ft_req_valid && $stable(s_ft_req_slot));
 
   // the header first, then requests of 1 to 16 beat pairs
   assert_rreq_beats :
