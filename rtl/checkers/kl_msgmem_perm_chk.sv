@@ -102,7 +102,7 @@ module kl_msgmem_perm_chk #(
   // step handshake
   a_step_hold :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      (s_step_valid && !s_step_ready) |=> s_step_valid && $stable(
+      (checked_rst_n && s_step_valid && !s_step_ready) |=> s_step_valid && $stable(
       {
     s_step_kind,
     s_step_first_pass,
@@ -157,7 +157,7 @@ module kl_msgmem_perm_chk #(
 
   a_layer_vn_to_cn :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      vn_in_valid && vn_in_layered |-> ##2 cn_in_valid && cn_in_layered)
+      checked_rst_n && vn_in_valid && vn_in_layered |-> ##2 cn_in_valid && cn_in_layered)
   else $error("kl_msgmem_perm: layered step missing on the check-node bus two cycles later");
 
   a_layer_cn_from_vn :
@@ -172,15 +172,18 @@ module kl_msgmem_perm_chk #(
       cn_in_valid && cn_in_layered |-> cn_in_table_en && cn_in_syn_en)
   else $error("kl_msgmem_perm: layered check-node input without tables or syndrome");
 
-  // copy B is read for the b edges of layered steps and written with their outputs
+  // Copy B is read for the b edges of layered steps and written with their
+  // outputs. The stages between clear at a reset edge.
   a_copy_b_read :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      p2_edge_b_read == $past(step_take && s_step_kind == STEP_LAYER && s_step_read_b, 2))
+      p2_edge_b_read == ($past(checked_rst_n) &&
+                         $past(checked_rst_n && step_take && s_step_kind == STEP_LAYER &&
+                               s_step_read_b, 2)))
   else $error("kl_msgmem_perm: copy B read enable not from a layered step reading b");
 
   a_copy_b_write :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      edge_b_wr_en == $past(cn_out_valid && cn_out_layered))
+      edge_b_wr_en == ($past(checked_rst_n) && $past(cn_out_valid && cn_out_layered)))
   else $error("kl_msgmem_perm: copy B write enable not from a layered output");
 
   a_copy_a_with_b :
