@@ -244,7 +244,7 @@ module kl_cnp_chk #(
   // VN_DEC lookup, and never meets a flooding output.
   a_layered_after_lookup :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      cn_vdec_en |=> cn_out_valid && cn_out_layered)
+      checked_rst_n && cn_vdec_en |=> cn_out_valid && cn_out_layered)
   else $error("kl_cnp: VN_DEC lookup without a layered output after it");
 
   a_layered_from_lookup :
@@ -289,7 +289,7 @@ module kl_cnp_chk #(
   // one syndrome report per row group, two cycles after its last edge
   a_syn_report :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      cn_in_valid && cn_in_syn_en && cn_in_node_end |-> ##2 cn_syn_valid)
+      checked_rst_n && cn_in_valid && cn_in_syn_en && cn_in_node_end |-> ##2 cn_syn_valid)
   else $error("kl_cnp: syndrome not reported");
 
   a_syn_only_reported :
