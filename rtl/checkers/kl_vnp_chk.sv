@@ -130,7 +130,8 @@ module kl_vnp_chk #(
 
   // v2c two cycles after its edge, when the check-node bus takes the step
   a_v2c_two_cycles :
-  assert property (@(posedge clk) disable iff (!checked_rst_n) layer_valid |-> ##2 vn_v2c_valid)
+  assert property (@(posedge clk) disable iff (!checked_rst_n)
+      checked_rst_n && layer_valid |-> ##2 vn_v2c_valid)
   else $error("kl_vnp: no v2c two cycles after a layered edge");
 
   a_v2c_from_edge :
@@ -184,9 +185,8 @@ module kl_vnp_chk #(
 
   a_dec_follows :
   assert property (@(posedge clk) disable iff (!checked_rst_n)
-      vn_out_valid && vn_out_edge == 2'd0 |=> vn_dec_valid && vn_dec_group == $past(
-      vn_out_group
-  ))
+      checked_rst_n && vn_out_valid && vn_out_edge == 2'd0 |=>
+      vn_dec_valid && vn_dec_group == $past(vn_out_group))
   else $error("kl_vnp: no decision after output 0");
 
   a_dec_only_after_out0 :
