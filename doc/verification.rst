@@ -166,6 +166,17 @@ Test plan
        that wait for dispatch or behind a load, an abort before a HARQ read,
        ``HALT`` written while the block is idle, after reset and after a job,
        and written again while it is already set
+   * - resets of one edge
+     - top ``reset_edges``
+     - a reset of one edge timed so that the edge at which the logic is in
+       reset meets a request of the image, sample, HARQ read, HARQ write and
+       result clients, a frontend job and a decoded job left waiting, a bank
+       selected in a pass, a variable-node output 0, the last edge of a row
+       group with its syndrome, a VN_DEC lookup, a layered edge at the
+       variable-node lanes, a layered check-node output, a layered step
+       reading its b edge and a layer being selected, with every bound
+       checker silent, then a load, a decode and an encode checked against
+       the model
    * - aborts that meet other requests
      - top ``record_race``, ``entry_reuse``, ``races``
      - ABORT swept across the build and AW request of a completion record,
