@@ -201,6 +201,17 @@ Test plan
        ``ABORTED`` and ``DMA_READ_ERR`` records, the failed encode's
        transmission buffer left unwritten and every other transmission
        checked against the model
+   * - resets of one edge
+     - top ``reset_edges``
+     - a reset of one edge timed so that the edge at which the logic is in
+       reset meets a request of the image, sample, HARQ read, HARQ write and
+       result clients, a frontend job and a decoded job left waiting, a bank
+       selected in a pass, a variable-node output 0, the last edge of a row
+       group with its syndrome, a VN_DEC lookup, a layered edge at the
+       variable-node lanes, a layered check-node output, a layered step
+       reading its b edge and a layer being selected, with every bound
+       checker silent, then a load, a decode and an encode checked against
+       the model
    * - aborts that meet other requests
      - top ``record_race``, ``entry_reuse``, ``races``
      - ABORT swept across the build and AW request of a completion record,
