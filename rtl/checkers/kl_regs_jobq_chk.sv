@@ -181,7 +181,7 @@ module kl_regs_jobq_chk (
 
   // descriptor fetch and completion record clients
   a_desc_hold :
-  assert property (m_desc_rreq_valid && !m_desc_rreq_ready |=> m_desc_rreq_valid && $stable(
+  assert property (checked_rst_n && m_desc_rreq_valid && !m_desc_rreq_ready |=> m_desc_rreq_valid && $stable(
       m_desc_rreq_addr
   ));
   a_desc_beats :
@@ -190,11 +190,11 @@ module kl_regs_jobq_chk (
   a_desc_halt :
   assert property ($rose(m_desc_rreq_valid) |-> !$past(halt));
   a_cpl_req_hold :
-  assert property (m_cpl_wreq_valid && !m_cpl_wreq_ready |=> m_cpl_wreq_valid && $stable(
+  assert property (checked_rst_n && m_cpl_wreq_valid && !m_cpl_wreq_ready |=> m_cpl_wreq_valid && $stable(
       m_cpl_wreq_addr
   ));
   a_cpl_data_hold :
-  assert property (m_cpl_wdata_valid && !m_cpl_wdata_ready |=> m_cpl_wdata_valid && $stable(
+  assert property (checked_rst_n && m_cpl_wdata_valid && !m_cpl_wdata_ready |=> m_cpl_wdata_valid && $stable(
       m_cpl_wdata
   ));
   a_cpl_beats :
@@ -217,8 +217,8 @@ module kl_regs_jobq_chk (
   ));
   a_job_hold :
   assert property (
-      (m_job_load_valid && !m_job_load_ready) || (m_job_enc_valid && !m_job_enc_ready) ||
-      (m_job_dec_valid && !m_job_dec_ready) |=>
+      checked_rst_n && ((m_job_load_valid && !m_job_load_ready) ||
+      (m_job_enc_valid && !m_job_enc_ready) || (m_job_dec_valid && !m_job_dec_ready)) |=>
       $stable(
       {
         m_job_load_valid,
@@ -257,7 +257,7 @@ module kl_regs_jobq_chk (
   generate
     for (genvar u = 0; u < 3; u++) begin : g_unit
       a_unit_ready_hold :
-      assert property (job_ready[u] && !job_valid[u] |=> job_ready[u]);
+      assert property (checked_rst_n && job_ready[u] && !job_valid[u] |=> job_ready[u]);
       a_job_taken :
       assert property (job_valid[u] |-> job_ready[u]);
       a_launch_to_ready :
@@ -463,7 +463,7 @@ module kl_regs_jobq_chk (
       a_entry_freed :
       assert property (in_done[tag] |=> !busy[tag]);
       a_unit_done_frees :
-      assert property (unit_done |=> in_done[tag] ##1 !busy[tag]);
+      assert property (checked_rst_n && unit_done |=> in_done[tag] ##1 !busy[tag]);
 
       for (genvar other = 0; other < JOBS; other++) begin : g_pair
         if (other != tag) begin : g_distinct

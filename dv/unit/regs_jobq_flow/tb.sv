@@ -2003,6 +2003,28 @@ module tb;
     if (irq) fail("irq high after a reset");
   endtask
 
+  // A reset at one edge while the descriptor fetch or the record write waits
+  // for the memory's ready. The reset drops the request, and the checker's
+  // hold rules must not see that as a broken handshake.
+  task automatic reset_while_waiting(input bit record);
+    int waited = 0;
+    reset_block();
+    setup_ring(0, 8, 8);
+    enable_ring(0);
+    post(make_job(0, OP_ENCODE, 0));
+    while (waited < 20000 && !(record ? (cpl_wreq_valid && !cpl_wreq_ready) :
+                                        (desc_rreq_valid && !desc_rreq_ready))) begin
+      tick();
+      waited++;
+    end
+    if (waited >= 20000) fail(record ? "no record write waited" : "no descriptor fetch waited");
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    repeat (5) tick();
+    if (desc_rreq_valid || cpl_wreq_valid) fail("a request is left after the reset");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
 
@@ -2019,6 +2041,9 @@ module tb;
     wstrb = '0;
     araddr = '0;
 
+    reset_while_waiting(1'b0);
+    reset_while_waiting(1'b1);
+    $display("resets with a fetch or a record write waiting done");
     scenario_mixed();
     $display("mixed rings done");
     scenario_full();
