@@ -462,13 +462,14 @@ module tb;
   read_t desc_reads[$];
   int desc_busy = 0;
   int desc_delay = 0;
+  bit stall_desc = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_rreq_ready <= 1'b0;
       desc_reads.delete();
     end else begin
-      desc_rreq_ready <= ($urandom_range(0, 2) != 0);
+      desc_rreq_ready <= !stall_desc && ($urandom_range(0, 2) != 0);
       if (desc_rreq_valid && desc_rreq_ready) begin
         read_t q;
         q.line  = desc_rreq_addr[31:4];
@@ -513,6 +514,7 @@ module tb;
   logic [127:0] cpl_data_taken;
   bit cpl_have_req, cpl_have_data;
   int cpl_busy = 0;
+  bit stall_record = 0;
 
   initial begin
     cpl_wreq_ready  = 1'b0;
@@ -539,7 +541,7 @@ module tb;
         cpl_data_taken = cpl_wdata_seen;
         if (cpl_wstrb_seen != 16'hFFFF) fail("record write with partial strobes");
       end
-      cpl_wreq_ready = !cpl_have_req && ($urandom_range(0, 2) != 0);
+      cpl_wreq_ready = !stall_record && !cpl_have_req && ($urandom_range(0, 2) != 0);
       cpl_wdata_ready = !cpl_have_data && ($urandom_range(0, 2) != 0);
       cpl_busy = cpl_have_req || cpl_have_data;
       if (cpl_have_req && cpl_have_data) begin
@@ -2011,16 +2013,20 @@ module tb;
     reset_block();
     setup_ring(0, 8, 8);
     enable_ring(0);
+    stall_desc = !record;
+    stall_record = record;
     post(make_job(0, OP_ENCODE, 0));
-    while (waited < 20000 && !(record ? (cpl_wreq_valid && !cpl_wreq_ready) :
-                                        (desc_rreq_valid && !desc_rreq_ready))) begin
+    while (waited < 20000 && !(record ? cpl_wreq_valid : desc_rreq_valid)) begin
       tick();
       waited++;
     end
     if (waited >= 20000) fail(record ? "no record write waited" : "no descriptor fetch waited");
+    repeat (2) tick();
     rst_n = 1'b0;
     tick();
     rst_n = 1'b1;
+    stall_desc = 0;
+    stall_record = 0;
     repeat (5) tick();
     if (desc_rreq_valid || cpl_wreq_valid) fail("a request is left after the reset");
   endtask
