@@ -527,14 +527,16 @@ module kl_regs_jobq #(
   // held decode with HARQ_OUT, whose HARQ write it must read after. Held jobs
   // are not waiting, so the decode waits at the head and the decodes behind
   // it wait too. An aborted held job is done one cycle after its abort.
-  reg [JOBS-1:0] harq_write_held;
-  reg [JOBS-1:0] harq_read_blocked;
+  reg  [JOBS-1:0] harq_write_held;
+  reg  [JOBS-1:0] harq_read_blocked;
   always @(*) begin
-    for (i = 0; i < JOBS; i = i + 1)
+    for (i = 0; i < JOBS; i = i + 1) begin
       harq_write_held[i] = in_held[i] && e_harq_out[i] && (e_unit[i] == U_DEC);
-    for (i = 0; i < JOBS; i = i + 1)
+    end
+    for (i = 0; i < JOBS; i = i + 1) begin
       harq_read_blocked[i] = e_harq_in[i] &&
           ((e_older[i*JOBS+:JOBS] & harq_write_held) != {JOBS{1'b0}});
+    end
   end
 
   // dispatchable per unit: bit 0 load, 1 encoder, 2 decoder
