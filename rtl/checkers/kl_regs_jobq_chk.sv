@@ -241,10 +241,12 @@ module kl_regs_jobq_chk (
 
   // HARQ reads wait for HARQ writes: a decode with HARQ_IN is not launched
   // while an earlier decode with HARQ_OUT is held by a profile load.
+  localparam logic [1:0] UNIT_DECODE = 2'd3;
   logic [JOBS-1:0] harq_out_held;
   always_comb begin
-    for (int tag = 0; tag < JOBS; tag++)
-    harq_out_held[tag] = in_held[tag] && e_harq_out[tag] && e_unit[tag] == 2'd3;
+    for (int tag = 0; tag < JOBS; tag++) begin
+      harq_out_held[tag] = in_held[tag] && e_harq_out[tag] && e_unit[tag] == UNIT_DECODE;
+    end
   end
   a_harq_in_after_held_out :
   assert property (disp_launch && unit_choice[2] && e_harq_in[launch_tag] |->
