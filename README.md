@@ -156,8 +156,10 @@ loaded apart:
 
 ## Measured results
 
-The decoder, synthesis, netlist and layout figures were measured on the RTL
-of this version. The accuracy figures of the default and
+The decoder figures were measured on the RTL of this version. The
+synthesis, netlist and layout figures come from the RTL of commit fac5782,
+from which this version's synthesized RTL differs only in the line layout of
+one block of `kl_regs_jobq.v`. The accuracy figures of the default and
 GF(16) profiles come from the reference model and the table images of
 commit 32bcbad, which this version keeps.
 
