@@ -119,9 +119,9 @@ make accuracy-split  # the default and GF(16) profiles' loss by message width an
 `make elab`, `make mutants`, `make formal` and `make coverage`. The tools
 that run each step, and their versions, are listed in `tools/README.rst`.
 The last clean run of `.ci/run` (a fresh clone, an empty HOME, 8 cores)
-took 36 minutes. `make test` took 1,128 s for 301 tests and one known
-failure, and then `make coverage` (436 s) ran beside `make lint` (585 s),
-`make elab` (7 s), `make formal` (372 s) and `make mutants` (78 s), which
+took 39 minutes. `make test` took 1,331 s for 323 tests and one known
+failure, and then `make coverage` (414 s) ran beside `make lint` (578 s),
+`make elab` (7 s), `make formal` (358 s) and `make mutants` (61 s), which
 take half the cores, one after the other, once the last test has started. The test runner prints
 each test's wall, CPU and simulated time and starts the tests with the most
 CPU time first, from the measured times in `dv/test_times.txt`.
@@ -187,7 +187,7 @@ commit 32bcbad, which this version keeps.
 | synthesized netlist of the reduced build: a profile load and a decode replayed from the model-checked RTL run | equal to the RTL on every known output bit over 2,594 clocks | equal | `make netlist` |
 | the same netlist started from x | every AXI valid and ready output and `irq` known for 4,000 clocks after reset | known | `make netlist` |
 | planted faults (45 rows, six of them drawn on the lines of the wide-field change, two on those of the read fetch unit, two on those of the shared read buffer and six on those of the layered schedule) | 40 killed, 3 proved equivalent, 2 waived | all killed, proved or waived (at most 2) | `make mutants` |
-| line and branch coverage of the unit tests (34 tests under Verilator) | every RTL file and header at 100% of lines and branches but `kl_regs_jobq.v` at 99.2% of lines (122 of 123), `kl_regs_jobq_check.v` at 98.0% of branches (49 of 50) and `kl_output.v` at 93.1% of lines (175 of 188) and 97.4% of branches (74 of 76), whose misses are all in the constant function that builds the CRC matrices at elaboration; 250 of 250 cover points hit | 90% of lines and branches in every file, every cover point hit | `make coverage` |
+| line and branch coverage of the unit tests (34 tests under Verilator) | every RTL file and header at 100% of lines and branches but `kl_regs_jobq.v` at 99.3% of lines (135 of 136), `kl_regs_jobq_check.v` at 98.0% of branches (49 of 50) and `kl_output.v` at 93.1% of lines (175 of 188) and 97.4% of branches (74 of 76), whose misses are all in the constant function that builds the CRC matrices at elaboration; 251 of 251 cover points hit | 90% of lines and branches in every file, every cover point hit | `make coverage` |
 
 Accuracy of the table decoder (reference model with the designed tables, 20
 iterations, at least 50 frame errors a point) against double-precision
