@@ -1844,6 +1844,22 @@ module tb;
     expect_reg(R_IRQ_STATUS, 32'h1FF, 0, "writing HALT = 0 sets nothing");
   endtask
 
+  // Every ring enabled, and a load of slot 1 that runs for the given cycles
+  // accepted on ring 1
+  task automatic post_slow_load(input int delay, output job_desc_t load);
+    logic [31:0] data;
+    reset_block();
+    for (int ring = 0; ring < 4; ring++) begin
+      setup_ring(ring, 8, 8);
+      enable_ring(ring);
+    end
+    load = make_job(1, OP_LOAD, 1);
+    load.status = `KL_ST_OK;
+    load.delay = delay;
+    post(load);
+    do reg_read(ring_reg(1, DESC_CONS), data); while (data != 1);
+  endtask
+
   // HARQ reads wait for HARQ writes. Ring 0's decode A with HARQ_OUT is held
   // behind ring 1's slow load. A decode and an encode of ring 0 accepted after
   // A pass it. Ring 2's decode B with HARQ_IN does not pass A, and ring 3's
@@ -1858,16 +1874,7 @@ module tb;
     job_desc_t e;
     logic [31:0] data;
     longint load_end;
-    reset_block();
-    for (int ring = 0; ring < 4; ring++) begin
-      setup_ring(ring, 8, 8);
-      enable_ring(ring);
-    end
-    load = make_job(1, OP_LOAD, 1);
-    load.status = `KL_ST_OK;
-    load.delay = 2000;
-    post(load);
-    do reg_read(ring_reg(1, DESC_CONS), data); while (data != 1);
+    post_slow_load(2000, load);
     a = make_job(0, OP_DECODE, 1);
     a.harq_in = 0;
     a.harq_out = 1;
@@ -1924,16 +1931,7 @@ module tb;
     job_desc_t c;
     logic [31:0] data;
     longint load_end;
-    reset_block();
-    for (int ring = 0; ring < 4; ring++) begin
-      setup_ring(ring, 8, 8);
-      enable_ring(ring);
-    end
-    load = make_job(1, OP_LOAD, 1);
-    load.status = `KL_ST_OK;
-    load.delay = 4000;
-    post(load);
-    do reg_read(ring_reg(1, DESC_CONS), data); while (data != 1);
+    post_slow_load(4000, load);
     a = make_job(0, OP_DECODE, 1);
     a.harq_out = 1;
     post(a, 1, `KL_ST_ABORTED);
